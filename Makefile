@@ -1,0 +1,50 @@
+# Tuloma-MXU build targets
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+BUILDS := ship layout
+
+VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top clean
+
+all: lint elab test
+
+# Lint
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator lint $$b"; \
+	  $(VERILATOR) --lint-only $(VFLAGS_COMMON) -F rtl/tmx_$$b.f || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang $$b"; \
+	  $(SLANG) --top tmx_top -Irtl/include -F rtl/tmx_$$b.f -Weverything --quiet || exit 1; \
+	done
+
+# Yosys elaboration checks
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "yosys elab $$b"; \
+	  B=$$b $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl || exit 1; \
+	done
+
+# Tests
+test: test-unit test-top
+
+test-unit:
+	$(MAKE) -f dv/unit/unit.mk BUILD=$(BUILD)
+
+test-top:
+	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
+
+clean:
+	rm -rf $(BUILD)

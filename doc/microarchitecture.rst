@@ -1,0 +1,169 @@
+Microarchitecture
+=================
+
+This document describes how the ten units of Tuloma-MXU talk to each other.
+What software sees is in the interface specification, and the arithmetic is in
+the numerical specification of the README. Widths, encodings and bus layouts
+are defined once in ``rtl/include/tmx_defs.vh`` and the unit ports are the ones
+connected in ``rtl/tmx_top.v``.
+
+Geometry
+--------
+
+Two parameters set the build: the lane grid edge ``LANES`` and the scratchpad
+size ``SPM_KB``. The block edge ``BLK`` is ``SPM_KB`` elements, but never less
+than 32, so that one MX output block always fits in a block row. A chunk is
+``CHUNK_BYTES = SPM_KB·1024 / (4·BLK)`` bytes of K for every operand row, so one
+scratchpad half holds exactly one A tile and one B tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Shipped build
+     - Layout build
+   * - ``LANES``, ``SPM_KB``
+     - 8, 128
+     - 2, 16
+   * - Block edge ``BLK``
+     - 128
+     - 32
+   * - Chunk (bytes of K)
+     - 256
+     - 128
+   * - K slices per chunk (``SLICES``)
+     - 8
+     - 4
+   * - Sub-tiles per block edge (``SUB``)
+     - 16
+     - 16
+   * - Scratchpad banks, lines per bank
+     - 32, 128
+     - 8, 64
+   * - Steps per 8-bit chunk
+     - 2,048
+     - 1,024
+
+Because ``SUB`` is 16 in both builds, the ``tj`` sweep is 16 steps long
+everywhere and two updates of one accumulator entry are always 16 steps apart.
+
+Handshakes
+----------
+
+Buses named ``s_*``/``m_*`` with ``valid`` and ``ready`` follow the AXI rules:
+a transfer happens in a cycle where both are high, and valid and payload stay
+stable until then. Buses with ``valid`` and no ``ready`` are single-cycle
+events that the receiver must take. The step pipeline from tmx_seq to tmx_acc
+has no backpressure at all: tmx_seq issues a step only when every resource the
+step needs downstream is guaranteed, so each unit has a fixed latency.
+
+``flush`` is a one-cycle pulse from tmx_cmd at the end of an abort or error
+drain. Every unit that receives it returns its control state to the reset
+values in that cycle. tmx_csr, tmx_cmd and tmx_pmu are not flushed.
+
+Step pipeline
+-------------
+
+In cycle t tmx_seq drives ``m_step_valid`` with the half, the slice ``k``, the
+A-load mark and the step tag. The tag carries the sub-tile coordinates
+``ti`` and ``tj``, so tmx_spm derives every bank address itself. tmx_spm
+presents the read addresses to its banks in cycle t and drives the lines in
+cycle t+1, rotated so that lane row i finds its A line at ``m_line_a[256·i +:
+256]`` and lane column j its B line at ``m_line_b[256·j +: 256]``. A lines are
+read only on steps with the A-load mark (``tj`` = 0 of a sweep). tmx_unpack
+registers its decoded rows and columns at the end of t+1, and tmx_array
+delivers the group sums ``ARRAY_LAT`` cycles after its input.
+
+Byte b of a line holds K element ``32·l + b`` of its row for 8-bit formats.
+Lane (i, j) of a step with tag ``{ti, tj}`` computes output element
+``(ti·LANES + i, tj·LANES + j)`` of the block.
+
+Scratchpad mapping
+------------------
+
+Line ``l`` of operand row ``r`` (a row of A, or a column of B, both held
+K-contiguous) sits in bank ``(r + l) mod LANES`` of its operand group at
+address ``(r div LANES)·SLICES + l``. Bank groups are ordered half 0 A, half 0
+B, half 1 A, half 1 B. A step with slice ``k`` therefore reads every A bank at
+address ``ti·SLICES + k`` and every B bank at ``tj·SLICES + k``, rotated by
+``k mod LANES``. tmx_spm owns this mapping. The DMA writes lines by half,
+operand, row and slice on two write ports, and a port is not ready while its
+bank is read by compute or taken by the other port (port 0 wins). Each cycle
+in which a write waits for a compute read counts as a bank stall.
+
+Loads and semaphores
+--------------------
+
+tmx_seq sends one load command per tile: the A tile of a chunk, the B tile of
+a chunk, or the per-column parameters of a block. A command names the job,
+the kind, the half (or the block parity for parameters), the address of the
+first byte, the number of rows, the bytes per row and the row stride. The DMA
+writes ``ceil(bytes / 32)`` lines per row and fills the tail of the last line
+with zeros. For A it reports each completed group of ``LANES`` rows in order
+(``m_ld_agrp``), for B it reports the completed tile (``m_ld_bdone``), and for
+parameters it streams one record per column on ``m_prm_*`` and then reports
+``m_ld_pdone``. A line counts as written when tmx_spm accepts it.
+
+For each half tmx_seq keeps a B-complete flag and an A row-group count.
+Sub-tile row ``ti`` of a half may issue once B is complete and more than
+``ti`` row groups are in. After the last step of a chunk has read its lines,
+the half is released and only then may a new load be sent to it. Parameter
+buffers work the same way by block parity: the load walker may fill parity p
+once tmx_post has released it (``m_prm_free``), and compute may start a block
+once its parameters are in. Parameters are loaded only when the job needs
+them (bias start value, or an output format other than INT32).
+
+Accumulator and drain
+---------------------
+
+tmx_acc reads the entry of each arriving step, adds the group sums and writes
+the entry back a fixed number of cycles later, bypassing any pending write to
+the same entry. The first update of an entry (``T_INIT``) starts from zero or
+from the column's bias instead of the stored value. The last update
+(``T_FINAL``) goes to the drain buffer slot ``tj`` instead of the RAM.
+tmx_seq keeps one busy bit per drain slot, sets it when it issues a final step
+and issues no further final step to that slot until tmx_acc pulses the slot in
+``m_drain_free``.
+
+When the final step marked ``T_ROWEND`` has been written, the sub-tile row is
+complete. tmx_acc then streams, for every lane row in the row mask and in
+output order, segments of ``2·LANES`` values (``m_drn_*``): the column of the
+first value, the count of valid values, the row end and, on the last segment
+of a block, the block end. A slot is released once its last valid row has been
+read. tmx_post converts the values with the parameters and block information
+of the segment's parity and packs each output row into 64-byte beats starting
+at byte 0, the last beat of a row carrying ``m_out_last`` and its byte count.
+After the block end it releases the parity.
+
+Stores
+------
+
+tmx_seq sends one store command per block: the address of the block's first
+output byte, the rows, the bytes per row and the row stride. The DMA takes the
+rows from tmx_post in order, aligns them to their addresses with strobes and
+reports ``m_st_done`` with the job once every write response of the block is
+back. tmx_seq reports a job done to tmx_cmd when all its blocks are stored.
+
+Jobs, errors and flush
+----------------------
+
+tmx_cmd numbers jobs modulo 16 in ring order and keeps at most four in flight.
+Jobs retire in order. A read or write error response makes the DMA report the
+code, the job and the address. tmx_cmd then drives ``drain_active`` with the
+failing job, and an abort does the same with the oldest job. The DMA stops
+every job from the failing one on (ordered relative to ``oldest_job``): it
+issues no new address for them, finishes the write bursts it has already
+started with all strobes low, drops their read data and commands, and keeps
+serving older jobs. Once every older job has retired and the DMA reports
+``quiet`` (nothing outstanding on AXI), tmx_cmd pulses ``flush``, sets the
+syndrome, halts the ring with its head at the failing job and raises the
+interrupt.
+
+Power
+-----
+
+tmx_pmu derives one clock enable per lane from the valid bit and masks of the
+step at the array input and of the steps inside the array. tmx_array gates
+each lane's registers through the clock-gate wrapper with that enable. The
+SRAMs sleep after the configured idle delay and wake as soon as work is
+pending, well before the first access.

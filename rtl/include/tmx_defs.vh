@@ -1,0 +1,259 @@
+// Shared widths, encodings and bus layouts. Included inside every module body
+// after the LANES and SPM_KB parameters, so the derived sizes follow the build.
+
+// Block and chunk geometry
+localparam integer BLK = (SPM_KB < 32) ? 32 : SPM_KB;  // block edge in elements
+localparam integer CHUNK_BYTES = (SPM_KB * 1024) / (4 * BLK);  // K bytes per chunk and row
+localparam integer LINE_BYTES = 32;
+localparam integer LINE_W = 256;
+localparam integer SLICES = CHUNK_BYTES / LINE_BYTES;  // K slices per chunk
+localparam integer SUB = BLK / LANES;  // sub-tiles along a block edge
+localparam integer NLANE = LANES * LANES;
+localparam integer BLK_W = $clog2(BLK);
+localparam integer ROWS_W = $clog2(BLK) + 1;  // 1..BLK
+localparam integer SUB_W = $clog2(SUB);
+localparam integer SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+localparam integer ENTRY_W = 2 * SUB_W;  // {ti, tj}
+
+// Scratchpad
+localparam integer SPM_BANKS = 4 * LANES;
+localparam integer SPM_LINES = (8 * SPM_KB) / LANES;  // lines per bank
+localparam integer SPM_AW = $clog2(SPM_LINES);
+localparam integer SPM_BANK_W = $clog2(SPM_BANKS);
+
+// AXI
+localparam integer AXI_AW = 40;
+localparam integer AXI_DW = 512;
+localparam integer AXI_SW = AXI_DW / 8;
+localparam integer AXI_IDW = 4;
+localparam integer AXIL_AW = 12;
+localparam integer AXIL_DW = 32;
+localparam [AXI_IDW-1:0] AXI_ID_CMD = 4'd0;
+localparam [AXI_IDW-1:0] AXI_ID_A = 4'd1;
+localparam [AXI_IDW-1:0] AXI_ID_B = 4'd2;
+localparam [AXI_IDW-1:0] AXI_ID_SCALE = 4'd3;
+localparam [AXI_IDW-1:0] AXI_ID_PARAM = 4'd4;
+localparam [AXI_IDW-1:0] AXI_ID_STORE = 4'd8;
+localparam [AXI_IDW-1:0] AXI_ID_SEM = 4'd9;
+localparam [1:0] AXI_RESP_OKAY = 2'b00;
+localparam [1:0] AXI_RESP_SLVERR = 2'b10;
+localparam [1:0] AXI_RESP_DECERR = 2'b11;
+
+// Jobs
+localparam integer JOB_W = 4;
+localparam integer DIM_W = 16;  // M and N
+localparam integer KDIM_W = 24;
+localparam integer RING_W = 16;
+localparam integer DESC_W = 512;
+
+// Opcodes
+localparam [3:0] OP_GEMM = 4'd0;
+localparam [3:0] OP_CONV = 4'd1;
+localparam [3:0] OP_ATTN_QK = 4'd2;
+localparam [3:0] OP_ATTN_PV = 4'd3;
+localparam [3:0] OP_FENCE = 4'd4;
+localparam [3:0] OP_SEM_WAIT = 4'd5;
+localparam [3:0] OP_SEM_SIGNAL = 4'd6;
+
+// Operand formats
+localparam integer FMT_W = 4;
+localparam [3:0] FMT_INT8 = 4'd0;
+localparam [3:0] FMT_E4M3 = 4'd1;
+localparam [3:0] FMT_E5M2 = 4'd2;
+localparam [3:0] FMT_FP4 = 4'd3;
+localparam [3:0] FMT_MXE4M3 = 4'd4;
+localparam [3:0] FMT_MXE5M2 = 4'd5;
+localparam [3:0] FMT_MXFP4 = 4'd6;
+localparam [3:0] FMT_FP16 = 4'd7;
+localparam [3:0] FMT_BF16 = 4'd8;
+
+// Output formats
+localparam [3:0] OUT_INT32 = 4'd0;
+localparam [3:0] OUT_INT8 = 4'd1;
+localparam [3:0] OUT_FP32 = 4'd2;
+localparam [3:0] OUT_FP16 = 4'd3;
+localparam [3:0] OUT_BF16 = 4'd4;
+localparam [3:0] OUT_E4M3 = 4'd5;
+localparam [3:0] OUT_E5M2 = 4'd6;
+localparam [3:0] OUT_MXE4M3 = 4'd7;
+localparam [3:0] OUT_MXE5M2 = 4'd8;
+localparam [3:0] OUT_MXFP4 = 4'd9;
+
+// Accumulation modes
+localparam integer ACC_W = 2;
+localparam [1:0] ACC_INT32 = 2'd0;
+localparam [1:0] ACC_FP32 = 2'd1;
+localparam [1:0] ACC_FP16 = 2'd2;
+
+// Accumulator start values
+localparam [1:0] INIT_ZERO = 2'd0;
+localparam [1:0] INIT_BIAS = 2'd1;
+localparam [1:0] INIT_PRIOR = 2'd2;
+
+// Activations
+localparam [2:0] ACT_NONE = 3'd0;
+localparam [2:0] ACT_RELU = 3'd1;
+localparam [2:0] ACT_CLAMP = 3'd2;
+localparam [2:0] ACT_LEAKY = 3'd3;
+
+// Descriptor fields (bit offsets into the 512-bit descriptor, word w at 32*w)
+localparam integer D_OPCODE = 0;  // 4
+localparam integer D_FMT_A = 8;  // 4
+localparam integer D_FMT_B = 12;  // 4
+localparam integer D_FMT_D = 16;  // 4
+localparam integer D_ACC = 20;  // 2
+localparam integer D_INIT = 22;  // 2
+localparam integer D_ACT = 24;  // 3
+localparam integer D_IRQ = 27;  // 1
+localparam integer D_FENCE = 28;  // 1
+localparam integer D_BKN = 29;  // 1, B stored K x N
+localparam integer D_M = 32;  // 16
+localparam integer D_N = 48;  // 16
+localparam integer D_K = 64;  // 24
+localparam integer D_BATCH = 88;  // 8
+localparam integer D_A_LO = 96;
+localparam integer D_B_LO = 128;
+localparam integer D_D_LO = 160;
+localparam integer D_P_LO = 192;
+localparam integer D_A_HI = 224;  // 8
+localparam integer D_B_HI = 232;  // 8
+localparam integer D_D_HI = 240;  // 8
+localparam integer D_P_HI = 248;  // 8
+localparam integer D_A_STRIDE = 256;
+localparam integer D_B_STRIDE = 288;
+localparam integer D_D_STRIDE = 320;
+localparam integer D_B_BLKSTR = 352;
+localparam integer D_B_CHKSTR = 384;
+localparam integer D_C_LO = 416;
+localparam integer D_C_STRIDE = 448;
+localparam integer D_C_HI = 480;  // 8
+localparam integer D_CLAMP_LO = 488;  // 8, signed
+localparam integer D_CLAMP_HI = 496;  // 8, signed
+localparam integer D_SEM_VALUE = 32;  // SEM_WAIT and SEM_SIGNAL: 32-bit value
+localparam integer D_SEM_MASK = 64;  // SEM_WAIT: 32-bit mask
+
+// Per-column parameter record (16 bytes at P + 16 * column)
+localparam integer PARAM_W = 128;
+localparam integer P_BIAS = 0;  // 32, INT32 or FP32 by accumulation mode
+localparam integer P_SCALE = 32;  // 32, FP32
+localparam integer P_MULT = 64;  // 32, signed requantization multiplier
+localparam integer P_SHIFT = 96;  // 6, right shift
+
+// Error codes
+localparam integer ERR_W = 4;
+localparam [3:0] ERR_NONE = 4'd0;
+localparam [3:0] ERR_OPCODE = 4'd1;
+localparam [3:0] ERR_FORMAT = 4'd2;
+localparam [3:0] ERR_SHAPE = 4'd3;
+localparam [3:0] ERR_RD_SLVERR = 4'd4;
+localparam [3:0] ERR_RD_DECERR = 4'd5;
+localparam [3:0] ERR_WR_SLVERR = 4'd6;
+localparam [3:0] ERR_WR_DECERR = 4'd7;
+localparam [3:0] ERR_ABORT = 4'd8;
+
+// Step tag, one per array step, carried down the pipeline with the data
+localparam integer T_ROWM = 0;  // LANES, lane rows in use
+localparam integer T_COLM = T_ROWM + LANES;  // LANES, lane columns in use
+localparam integer T_FMT_A = T_COLM + LANES;  // 4
+localparam integer T_FMT_B = T_FMT_A + FMT_W;  // 4
+localparam integer T_ACC = T_FMT_B + FMT_W;  // 2
+localparam integer T_TJ = T_ACC + ACC_W;  // SUB_W
+localparam integer T_TI = T_TJ + SUB_W;  // SUB_W
+localparam integer T_INIT = T_TI + SUB_W;  // 1, first update of the entry
+localparam integer T_INITSEL = T_INIT + 1;  // 2, INIT_ZERO or INIT_BIAS
+localparam integer T_FINAL = T_INITSEL + 2;  // 1, last update of the entry
+localparam integer T_ROWEND = T_FINAL + 1;  // 1, last final of its sub-tile row
+localparam integer T_BLKEND = T_ROWEND + 1;  // 1, sub-tile row is the block's last
+localparam integer T_PAR = T_BLKEND + 1;  // 1, block parity
+localparam integer T_KHALF = T_PAR + 1;  // 1, slice half for 16-bit formats
+localparam integer T_JOB = T_KHALF + 1;  // JOB_W
+localparam integer TAG_W = T_JOB + JOB_W;
+
+// Group sum from a lane: value = mant * 2^exp, or a special
+localparam integer GS_MANT_W = 36;
+localparam integer GS_EXP_W = 12;
+localparam integer GS_SPC_W = 2;
+localparam integer GS_MANT = 0;
+localparam integer GS_EXP = GS_MANT + GS_MANT_W;
+localparam integer GS_SPC = GS_EXP + GS_EXP_W;
+localparam integer GS_W = GS_SPC + GS_SPC_W;
+localparam integer GS_SLOTS = 2;  // two groups per step in FP4
+localparam [1:0] SPC_FINITE = 2'd0;
+localparam [1:0] SPC_PINF = 2'd1;
+localparam [1:0] SPC_NINF = 2'd2;
+localparam [1:0] SPC_NAN = 2'd3;
+
+// DMA load command
+localparam integer LK_W = 3;
+localparam [2:0] LD_A = 3'd0;
+localparam [2:0] LD_B = 3'd1;
+localparam [2:0] LD_PARAM = 3'd2;
+localparam [2:0] LD_PRIOR = 3'd3;
+localparam [2:0] LD_SCALE_A = 3'd4;
+localparam [2:0] LD_SCALE_B = 3'd5;
+localparam integer LROWS_W = 9;
+localparam integer LBYTES_W = 12;
+localparam integer L_JOB = 0;
+localparam integer L_KIND = L_JOB + JOB_W;
+localparam integer L_HALF = L_KIND + LK_W;  // spm half, or block parity
+localparam integer L_ADDR = L_HALF + 1;
+localparam integer L_ROWS = L_ADDR + AXI_AW;  // rows in the transfer, 1..256
+localparam integer L_BYTES = L_ROWS + LROWS_W;  // bytes per row, 1..4095
+localparam integer L_STRIDE = L_BYTES + LBYTES_W;  // row stride in bytes
+localparam integer LCMD_W = L_STRIDE + 32;
+
+// DMA store command, one per block
+localparam integer S_JOB = 0;
+localparam integer S_ADDR = S_JOB + JOB_W;
+localparam integer S_ROWS = S_ADDR + AXI_AW;
+localparam integer S_BYTES = S_ROWS + LROWS_W;
+localparam integer S_STRIDE = S_BYTES + LBYTES_W;
+localparam integer SCMD_W = S_STRIDE + 32;
+
+// Decoded job, tmx_cmd to tmx_seq
+localparam integer J_JOB = 0;  // JOB_W
+localparam integer J_OPCODE = J_JOB + JOB_W;  // 4
+localparam integer J_FMT_A = J_OPCODE + 4;
+localparam integer J_FMT_B = J_FMT_A + FMT_W;
+localparam integer J_FMT_D = J_FMT_B + FMT_W;
+localparam integer J_ACC = J_FMT_D + FMT_W;
+localparam integer J_INIT = J_ACC + ACC_W;
+localparam integer J_ACT = J_INIT + 2;
+localparam integer J_BKN = J_ACT + 3;
+localparam integer J_M = J_BKN + 1;
+localparam integer J_N = J_M + DIM_W;
+localparam integer J_K = J_N + DIM_W;
+localparam integer J_A_ADDR = J_K + KDIM_W;
+localparam integer J_B_ADDR = J_A_ADDR + AXI_AW;
+localparam integer J_D_ADDR = J_B_ADDR + AXI_AW;
+localparam integer J_P_ADDR = J_D_ADDR + AXI_AW;
+localparam integer J_A_STRIDE = J_P_ADDR + AXI_AW;
+localparam integer J_B_STRIDE = J_A_STRIDE + 32;
+localparam integer J_D_STRIDE = J_B_STRIDE + 32;
+localparam integer J_B_BLKSTR = J_D_STRIDE + 32;
+localparam integer J_B_CHKSTR = J_B_BLKSTR + 32;
+localparam integer J_CLAMP_LO = J_B_CHKSTR + 32;
+localparam integer J_CLAMP_HI = J_CLAMP_LO + 8;
+localparam integer JOBD_W = J_CLAMP_HI + 8;
+
+// Post-processing job state, tmx_seq to tmx_post with each block
+localparam integer PJ_FMT_D = 0;
+localparam integer PJ_ACC = PJ_FMT_D + FMT_W;
+localparam integer PJ_ACT = PJ_ACC + ACC_W;
+localparam integer PJ_CLAMP_LO = PJ_ACT + 3;
+localparam integer PJ_CLAMP_HI = PJ_CLAMP_LO + 8;
+localparam integer PJ_COLS = PJ_CLAMP_HI + 8;  // valid columns in the block, 1..BLK
+localparam integer PJ_ROWS = PJ_COLS + ROWS_W;  // valid rows in the block, 1..BLK
+localparam integer PJ_JOB = PJ_ROWS + ROWS_W;
+localparam integer PJOB_W = PJ_JOB + JOB_W;
+
+// Decoded operands between tmx_unpack and tmx_array
+`include "tmx_dec.vh"
+
+// Stall counter causes
+localparam integer STALL_CAUSES = 4;
+localparam integer STALL_BANK = 0;  // DMA line waited on a compute read
+localparam integer STALL_LOAD = 1;  // compute waited on a load semaphore
+localparam integer STALL_DRAIN = 2;  // final step waited on a drain slot
+localparam integer STALL_STORE = 3;  // post output waited on the write path

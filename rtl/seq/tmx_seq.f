@@ -1,0 +1,1 @@
+tmx_seq.v

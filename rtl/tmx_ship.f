@@ -1,0 +1,3 @@
+-GLANES=8
+-GSPM_KB=128
+-F tmx.f
