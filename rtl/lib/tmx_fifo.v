@@ -25,10 +25,10 @@ module tmx_fifo #(
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
-  assign count = wr_ptr_reg - rd_ptr_reg;
+  assign count   = wr_ptr_reg - rd_ptr_reg;
   assign s_ready = (count != DEPTH[PTR_W:0]);
   assign m_valid = (count != {(PTR_W + 1) {1'b0}});
-  assign m_data = mem_reg[rd_ptr_reg[PTR_W-1:0]];
+  assign m_data  = mem_reg[rd_ptr_reg[PTR_W-1:0]];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -1,5 +1,6 @@
-// Single-port RAM wrapper with one-cycle read latency. The behavioral model
-// below stands in for the ASAP7 fakeram macros, which have no write mask.
+// Single-port RAM wrapper with one-cycle read latency. Synthesis maps the
+// 64x256 and 128x256 shapes to ASAP7 fakeram7_64x256 macros, which have no
+// write mask; simulation uses the behavioral model. Sleep blocks every access.
 module tmx_ram_1rw #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 256
@@ -13,19 +14,75 @@ module tmx_ram_1rw #(
     output wire [        WIDTH-1:0] rdata
 );
 
-  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+  wire access = en && !sleep;
 
-  always @(posedge clk) begin
-    if (en && !sleep) begin
-      if (we) begin
-        mem_reg[addr] <= wdata;
-      end else begin
-        rdata_reg <= mem_reg[addr];
+`ifdef TMX_MACROS
+  generate
+    if (WIDTH == 256 && DEPTH == 64) begin : g_macro64
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (access),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (WIDTH == 256 && DEPTH == 128) begin : g_macro128
+      wire [WIDTH-1:0] rdata_low;
+      wire [WIDTH-1:0] rdata_high;
+      reg high_reg;
+
+      always @(posedge clk) begin
+        if (access && !we) begin
+          high_reg <= addr[$clog2(DEPTH)-1];
+        end
       end
-    end
-  end
 
-  assign rdata = rdata_reg;
+      fakeram7_64x256 u_low (
+          .clk    (clk),
+          .ce_in  (access && !addr[$clog2(DEPTH)-1]),
+          .we_in  (we),
+          .addr_in(addr[$clog2(DEPTH)-2:0]),
+          .wd_in  (wdata),
+          .rd_out (rdata_low)
+      );
+
+      fakeram7_64x256 u_high (
+          .clk    (clk),
+          .ce_in  (access && addr[$clog2(DEPTH)-1]),
+          .we_in  (we),
+          .addr_in(addr[$clog2(DEPTH)-2:0]),
+          .wd_in  (wdata),
+          .rd_out (rdata_high)
+      );
+
+      assign rdata = high_reg ? rdata_high : rdata_low;
+    end else begin : g_flops
+      tmx_ram_model_1rw #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_model (
+          .clk   (clk),
+          .access(access),
+          .we    (we),
+          .addr  (addr),
+          .wdata (wdata),
+          .rdata (rdata)
+      );
+    end
+  endgenerate
+`else
+  tmx_ram_model_1rw #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_model (
+      .clk   (clk),
+      .access(access),
+      .we    (we),
+      .addr  (addr),
+      .wdata (wdata),
+      .rdata (rdata)
+  );
+`endif
 
 endmodule
