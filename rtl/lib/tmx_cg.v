@@ -1,5 +1,5 @@
-// Clock gate wrapper: latch-based integrated clock gate. Maps to the ASAP7
-// ICG cell in synthesis; the latch is transparent while clk is low.
+// Clock gate wrapper. Synthesis maps it to the ASAP7 integrated clock gate;
+// the simulation model is the usual latch, transparent while clk is low.
 module tmx_cg (
     input  wire clk,
     input  wire en,
@@ -7,6 +7,14 @@ module tmx_cg (
     output wire gclk
 );
 
+`ifdef TMX_MACROS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
+`else
   reg en_latch;
 
   always @(*) begin
@@ -16,5 +24,6 @@ module tmx_cg (
   end
 
   assign gclk = clk & en_latch;
+`endif
 
 endmodule
