@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top synth pnr clean
 
 all: lint elab test
 
@@ -45,6 +45,18 @@ test-unit:
 
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
+
+# OpenROAD flow: synthesis of the shipped build, layout of the layout build
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(JOBS)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(FLOW_ARGS) LANES=8 SPM_KB=128 synth
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(FLOW_ARGS) LANES=2 SPM_KB=16
 
 clean:
 	rm -rf $(BUILD)
