@@ -1,0 +1,174 @@
+Design review
+=============
+
+Before design work started, the architecture was reviewed by engineers who
+had no part in it. They worked concrete cases through the plan, step by step,
+and reported only faults they could show with a failing case. Each finding
+below was fixed in the architecture before the RTL was written. A test marked
+"not built" needs a feature that is not in this release and cannot run yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Lane enables, formats and accumulation mode were set per block. With
+       N = 132 in INT8, block (0,1) masks lane columns 4 to 7 while the last
+       steps of block (0,0) are still in flight, and their finals are lost. A
+       job in FP32 followed at once by a job in INT32 adds the last FP32 sums
+       as integers.
+     - Data corruption
+     - Every step carries its own masks, formats, accumulation mode, entry,
+       init and final marks and job number.
+     - ``int8_edge_block``, ``int8_back_to_back_formats`` (not built, needs a
+       second format)
+   * - 2
+     - An FP4 step was one 64-term group with the scales folded into the
+       product exponents. With A scales 2^0 and 2^20 on the two halves, the
+       first block is truncated away, which a 32-element group sum never does.
+     - Wrong numerics
+     - An FP4 step forms two 32-term groups, each with its own window and
+       scales, joined to the accumulator lower K first with one rounding each.
+       Each group skips zeros on its own.
+     - ``mxfp4_scale_gap`` (not built), formal FP4 lane proof
+   * - 3
+     - An SLVERR on an early load of job n+1 also stopped the pending stores
+       of job n, which then retired with part of D unwritten.
+     - Data corruption
+     - Commands and bursts carry the job number. An error stops the failing
+       job and later ones, while earlier jobs finish and retire, and the ring
+       halts at the failing job.
+     - ``err_overlap_predecessor``
+   * - 4
+     - Abort and error drain only waited for AXI responses. A restart found a
+       half still marked as holding B and five A row groups, and stale store
+       commands in the queue.
+     - Data corruption or hang
+     - Before the interrupt, the drain returns walkers, semaphores, half
+       ownership, parameter buffers, queues, drain buffer, post pipeline and
+       the decoded-ahead descriptor to reset, and an assertion checks that
+       they are empty at restart.
+     - ``abort_restart``, ``slverr_restart``
+   * - 5
+     - FP16 and BF16 ran the two halves of a slice on consecutive steps of one
+       sub-tile, so the second read a stale sum, or ran at 114 MACs per cycle
+       with a spacing guard.
+     - Data corruption or target miss
+     - The walk order is ``ti``, ``k``, half, ``tj``, which keeps updates of a
+       sub-tile 16 steps apart. A 16-bit chunk takes 4,096 steps.
+     - ``fp16_bf16_gemm`` (not built)
+   * - 6
+     - Zero skipping also skipped the init and final updates. A zero group on
+       the first slice of a block kept the previous block's partial sums, and
+       one on the last slice left a stale row in the drain buffer.
+     - Data corruption
+     - A skipping lane still hands the accumulator a zero group sum with its
+       init and final marks.
+     - ``zero_groups_first_last``, and the zero-skip target job with every
+       result checked
+   * - 7
+     - The scale store held one line per row, so a step that needs the scales
+       of 8 columns took 8 cycles, and MXFP4 ran at about 12% utilization.
+     - Target miss
+     - A scale line holds one K slice for a group of eight rows, so one read
+       serves a step.
+     - ``mx_utilization`` (not built)
+   * - 8
+     - A zero term kept its old operand value while held, and the INT8 path
+       still summed its product. An old infinity flag could also meet a zero
+       and raise a false NaN.
+     - Data corruption
+     - Per-term zero flags load on every step and force that term's product,
+       exponent and special flags to zero.
+     - ``int8_sparse_zeros``
+   * - 9
+     - Bias and post parameters had one buffer each while loads ran a chunk
+       ahead. The parameters of block 1 either overwrote those of block 0 or
+       held up the read data channel, which hung the job.
+     - Hang or data corruption
+     - Both buffers are doubled by block parity with their own semaphores, and
+       no read is issued without room at its destination.
+     - ``two_blocks_params``
+   * - 10
+     - With the MX scales of A row-major, each chunk needed 128 one-beat reads,
+       and MXFP4 became load-bound at about 88%.
+     - Target miss
+     - Rows at most 64 bytes apart are read as one covering span.
+     - ``mx_utilization`` (not built)
+   * - 11
+     - The store path kept up only because the plan assumed a 32-cycle write
+       response, and MX output spent two bursts per row.
+     - Target miss
+     - The store path is sized for a 48-cycle write response, and the targets
+       are measured at 48. MX scales go out as one burst per sub-tile row.
+     - ``mx_utilization`` (not built)
+   * - 12
+     - The 16 KB scratchpad of the layout build in 32 banks gave banks of
+       4,096 bits, which stay flops (about 385,000 cells).
+     - Build
+     - Banks scale as ``4·LANES``, so the layout build has 8 banks of 64 ×
+       256 bits, one macro each.
+     - ``pnr_layout`` (not run)
+
+Second review
+-------------
+
+A second review of the fixed architecture found five more cases. All five
+were accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 34 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A register access that arrives while the block is quiesced finds the
+       port closed. It can be lost, and the bus master then waits forever.
+     - Hang
+     - Every AXI-Lite ready is held low while the block is stopped, and
+       ``qactive`` includes the AXI-Lite valids, so the access wakes the block
+       and completes after the exit.
+     - ``qchannel_access_wakes``
+   * - 2
+     - A reset in the middle of traffic leaves old AXI bursts in the fabric,
+       and their late responses are taken for new ones.
+     - Data corruption or hang
+     - The interface specification requires the SoC to reset the fabric side
+       of both AXI ports with ``rst_n`` or to let old bursts complete first.
+       The testbench resets its memory model with ``rst_n``.
+     - ``reset_mid_traffic``
+   * - 3
+     - The layout build had 16-column blocks, so a 32-element MX output block
+       did not fit in a block row.
+     - Build
+     - The block edge is ``max(32, SPM_KB)``, which gives the layout build
+       32 × 32 blocks and 128-byte chunks. MX output itself is not built yet.
+     - None yet (MX output not built)
+   * - 4
+     - In MX convolution a 32-term group could hold channels of two kernel
+       taps and so mix two block scales.
+     - Wrong numerics
+     - Every tap starts on a 32-element boundary of K with its channel tail
+       filled with zeros. Weights and their scales are packed the same way,
+       and activation scales are fetched with the same im2col walk. The rule
+       is in the interface specification and the test plan.
+     - None yet (convolution not built)
+   * - 5
+     - When an A group is zero the lane skips it, but the B operands still
+       change every step and keep the multipliers switching.
+     - Power target miss
+     - The B operands are isolated at each lane while its group is skipped,
+       and zero A terms are loaded as zero once per sweep.
+     - ``lane_skip_isolation`` (lane unit testbench)

@@ -1,0 +1,10 @@
+Tuloma-MXU
+==========
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   numerics
+   microarchitecture
+   design_review
