@@ -14,7 +14,7 @@ First review
    :header-rows: 1
    :widths: 4 34 12 30 20
 
-   * - #
+   * - No.
      - Failing case
      - Severity
      - Fix
@@ -76,7 +76,8 @@ First review
        result checked
    * - 7
      - The scale store held one line per row, so a step that needs the scales
-       of 8 columns took 8 cycles, and MXFP4 ran at about 12% utilization.
+       of 8 columns took 8 cycles, which puts MXFP4 at about 12%
+       utilization by calculation.
      - Target miss
      - A scale line holds one K slice for a group of eight rows, so one read
        serves a step.
@@ -99,7 +100,7 @@ First review
      - ``two_blocks_params``
    * - 10
      - With the MX scales of A row-major, each chunk needed 128 one-beat reads,
-       and MXFP4 became load-bound at about 88%.
+       and by calculation MXFP4 became load-bound at about 88%.
      - Target miss
      - Rows at most 64 bytes apart are read as one covering span.
      - ``mx_utilization`` (not built)
@@ -112,7 +113,7 @@ First review
      - ``mx_utilization`` (not built)
    * - 12
      - The 16 KB scratchpad of the layout build in 32 banks gave banks of
-       4,096 bits, which stay flops (about 385,000 cells).
+       4,096 bits, which stay flops (about 385,000 cells by estimate).
      - Build
      - Banks scale as ``4·LANES``, so the layout build has 8 banks of 64 ×
        256 bits, one macro each.
@@ -128,7 +129,7 @@ were accepted.
    :header-rows: 1
    :widths: 4 30 12 34 20
 
-   * - #
+   * - No.
      - Failing case
      - Severity
      - Fix

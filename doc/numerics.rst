@@ -204,7 +204,8 @@ Post-processing
 
 Post-processing works on each accumulator value with the parameters of its
 column. INT32 and INT8 output are defined for INT32 accumulation only, and
-floating-point output for every accumulation.
+floating-point output for every accumulation. The column's bias enters only as
+the accumulator start value, so it is added before the output scale.
 
 INT32 output
 ~~~~~~~~~~~~
@@ -234,11 +235,12 @@ Floating-point output
    multiplied by the column's FP32 ``scale`` and the exact product is rounded
    once to FP32, nearest even, with IEEE subnormals, overflow and specials.
    A scale of 1.0 leaves an FP32 value unchanged.
-#. The activation is applied in FP32. ReLU gives ``y`` if ``y > 0``, NaN if
-   ``y`` is NaN and ``+0`` otherwise. Clamp gives ``lo_f`` if ``y < lo_f``,
-   then ``hi_f`` if the result is above ``hi_f``, and leaves NaN alone. Leaky
-   ReLU gives ``y`` if ``y ≥ 0`` or NaN, and otherwise ``y · slope`` rounded
-   once to FP32.
+#. The activation is applied in FP32, with the job's FP32 clamp bounds
+   ``clamp_lo_f`` and ``clamp_hi_f`` and its ``leaky_slope``. ReLU gives
+   ``y`` if ``y > 0``, NaN if ``y`` is NaN and ``+0`` otherwise. Clamp gives
+   ``clamp_lo_f`` if ``y < clamp_lo_f``, then ``clamp_hi_f`` if the result is
+   above ``clamp_hi_f``, and leaves NaN alone. Leaky ReLU gives ``y`` if
+   ``y ≥ 0`` or NaN, and otherwise ``y · leaky_slope`` rounded once to FP32.
 #. The result is converted to the output format with one rounding to nearest
    even:
 
