@@ -47,8 +47,8 @@ derived values can be read back from the ``CONFIG`` register.
 A chunk holds ``CHUNK_BYTES`` bytes of K for every operand row, which is
 ``CHUNK_BYTES`` elements of an 8-bit format, twice that for FP4 and half that
 for FP16 and BF16. The chunk size shows up in memory only through the packed
-weight layout, so a packed B tensor written for one build cannot be used on
-the other.
+layout of weights and their scales, so a packed B tensor written for one build
+cannot be used on the other.
 
 Ports
 -----
@@ -734,6 +734,9 @@ release rejects anything else with ``ERR_FORMAT``.
    * - FP16 × FP16, BF16 × BF16
      - FP32 or FP16
      - as above
+
+Leaky ReLU is defined for floating-point output only, and the prior C start
+value is defined for GEMM only.
 
 Memory layouts
 --------------
