@@ -6,7 +6,7 @@
 
 /* Register offsets from the AXI4-Lite base */
 #define TMX_ID             0x000u /* RO  0x544D5801 */
-#define TMX_CONFIG         0x004u /* RO  LANES[7:0], SPM_KB[23:8], BLK edge log2[27:24] */
+#define TMX_CONFIG         0x004u /* RO  LANES[7:0], SPM_KB[23:8], log2 BLK[27:24], log2 SLICES[31:28] */
 #define TMX_CTRL           0x008u /* RW  ENABLE, W1 pulses ABORT and RESTART */
 #define TMX_STATUS         0x00Cu /* RO */
 #define TMX_RING_BASE_LO   0x010u /* RW  shadowed, bits [5:0] read as zero */
@@ -22,7 +22,7 @@
 #define TMX_ERR_ADDR_HI    0x038u /* RO */
 #define TMX_IDLE_DELAY     0x03Cu /* RW  shadowed, cycles before SRAM sleep */
 #define TMX_CNT_CTRL       0x040u /* W1  bit 0 clears every counter */
-#define TMX_CNT_BUSY       0x044u /* RO  cycles with a job in flight */
+#define TMX_CNT_BUSY       0x044u /* RO  cycles with STATUS.BUSY set */
 #define TMX_CNT_STALL_BANK 0x048u /* RO  DMA line waited on a compute read */
 #define TMX_CNT_STALL_LOAD 0x04Cu /* RO  compute waited on a load */
 #define TMX_CNT_STALL_DRAIN 0x050u /* RO final step waited on a drain slot */
@@ -42,6 +42,7 @@
 #define TMX_STATUS_HALTED   (1u << 1)
 #define TMX_STATUS_QUIESCED (1u << 2)
 #define TMX_STATUS_PENDING  (1u << 3)
+#define TMX_STATUS_DRAINING (1u << 4)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define TMX_IRQ_DONE       (1u << 0)
