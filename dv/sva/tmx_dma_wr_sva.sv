@@ -1,0 +1,203 @@
+// Checks on the DMA write path, bound into every test
+module tmx_dma_wr_sva #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    s_st_valid,
+    s_st_ready,
+    s_st_cmd,
+    s_out_valid,
+    s_out_ready,
+    s_out_bytes,
+    s_out_last,
+    quiet
+);
+
+  `include "tmx_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire m_axi_awvalid;
+  input wire m_axi_awready;
+  input wire [3:0] m_axi_awid;
+  input wire [39:0] m_axi_awaddr;
+  input wire [7:0] m_axi_awlen;
+  input wire [2:0] m_axi_awsize;
+  input wire [1:0] m_axi_awburst;
+  input wire [3:0] m_axi_awcache;
+  input wire [2:0] m_axi_awprot;
+  input wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [511:0] m_axi_wdata;
+  input wire [63:0] m_axi_wstrb;
+  input wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  input wire m_axi_bready;
+  input wire [3:0] m_axi_bid;
+  input wire s_st_valid;
+  input wire s_st_ready;
+  input wire [SCMD_W-1:0] s_st_cmd;
+  input wire s_out_valid;
+  input wire s_out_ready;
+  input wire [6:0] s_out_bytes;
+  input wire s_out_last;
+  input wire quiet;
+
+  localparam integer MAX_WRITES = 4;
+
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire w_take = m_axi_wvalid && m_axi_wready;
+  wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE);
+  wire cmd_take = s_st_valid && s_st_ready;
+  wire out_take = s_out_valid && s_out_ready;
+
+  // Bursts between address and response, and the beats each one owes
+  int unsigned aw_count;
+  int unsigned b_count;
+  int unsigned w_bursts;
+  int unsigned w_beat;
+  bit [7:0] len_fifo[0:15];
+
+  // Store commands and the bytes of the row being received
+  bit [LBYTES_W-1:0] cmd_bytes[$];
+  bit [LROWS_W-1:0] cmd_rows[$];
+  int unsigned row_bytes;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      aw_count <= 0;
+      b_count <= 0;
+      w_bursts <= 0;
+      w_beat <= 0;
+      row_bytes <= 0;
+      cmd_bytes.delete();
+      cmd_rows.delete();
+    end else begin
+      if (aw_take) begin
+        len_fifo[aw_count[3:0]] <= m_axi_awlen;
+        aw_count <= aw_count + 1;
+      end
+      if (b_take) begin
+        b_count <= b_count + 1;
+      end
+      if (w_take) begin
+        if (m_axi_wlast) begin
+          w_bursts <= w_bursts + 1;
+          w_beat   <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (cmd_take) begin
+        cmd_bytes.push_back(s_st_cmd[S_BYTES+:LBYTES_W]);
+        cmd_rows.push_back(s_st_cmd[S_ROWS+:LROWS_W]);
+      end
+      if (out_take && cmd_bytes.size() != 0) begin
+        if (s_out_last) begin
+          row_bytes <= 0;
+          if (cmd_rows[0] == 1) begin
+            void'(cmd_bytes.pop_front());
+            void'(cmd_rows.pop_front());
+          end else begin
+            cmd_rows[0] = cmd_rows[0] - 1'b1;
+          end
+        end else begin
+          row_bytes <= row_bytes + s_out_bytes;
+        end
+      end
+    end
+  end
+
+  wire [7:0] w_len = len_fifo[w_bursts[3:0]];
+  wire in_flight_ok = (aw_count - b_count) <= MAX_WRITES;
+
+  // Address channel
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awaddr, m_axi_awlen, m_axi_awid, m_axi_awsize, m_axi_awburst,
+               m_axi_awcache, m_axi_awprot}
+  ));
+
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awid == AXI_ID_STORE && m_axi_awsize == 3'd6 &&
+      m_axi_awburst == 2'b01 && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 &&
+      m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen <= 8'd15);
+
+  a_aw_no_4k_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:6]} + {1'b0, m_axi_awlen[5:0]}) <= 7'd63);
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) in_flight_ok);
+
+  // Write data channel
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_axi_wvalid |-> w_bursts < aw_count);
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_axi_wvalid |-> m_axi_wlast == (w_beat == w_len));
+
+  // Responses come only for bursts whose data has been sent
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) b_take |-> b_count < w_bursts);
+
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    quiet |-> !m_axi_awvalid && !m_axi_wvalid && aw_count == b_count);
+
+  // Ports closed in reset
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !s_st_ready && !s_out_ready);
+
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
+
+  // Output rows as tmx_post promises them
+  a_out_beat_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    s_out_valid |-> s_out_bytes != 0 && s_out_bytes <= 7'd64 && (s_out_last || s_out_bytes == 7'd64));
+
+  a_out_row_length :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_take && s_out_last && cmd_bytes.size() != 0 |->
+      row_bytes + s_out_bytes == cmd_bytes[0]);
+
+endmodule
+
+bind tmx_dma_wr tmx_dma_wr_sva #(
+    .LANES (LANES),
+    .SPM_KB(SPM_KB)
+) u_sva (.*);

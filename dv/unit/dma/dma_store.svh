@@ -1,0 +1,348 @@
+// Store side of the DMA unit testbench: block generator, command and row
+// drivers, the tmx_cmd side of the error drain, and the memory check.
+
+class st_block;
+  int seq;
+  bit [3:0] job;
+  addr_t address;
+  int rows;
+  int bytes;
+  int unsigned stride;
+  bit [7:0] payload[];
+  bit done;
+  bit stopped;
+
+  function addr_t row_address(int row);
+    return address + addr_t'(row) * stride;
+  endfunction
+endclass
+
+class dma_store;
+  virtual tb_dma_if vif;
+  dma_mem mem;
+  int scmd_width;
+
+  st_block blocks[$];
+  int cmd_index;
+  int data_index;
+  int data_row;
+  int data_byte;
+
+  // Job bookkeeping as tmx_cmd keeps it
+  int oldest_seq;
+  int next_seq;
+  bit draining;
+  int drain_seq;
+  int flushes;
+  int max_in_flight = 4;
+
+  // Knobs
+  int cmd_valid_pct = 60;
+  int out_valid_pct = 70;
+  int row_period = 0;
+  longint row_offer_cycle;
+
+  // Results
+  int errors;
+  int dones;
+  longint cycle;
+  longint first_beat_cycle;
+  longint last_row_cycle;
+  longint first_row_cycle = -1;
+  int rows_taken;
+  int error_reports;
+  int expected_error_job = -1;
+  int expected_error_code = -1;
+  longint stall_cycles;
+
+  function new(virtual tb_dma_if vif, dma_mem mem, int scmd_width);
+    this.vif = vif;
+    this.mem = mem;
+    this.scmd_width = scmd_width;
+    first_beat_cycle = -1;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    $display("[%0d] store: ERROR %s", cycle, text);
+  endfunction
+
+  function bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // One block of rows, payload random
+  function st_block add_block(int seq, addr_t address, int rows, int bytes, int unsigned stride);
+    st_block block = new;
+    block.seq = seq;
+    block.job = seq[3:0];
+    block.address = address;
+    block.rows = rows;
+    block.bytes = bytes;
+    block.stride = stride;
+    block.payload = new[rows * bytes];
+    foreach (block.payload[i]) block.payload[i] = 8'($urandom);
+    blocks.push_back(block);
+    if (seq >= next_seq) next_seq = seq + 1;
+    return block;
+  endfunction
+
+  function bit job_stopped(int seq);
+    return draining && seq >= drain_seq;
+  endfunction
+
+  function int age(int seq);
+    return seq - oldest_seq;
+  endfunction
+
+  function bit [127:0] command(st_block block);
+    bit [127:0] value = 0;
+    value[3:0] = block.job;
+    value[4+:40] = block.address;
+    value[44+:9] = 9'(block.rows);
+    value[53+:12] = 12'(block.bytes);
+    value[65+:32] = block.stride;
+    return value;
+  endfunction
+
+  function void drive_idle();
+    vif.st_valid <= 0;
+    vif.st_cmd <= 0;
+    vif.out_valid <= 0;
+    vif.out_data <= 0;
+    vif.out_bytes <= 0;
+    vif.out_last <= 0;
+    vif.drain_active <= 0;
+    vif.drain_job <= 0;
+    vif.oldest_job <= 0;
+    vif.flush <= 0;
+  endfunction
+
+  // Drop everything in flight, as a flush or reset does to tmx_seq and tmx_post
+  function void abandon();
+    for (int i = cmd_index; i < blocks.size(); i++) blocks[i].stopped = 1;
+    for (int i = data_index; i < blocks.size(); i++) blocks[i].stopped = 1;
+    foreach (blocks[i]) if (!blocks[i].done) blocks[i].stopped = 1;
+    cmd_index  = blocks.size();
+    data_index = blocks.size();
+    data_row   = 0;
+    data_byte  = 0;
+    draining   = 0;
+  endfunction
+
+  function void retire();
+    while (oldest_seq < next_seq) begin
+      bit open = 0;
+      bit any = 0;
+      foreach (blocks[i]) begin
+        if (blocks[i].seq == oldest_seq && !blocks[i].stopped) begin
+          any = 1;
+          if (!blocks[i].done) open = 1;
+        end
+      end
+      if (open || !any || job_stopped(oldest_seq)) break;
+      oldest_seq++;
+    end
+  endfunction
+
+  task run();
+    drive_idle();
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      if (!vif.rst_n) begin
+        drive_idle();
+        continue;
+      end
+      sample ();
+      drive();
+    end
+  endtask
+
+  function void sample ();
+    // Store command taken
+    if (vif.st_valid && vif.st_ready) cmd_index++;
+
+    // Row beat taken
+    if (vif.out_valid && vif.out_ready) begin
+      st_block block = blocks[data_index];
+      int count = vif.out_bytes;
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+      data_byte += count;
+      if (vif.out_last) begin
+        data_byte = 0;
+        data_row++;
+        rows_taken++;
+        last_row_cycle = cycle;
+        if (first_row_cycle < 0) first_row_cycle = cycle;
+        if (data_row == block.rows) begin
+          data_row = 0;
+          data_index++;
+        end
+      end
+    end
+    if (vif.out_valid && !vif.out_ready) stall_cycles++;
+
+    // Block stored
+    if (vif.st_done_valid) begin
+      int found = -1;
+      foreach (blocks[i]) begin
+        if (found < 0 && !blocks[i].done && !blocks[i].stopped && !job_stopped(blocks[i].seq))
+          found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("m_st_done for job %0d with no block pending", vif.st_done_job));
+      end else if (blocks[found].job != vif.st_done_job) begin
+        fail($sformatf(
+             "m_st_done job %0d, expected %0d (block at %h)",
+             vif.st_done_job,
+             blocks[found].job,
+             blocks[found].address
+             ));
+      end else if (found >= cmd_index) begin
+        fail("m_st_done before the block's command was sent");
+      end else begin
+        blocks[found].done = 1;
+        dones++;
+      end
+    end
+
+    // Error report, answered with a drain as tmx_cmd would
+    if (vif.err_valid) begin
+      error_reports++;
+      if (vif.err_job != 4'(expected_error_job))
+        fail($sformatf("error for job %0d, expected job %0d", vif.err_job, expected_error_job));
+      if (vif.err_code != 4'(expected_error_code))
+        fail($sformatf("error code %0d, expected %0d", vif.err_code, expected_error_code));
+      if (mem.write_error_addr.size() == 0 || mem.write_error_addr[0] != vif.err_addr)
+        fail($sformatf("error address %h does not match the failed burst", vif.err_addr));
+      if (!draining) begin
+        draining  = 1;
+        drain_seq = oldest_seq + ((int'(vif.err_job) - oldest_seq) & 15);
+      end
+    end
+
+    retire();
+  endfunction
+
+  function void drive();
+    bit quiet_now = vif.quiet;
+    vif.flush <= 0;
+
+    // Drain end: older jobs retired and nothing left on the bus
+    if (draining && oldest_seq >= drain_seq && quiet_now && !vif.flush) begin
+      vif.flush <= 1;
+      flushes++;
+      abandon();
+      oldest_seq = drain_seq;
+      vif.st_valid <= 0;
+      vif.out_valid <= 0;
+      vif.drain_active <= 0;
+      vif.oldest_job <= 4'(oldest_seq);
+      return;
+    end
+    vif.drain_active <= draining;
+    vif.drain_job <= 4'(drain_seq);
+    vif.oldest_job <= 4'(oldest_seq);
+
+    // Store commands, at most four jobs in flight
+    if (!(vif.st_valid && !vif.st_ready)) begin
+      if (cmd_index < blocks.size() && age(
+              blocks[cmd_index].seq
+          ) < max_in_flight && chance(
+              cmd_valid_pct
+          )) begin
+        vif.st_valid <= 1;
+        vif.st_cmd   <= command(blocks[cmd_index]);
+      end else begin
+        vif.st_valid <= 0;
+      end
+    end
+
+    // Output rows, in block order
+    if (!(vif.out_valid && !vif.out_ready)) begin
+      bit offer = 0;
+      if (data_index < blocks.size() && age(blocks[data_index].seq) < max_in_flight) begin
+        if (row_period > 0) offer = (data_byte != 0) || (cycle >= row_offer_cycle);
+        else offer = chance(out_valid_pct);
+      end
+      if (offer) begin
+        st_block block = blocks[data_index];
+        int left = block.bytes - data_byte;
+        int count = (left > 64) ? 64 : left;
+        bit [511:0] beat = 0;
+        if (row_period > 0 && data_byte == 0)
+          row_offer_cycle = (row_offer_cycle == 0) ? cycle + row_period : row_offer_cycle + row_period;
+        for (int b = 0; b < count; b++)
+        beat[8*b+:8] = block.payload[data_row*block.bytes+data_byte+b];
+        // Bytes past the valid count are junk on purpose
+        for (int b = count; b < 64; b++) beat[8*b+:8] = 8'($urandom);
+        vif.out_valid <= 1;
+        vif.out_data  <= beat;
+        vif.out_bytes <= 7'(count);
+        vif.out_last  <= (left <= 64);
+      end else begin
+        vif.out_valid <= 0;
+      end
+    end
+  endfunction
+
+  function bit all_done();
+    foreach (blocks[i]) if (!blocks[i].done && !blocks[i].stopped) return 0;
+    return 1;
+  endfunction
+
+  // Every byte of a finished block written once with its value, a stopped
+  // block's bytes at most once and only with its value, nothing else touched.
+  function void check_memory();
+    bit owned[addr_t];
+    int checked = 0;
+    foreach (blocks[i]) begin
+      st_block block = blocks[i];
+      for (int r = 0; r < block.rows; r++) begin
+        addr_t row = block.row_address(r);
+        for (int b = 0; b < block.bytes; b++) begin
+          addr_t address = row + addr_t'(b);
+          bit [7:0] value = block.payload[r*block.bytes+b];
+          int count = mem.writes.exists(address) ? mem.writes[address] : 0;
+          owned[address] = 1;
+          if (block.done && count != 1) begin
+            if (checked < 8)
+              fail($sformatf(
+                   "job %0d row %0d byte %0d at %h written %0d times",
+                   block.job,
+                   r,
+                   b,
+                   address,
+                   count
+                   ));
+            checked++;
+          end else if (!block.done && count > 1) begin
+            if (checked < 8)
+              fail($sformatf("stopped job byte at %h written %0d times", address, count));
+            checked++;
+          end else if (count != 0 && mem.data[address] != value) begin
+            if (checked < 8)
+              fail($sformatf(
+                   "job %0d row %0d byte %0d at %h is %h, expected %h",
+                   block.job,
+                   r,
+                   b,
+                   address,
+                   mem.data[address],
+                   value
+                   ));
+            checked++;
+          end
+        end
+      end
+    end
+    foreach (mem.writes[address]) begin
+      if (!owned.exists(address)) begin
+        if (checked < 8) fail($sformatf("byte at %h written outside every row", address));
+        checked++;
+      end
+    end
+    if (checked > 8) fail($sformatf("%0d byte mismatches in all", checked));
+  endfunction
+endclass

@@ -1,0 +1,218 @@
+// Store tests shared by the write-path and whole-unit benches
+
+class store_tests;
+  virtual tb_dma_if vif;
+  dma_mem mem;
+  dma_store store;
+  int region;
+  longint watchdog = 400000;
+  int failures;
+
+  function new(virtual tb_dma_if vif, dma_mem mem, dma_store store);
+    this.vif   = vif;
+    this.mem   = mem;
+    this.store = store;
+  endfunction
+
+  // Each block gets its own 4 MB region, some of them above 4 GB
+  function addr_t region_base();
+    addr_t base = addr_t'(region) << 22;
+    region++;
+    if (region % 3 == 0) base[39:32] = 8'($urandom_range(255, 1));
+    return base;
+  endfunction
+
+  function void random_block(int seq);
+    int kind = $urandom_range(9);
+    int bytes;
+    int rows;
+    int unsigned stride;
+    addr_t address = region_base();
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2: bytes = $urandom_range(64, 1);
+      3, 4, 5, 6: bytes = $urandom_range(600, 65);
+      7, 8: bytes = $urandom_range(1100, 500);
+      default: bytes = $urandom_range(4095, 1000);
+    endcase
+    rows = (bytes > 1000) ? $urandom_range(6, 1) : $urandom_range(40, 1);
+    if (bytes <= 64 && $urandom_range(3) == 0) rows = $urandom_range(256, 100);
+    case (kind)
+      0, 1, 2: stride = bytes;
+      3, 4: stride = bytes + $urandom_range(64, 1);
+      default: stride = bytes + $urandom_range(3000, 65);
+    endcase
+    if ($urandom_range(3) == 0) address += 4096 - $urandom_range(bytes + 64, 1);
+    else address += $urandom_range(4095);
+    void'(store.add_block(seq, address, rows, bytes, stride));
+  endfunction
+
+  function void random_jobs(int first_seq, int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      int count = $urandom_range(3, 1);
+      for (int b = 0; b < count; b++) random_block(first_seq + j);
+    end
+  endfunction
+
+  function void directed_jobs(int first_seq);
+    addr_t base;
+    // Aligned rows of 512 bytes, 8 beats each
+    base = region_base();
+    void'(store.add_block(first_seq, base, 16, 512, 1024));
+    // Contiguous rows that merge into 16-beat bursts across a 4 KB line
+    base = region_base() + 4096 - 200;
+    void'(store.add_block(first_seq, base, 32, 100, 100));
+    // Unaligned starts and ends, rows 40 bytes apart share beats
+    base = region_base() + 13;
+    void'(store.add_block(first_seq + 1, base, 64, 24, 40));
+    // Single bytes
+    base = region_base() + 63;
+    void'(store.add_block(first_seq + 1, base, 5, 1, 64));
+    // Longest row, across several 4 KB lines
+    base = region_base() + 4000;
+    void'(store.add_block(first_seq + 2, base, 3, 4095, 8192));
+    // Row that ends exactly on a 4 KB line
+    base = region_base() + 4096 - 640;
+    void'(store.add_block(first_seq + 2, base, 2, 640, 4096));
+    // A full 256-row block of 4-byte rows
+    base = region_base() + 7;
+    void'(store.add_block(first_seq + 3, base, 256, 4, 4));
+    // Beat-sized rows one gap beat apart
+    base = region_base();
+    void'(store.add_block(first_seq + 4, base, 20, 64, 128));
+    // Rows that fill a beat exactly after an unaligned start
+    base = region_base() + 32;
+    void'(store.add_block(first_seq + 4, base, 12, 96, 96));
+  endfunction
+
+  task wait_cycles(int count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  task reset_dut(int cycles);
+    vif.rst_n <= 0;
+    wait_cycles(cycles);
+    vif.rst_n <= 1;
+  endtask
+
+  // Wait for every block to finish or be dropped, then for the bus to settle
+  task wait_done(string what);
+    longint start = store.cycle;
+    while (!(store.all_done() && vif.quiet && !store.draining)) begin
+      @(posedge vif.clk);
+      if (store.cycle - start > watchdog) begin
+        store.fail($sformatf("%s: watchdog after %0d cycles", what, watchdog));
+        return;
+      end
+    end
+    wait_cycles(4);
+  endtask
+
+  task finish_checks(string what);
+    store.check_memory();
+    if (mem.violations != 0) store.fail($sformatf("%0d AXI violations", mem.violations));
+  endtask
+
+  // Tests
+  task test_directed();
+    directed_jobs(0);
+    wait_done("directed");
+    finish_checks("directed");
+  endtask
+
+  task test_random(int jobs);
+    random_jobs(0, jobs);
+    wait_done("random");
+    finish_checks("random");
+  endtask
+
+  // SLVERR or DECERR on a burst in the middle of one job
+  task test_error(bit [1:0] resp);
+    st_block victim;
+    int victim_seq = 2;
+    random_jobs(0, 6);
+    foreach (store.blocks[i]) begin
+      if (store.blocks[i].seq == victim_seq && victim == null) victim = store.blocks[i];
+    end
+    mem.add_fault(victim.row_address(victim.rows / 2), victim.row_address(victim.rows / 2
+                  ) + addr_t'(victim.bytes) - 1, resp, 1);
+    store.expected_error_job  = victim_seq;
+    store.expected_error_code = (resp == 2'b11) ? 7 : 6;
+    wait_done("error drain");
+    if (store.error_reports != 1) store.fail($sformatf("%0d error reports", store.error_reports));
+    if (store.flushes != 1) store.fail("no flush after the drain");
+    foreach (store.blocks[i]) begin
+      if (store.blocks[i].seq < victim_seq && !store.blocks[i].done)
+        store.fail($sformatf("older job %0d block not stored", store.blocks[i].seq));
+      if (store.blocks[i].seq >= victim_seq && store.blocks[i].done &&
+          store.blocks[i].seq != victim_seq)
+        store.fail($sformatf("later job %0d reported done", store.blocks[i].seq));
+    end
+
+    // A clean job after the flush, in fresh memory
+    store.expected_error_job = -1;
+    random_jobs(victim_seq, 1);
+    wait_done("clean job after flush");
+    finish_checks("error");
+  endtask
+
+  // Drain of every job in flight at a random point, as an abort
+  task test_abort();
+    random_jobs(0, 8);
+    wait_cycles($urandom_range(3000, 300));
+    store.draining  = 1;
+    store.drain_seq = store.oldest_seq;
+    wait_done("abort drain");
+    if (store.flushes != 1) store.fail("no flush after the abort");
+    random_jobs(store.oldest_seq, 2);
+    wait_done("jobs after abort");
+    finish_checks("abort");
+  endtask
+
+  // Reset in mid-traffic, then a job whose command is offered in the first
+  // cycle after reset
+  task test_reset();
+    random_jobs(0, 6);
+    wait_cycles($urandom_range(2500, 500));
+    vif.rst_n <= 0;
+    store.abandon();
+    wait_cycles(3);
+    // Memory contents stay, so forget what the first jobs wrote
+    mem.writes.delete();
+    foreach (store.blocks[i]) store.blocks[i].payload = new[0];
+    store.blocks.delete();
+    store.cmd_index = 0;
+    store.data_index = 0;
+    store.oldest_seq = 0;
+    store.next_seq = 0;
+    store.cmd_valid_pct = 100;
+    random_jobs(0, 2);
+    vif.rst_n <= 1;
+    wait_done("after reset");
+    finish_checks("reset");
+  endtask
+
+  // One 512-byte row every 16 cycles with a 48-cycle write response and W at
+  // three beats in four
+  task test_rate(int rows);
+    addr_t base = region_base();
+    real   per_row;
+    mem.throttle = 1;
+    mem.write_latency_max = 48;
+    mem.aw_ready_pct = 100;
+    store.row_period = 16;
+    store.cmd_valid_pct = 100;
+    for (int b = 0; b < rows / 128; b++)
+      void'(store.add_block(b / 2, base + addr_t'(b) * 128 * 1024, 128, 512, 1024));
+    wait_done("rate");
+    // Rows are offered on a fixed 16-cycle grid, so a path that keeps up ends
+    // at most one row period behind it
+    per_row = real'(store.last_row_cycle - store.first_row_cycle) / real'(store.rows_taken - 1);
+    $display("rate: %0d rows, %0.3f cycles per row, %0d stall cycles", store.rows_taken, per_row,
+             store.stall_cycles);
+    if (per_row > 16.0 + 16.0 / real'(store.rows_taken - 1))
+      store.fail($sformatf("store path takes %0.3f cycles per row", per_row));
+    finish_checks("rate");
+  endtask
+endclass

@@ -1,0 +1,100 @@
+// Signals of the DMA unit as the testbench sees them
+interface tb_dma_if #(
+    parameter integer SCMD_W  = 97,
+    parameter integer LCMD_W  = 101,
+    parameter integer BLK_W   = 7,
+    parameter integer SLICE_W = 3,
+    parameter integer PARAM_W = 128
+) (
+    input logic clk
+);
+  logic rst_n;
+  logic flush;
+
+  // AXI4 master
+  logic awvalid;
+  logic awready;
+  logic [3:0] awid;
+  logic [39:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [511:0] wdata;
+  logic [63:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [3:0] arid;
+  logic [39:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic rvalid;
+  logic rready;
+  logic [3:0] rid;
+  logic [511:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  // Descriptor reads
+  logic dsc_valid;
+  logic dsc_ready;
+  logic [39:0] dsc_addr;
+  logic dsc_rsp_valid;
+  logic [511:0] dsc_rsp_data;
+  logic [1:0] dsc_rsp_resp;
+
+  // Loads
+  logic ld_valid;
+  logic ld_ready;
+  logic [LCMD_W-1:0] ld_cmd;
+  logic bdone_valid;
+  logic bdone_half;
+  logic agrp_valid;
+  logic agrp_half;
+  logic pdone_valid;
+  logic pdone_par;
+  logic [1:0] spw_valid;
+  logic [1:0] spw_ready;
+  logic [1:0] spw_half;
+  logic [1:0] spw_opb;
+  logic [2*BLK_W-1:0] spw_row;
+  logic [2*SLICE_W-1:0] spw_slice;
+  logic [511:0] spw_data;
+  logic prm_valid;
+  logic prm_par;
+  logic [BLK_W-1:0] prm_col;
+  logic [PARAM_W-1:0] prm_data;
+
+  // Stores
+  logic st_valid;
+  logic st_ready;
+  logic [SCMD_W-1:0] st_cmd;
+  logic st_done_valid;
+  logic [3:0] st_done_job;
+  logic out_valid;
+  logic out_ready;
+  logic [511:0] out_data;
+  logic [6:0] out_bytes;
+  logic out_last;
+
+  // Errors and drain
+  logic err_valid;
+  logic [3:0] err_code;
+  logic [3:0] err_job;
+  logic [39:0] err_addr;
+  logic drain_active;
+  logic [3:0] drain_job;
+  logic [3:0] oldest_job;
+  logic quiet;
+endinterface

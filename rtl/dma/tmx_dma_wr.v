@@ -1,0 +1,444 @@
+// DMA write path. Store commands queue on their own FIFO, the packer turns
+// output rows into aligned beats and burst descriptors, and a burst's address
+// is issued only once all of its beats sit in the beat buffer, so W never waits
+// on tmx_post. At most four bursts are in flight and their write responses
+// come back in order on the store ID, which gives the block done and errors.
+module tmx_dma_wr #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    s_st_valid,
+    s_st_ready,
+    s_st_cmd,
+    m_st_done_valid,
+    m_st_done_job,
+    s_out_valid,
+    s_out_ready,
+    s_out_data,
+    s_out_bytes,
+    s_out_last,
+    m_err_valid,
+    m_err_code,
+    m_err_job,
+    m_err_addr,
+    drain_active,
+    drain_job,
+    oldest_job,
+    quiet
+);
+
+  `include "tmx_defs.vh"
+
+  localparam integer BEAT_AW = AXI_AW - 6;
+  localparam integer B_ADDR = 0;
+  localparam integer B_LEN = B_ADDR + BEAT_AW;
+  localparam integer B_JOB = B_LEN + 4;
+  localparam integer B_LAST = B_JOB + JOB_W;
+  localparam integer BURST_W = B_LAST + 1;
+
+  localparam integer CMD_DEPTH = 4;
+  localparam integer BEAT_DEPTH = 32;
+  localparam integer BURST_DEPTH = 8;
+  localparam integer MAX_WRITES = 4;
+  localparam integer SLOT_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [3:0] m_axi_awid;
+  output wire [39:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [511:0] m_axi_wdata;
+  output wire [63:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [3:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+
+  input wire s_st_valid;
+  output wire s_st_ready;
+  input wire [SCMD_W-1:0] s_st_cmd;
+  output wire m_st_done_valid;
+  output wire [JOB_W-1:0] m_st_done_job;
+
+  input wire s_out_valid;
+  output wire s_out_ready;
+  input wire [511:0] s_out_data;
+  input wire [6:0] s_out_bytes;
+  input wire s_out_last;
+
+  output wire m_err_valid;
+  output wire [ERR_W-1:0] m_err_code;
+  output wire [JOB_W-1:0] m_err_job;
+  output wire [39:0] m_err_addr;
+
+  input wire drain_active;
+  input wire [JOB_W-1:0] drain_job;
+  input wire [JOB_W-1:0] oldest_job;
+  output wire quiet;
+
+  // Jobs from the drained one on, ordered from the oldest job in flight
+  function automatic is_dropped;
+    input active;
+    input [JOB_W-1:0] job;
+    input [JOB_W-1:0] first;
+    input [JOB_W-1:0] oldest;
+    reg [JOB_W-1:0] job_age;
+    reg [JOB_W-1:0] first_age;
+    begin
+      job_age = job - oldest;
+      first_age = first - oldest;
+      is_dropped = active && (job_age >= first_age);
+    end
+  endfunction
+
+  // Ports stay closed during reset and in the first cycle after it
+  reg alive_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alive_reg <= 1'b0;
+    end else begin
+      alive_reg <= 1'b1;
+    end
+  end
+
+  // Store command queue
+  wire              cmd_in_ready;
+  wire              cmd_valid;
+  wire              cmd_ready;
+  wire [SCMD_W-1:0] cmd_data;
+  wire [       2:0] unused_cmd_count;
+
+  assign s_st_ready = rst_n && alive_reg && cmd_in_ready && !flush;
+
+  tmx_fifo #(
+      .WIDTH(SCMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(s_st_valid && alive_reg),
+      .s_ready(cmd_in_ready),
+      .s_data (s_st_cmd),
+      .m_valid(cmd_valid),
+      .m_ready(cmd_ready),
+      .m_data (cmd_data),
+      .count  (unused_cmd_count)
+  );
+
+  // Packer
+  wire               out_ready;
+  wire               beat_in_valid;
+  wire               beat_in_ready;
+  wire [ AXI_DW-1:0] beat_in_data;
+  wire [ AXI_SW-1:0] beat_in_strb;
+  wire               burst_in_valid;
+  wire               burst_in_ready;
+  wire [BURST_W-1:0] burst_in;
+
+  assign s_out_ready = rst_n && alive_reg && out_ready;
+
+  tmx_dma_wr_pack #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .s_cmd_valid  (cmd_valid),
+      .s_cmd_ready  (cmd_ready),
+      .s_cmd        (cmd_data),
+      .s_out_valid  (s_out_valid && alive_reg),
+      .s_out_ready  (out_ready),
+      .s_out_data   (s_out_data),
+      .s_out_bytes  (s_out_bytes),
+      .s_out_last   (s_out_last),
+      .m_beat_valid (beat_in_valid),
+      .m_beat_ready (beat_in_ready),
+      .m_beat_data  (beat_in_data),
+      .m_beat_strb  (beat_in_strb),
+      .m_burst_valid(burst_in_valid),
+      .m_burst_ready(burst_in_ready),
+      .m_burst      (burst_in),
+      .drain_active (drain_active),
+      .drain_job    (drain_job),
+      .oldest_job   (oldest_job)
+  );
+
+  // Beat buffer
+  wire                     beat_valid;
+  wire                     beat_pop;
+  wire [AXI_DW+AXI_SW-1:0] beat_head;
+  wire [              5:0] unused_beat_count;
+
+  tmx_fifo #(
+      .WIDTH(AXI_DW + AXI_SW),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(beat_in_valid),
+      .s_ready(beat_in_ready),
+      .s_data ({beat_in_strb, beat_in_data}),
+      .m_valid(beat_valid),
+      .m_ready(beat_pop),
+      .m_data (beat_head),
+      .count  (unused_beat_count)
+  );
+
+  // Closed bursts waiting for an address slot
+  wire               burst_valid;
+  wire               burst_pop;
+  wire [BURST_W-1:0] burst_head;
+  wire [        3:0] unused_burst_count;
+
+  tmx_fifo #(
+      .WIDTH(BURST_W),
+      .DEPTH(BURST_DEPTH)
+  ) u_burst_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(burst_in_valid),
+      .s_ready(burst_in_ready),
+      .s_data (burst_in),
+      .m_valid(burst_valid),
+      .m_ready(burst_pop),
+      .m_data (burst_head),
+      .count  (unused_burst_count)
+  );
+
+  wire burst_drop = is_dropped(drain_active, burst_head[B_JOB+:JOB_W], drain_job, oldest_job);
+
+  // Bursts in flight, from address issue to write response
+  reg [BEAT_AW-1:0] slot_addr_reg[0:MAX_WRITES-1];
+  reg [3:0] slot_len_reg[0:MAX_WRITES-1];
+  reg [JOB_W-1:0] slot_job_reg[0:MAX_WRITES-1];
+  reg [MAX_WRITES-1:0] slot_last_reg;
+  reg [SLOT_W:0] issue_ptr_reg;
+  reg [SLOT_W:0] data_ptr_reg;
+  reg [SLOT_W:0] resp_ptr_reg;
+
+  wire [SLOT_W:0] in_flight = issue_ptr_reg - resp_ptr_reg;
+  wire data_owed = (data_ptr_reg != issue_ptr_reg);
+
+  // Address channel
+  reg aw_valid_reg;
+  reg [BEAT_AW-1:0] aw_addr_reg;
+  reg [3:0] aw_len_reg;
+  reg [JOB_W-1:0] aw_job_reg;
+  reg aw_last_reg;
+
+  wire aw_take = aw_valid_reg && m_axi_awready;
+  wire [SLOT_W:0] committed = in_flight + {{SLOT_W{1'b0}}, aw_valid_reg};
+  wire aw_room = (committed < MAX_WRITES[SLOT_W:0]);
+  wire                 aw_load = alive_reg && burst_valid && !burst_drop &&
+                                 (!aw_valid_reg || m_axi_awready) && aw_room;
+
+  // A dropped burst never got an address, so its beats leave the buffer
+  // unsent once every earlier burst has had its data.
+  reg [3:0] discard_beat_reg;
+  wire discard = burst_valid && burst_drop && !aw_valid_reg && !data_owed && beat_valid;
+  wire discard_done = discard && (discard_beat_reg == burst_head[B_LEN+:4]);
+
+  assign burst_pop = aw_load || discard_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      aw_valid_reg     <= 1'b0;
+      aw_addr_reg      <= {BEAT_AW{1'b0}};
+      aw_len_reg       <= 4'd0;
+      aw_job_reg       <= {JOB_W{1'b0}};
+      aw_last_reg      <= 1'b0;
+      discard_beat_reg <= 4'd0;
+    end else begin
+      if (aw_load) begin
+        aw_valid_reg <= 1'b1;
+        aw_addr_reg  <= burst_head[B_ADDR+:BEAT_AW];
+        aw_len_reg   <= burst_head[B_LEN+:4];
+        aw_job_reg   <= burst_head[B_JOB+:JOB_W];
+        aw_last_reg  <= burst_head[B_LAST];
+      end else if (aw_take) begin
+        aw_valid_reg <= 1'b0;
+      end
+      if (discard_done) begin
+        discard_beat_reg <= 4'd0;
+      end else if (discard) begin
+        discard_beat_reg <= discard_beat_reg + 4'd1;
+      end
+    end
+  end
+
+  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awid    = AXI_ID_STORE;
+  assign m_axi_awaddr  = {aw_addr_reg, 6'd0};
+  assign m_axi_awlen   = {4'd0, aw_len_reg};
+  assign m_axi_awsize  = 3'd6;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+
+  // Write data channel
+  wire [SLOT_W-1:0] data_slot = data_ptr_reg[SLOT_W-1:0];
+  wire data_drop = is_dropped(drain_active, slot_job_reg[data_slot], drain_job, oldest_job);
+
+  reg w_valid_reg;
+  reg [AXI_DW-1:0] w_data_reg;
+  reg [AXI_SW-1:0] w_strb_reg;
+  reg w_last_reg;
+  reg [3:0] w_beat_reg;
+
+  wire w_load = data_owed && beat_valid && (!w_valid_reg || m_axi_wready);
+  wire w_load_last = (w_beat_reg == slot_len_reg[data_slot]);
+
+  assign beat_pop = w_load || discard;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      w_valid_reg  <= 1'b0;
+      w_last_reg   <= 1'b0;
+      w_beat_reg   <= 4'd0;
+      data_ptr_reg <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      if (w_load) begin
+        w_valid_reg <= 1'b1;
+        w_last_reg  <= w_load_last;
+        if (w_load_last) begin
+          w_beat_reg   <= 4'd0;
+          data_ptr_reg <= data_ptr_reg + 1'b1;
+        end else begin
+          w_beat_reg <= w_beat_reg + 4'd1;
+        end
+      end else if (m_axi_wready) begin
+        w_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Strobes of a dropped job's beats are cleared as each beat is loaded, so
+  // the payload stays stable while the beat waits for wready.
+  always @(posedge clk) begin
+    if (w_load) begin
+      w_data_reg <= beat_head[AXI_DW-1:0];
+      w_strb_reg <= data_drop ? {AXI_SW{1'b0}} : beat_head[AXI_DW+:AXI_SW];
+    end
+  end
+
+  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wdata  = w_data_reg;
+  assign m_axi_wstrb  = w_strb_reg;
+  assign m_axi_wlast  = w_last_reg;
+
+  // Slot table
+  wire [SLOT_W-1:0] issue_slot = issue_ptr_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] resp_slot = resp_ptr_reg[SLOT_W-1:0];
+
+  always @(posedge clk) begin
+    if (aw_take) begin
+      slot_addr_reg[issue_slot] <= aw_addr_reg;
+      slot_len_reg[issue_slot]  <= aw_len_reg;
+      slot_job_reg[issue_slot]  <= aw_job_reg;
+    end
+  end
+
+  // Write responses
+  wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE) && (in_flight != 0);
+  wire [JOB_W-1:0] resp_job = slot_job_reg[resp_slot];
+  wire resp_drop = is_dropped(drain_active, resp_job, drain_job, oldest_job);
+  wire resp_error = m_axi_bresp[1];
+
+  reg [(1<<JOB_W)-1:0] job_failed_reg;
+  reg err_valid_reg;
+  reg [ERR_W-1:0] err_code_reg;
+  reg [JOB_W-1:0] err_job_reg;
+  reg [AXI_AW-1:0] err_addr_reg;
+  reg done_valid_reg;
+  reg [JOB_W-1:0] done_job_reg;
+
+  // Held high outside reset. A response on another ID, or with nothing in
+  // flight, is not ours and is ignored.
+  assign m_axi_bready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      issue_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
+      resp_ptr_reg   <= {(SLOT_W + 1) {1'b0}};
+      slot_last_reg  <= {MAX_WRITES{1'b0}};
+      job_failed_reg <= {(1 << JOB_W) {1'b0}};
+      err_valid_reg  <= 1'b0;
+      err_code_reg   <= ERR_NONE;
+      err_job_reg    <= {JOB_W{1'b0}};
+      err_addr_reg   <= {AXI_AW{1'b0}};
+      done_valid_reg <= 1'b0;
+      done_job_reg   <= {JOB_W{1'b0}};
+    end else begin
+      err_valid_reg  <= 1'b0;
+      done_valid_reg <= 1'b0;
+      if (aw_take) begin
+        issue_ptr_reg <= issue_ptr_reg + 1'b1;
+        slot_last_reg[issue_slot] <= aw_last_reg;
+      end
+      if (b_take) begin
+        resp_ptr_reg <= resp_ptr_reg + 1'b1;
+        if (resp_error) begin
+          job_failed_reg[resp_job] <= 1'b1;
+        end
+
+        // Only the first error of a job still running is reported
+        if (resp_error && !resp_drop && !job_failed_reg[resp_job]) begin
+          err_valid_reg <= 1'b1;
+          err_code_reg  <= (m_axi_bresp == AXI_RESP_DECERR) ? ERR_WR_DECERR : ERR_WR_SLVERR;
+          err_job_reg   <= resp_job;
+          err_addr_reg  <= {slot_addr_reg[resp_slot], 6'd0};
+        end
+        if (!resp_error && slot_last_reg[resp_slot] && !resp_drop && !job_failed_reg[resp_job]) begin
+          done_valid_reg <= 1'b1;
+          done_job_reg   <= resp_job;
+        end
+      end
+    end
+  end
+
+  assign m_err_valid     = err_valid_reg;
+  assign m_err_code      = err_code_reg;
+  assign m_err_job       = err_job_reg;
+  assign m_err_addr      = err_addr_reg;
+  assign m_st_done_valid = done_valid_reg;
+  assign m_st_done_job   = done_job_reg;
+
+  assign quiet           = !aw_valid_reg && !w_valid_reg && (in_flight == 0);
+
+endmodule
