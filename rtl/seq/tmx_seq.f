@@ -1,1 +1,3 @@
 tmx_seq.v
+tmx_seq_load.v
+tmx_seq_step.v

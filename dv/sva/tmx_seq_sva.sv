@@ -1,0 +1,326 @@
+// Sequencer checks, bound into every tmx_seq instance. The semaphore,
+// ping-pong, spacing and drain properties are single clocked expressions over
+// the shadow state below, so that a formal run can take them as they are.
+module tmx_seq_sva #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    s_job_valid,
+    s_job_ready,
+    s_job_data,
+    m_done_valid,
+    m_done_job,
+    m_ld_valid,
+    m_ld_ready,
+    m_ld_cmd,
+    s_ld_bdone_valid,
+    s_ld_bdone_half,
+    s_ld_agrp_valid,
+    s_ld_agrp_half,
+    s_ld_pdone_valid,
+    s_ld_pdone_par,
+    m_st_valid,
+    m_st_ready,
+    m_st_cmd,
+    s_st_done_valid,
+    s_st_done_job,
+    m_step_valid,
+    m_step_half,
+    m_step_aload,
+    m_step_k,
+    m_step_tag,
+    m_blk_valid,
+    m_blk_par,
+    m_blk_info,
+    s_drain_free,
+    s_prm_free_valid,
+    s_prm_free_par,
+    stall_load,
+    stall_drain,
+    seq_idle,
+    release_valid,
+    release_half
+);
+
+  `include "tmx_defs.vh"
+
+  localparam integer MIN_GAP = 8;
+  localparam integer GROUP_W = SUB_W + 1;
+  localparam integer ORDER_DEPTH = 8;
+
+  input logic clk;
+  input logic rst_n;
+  input logic flush;
+  input logic s_job_valid;
+  input logic s_job_ready;
+  input logic [JOBD_W-1:0] s_job_data;
+  input logic m_done_valid;
+  input logic [JOB_W-1:0] m_done_job;
+  input logic m_ld_valid;
+  input logic m_ld_ready;
+  input logic [LCMD_W-1:0] m_ld_cmd;
+  input logic s_ld_bdone_valid;
+  input logic s_ld_bdone_half;
+  input logic s_ld_agrp_valid;
+  input logic s_ld_agrp_half;
+  input logic s_ld_pdone_valid;
+  input logic s_ld_pdone_par;
+  input logic m_st_valid;
+  input logic m_st_ready;
+  input logic [SCMD_W-1:0] m_st_cmd;
+  input logic s_st_done_valid;
+  input logic [JOB_W-1:0] s_st_done_job;
+  input logic m_step_valid;
+  input logic m_step_half;
+  input logic m_step_aload;
+  input logic [SLICE_W-1:0] m_step_k;
+  input logic [TAG_W-1:0] m_step_tag;
+  input logic m_blk_valid;
+  input logic m_blk_par;
+  input logic [PJOB_W-1:0] m_blk_info;
+  input logic [SUB-1:0] s_drain_free;
+  input logic s_prm_free_valid;
+  input logic s_prm_free_par;
+  input logic stall_load;
+  input logic stall_drain;
+  input logic seq_idle;
+  input logic release_valid;
+  input logic release_half;
+
+  wire live = rst_n && !flush;
+
+  wire [LK_W-1:0] ld_kind = m_ld_cmd[L_KIND+:LK_W];
+  wire ld_half = m_ld_cmd[L_HALF];
+  wire ld_take = m_ld_valid && m_ld_ready;
+  wire ld_tile_a = m_ld_valid && (ld_kind == LD_A);
+  wire ld_tile_b = m_ld_valid && (ld_kind == LD_B);
+  wire ld_param = m_ld_valid && (ld_kind == LD_PARAM);
+
+  wire [SUB_W-1:0] step_ti = m_step_tag[T_TI+:SUB_W];
+  wire [SUB_W-1:0] step_tj = m_step_tag[T_TJ+:SUB_W];
+  wire step_par = m_step_tag[T_PAR];
+  wire step_final = m_step_tag[T_FINAL];
+
+  // Shadow state, built from the port events only
+  logic [1:0] a_sent_sh;
+  logic [1:0] b_sent_sh;
+  logic [1:0] b_done_sh;
+  logic [GROUP_W-1:0] a_groups_sh[2];
+  logic [1:0] prm_busy_sh;
+  logic [1:0] prm_done_sh;
+  logic [1:0] prm_needed_sh;
+  logic [SUB-1:0] drain_busy_sh;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      a_sent_sh <= '0;
+      b_sent_sh <= '0;
+      b_done_sh <= '0;
+      a_groups_sh[0] <= '0;
+      a_groups_sh[1] <= '0;
+      prm_busy_sh <= '0;
+      prm_done_sh <= '0;
+      prm_needed_sh <= '0;
+      drain_busy_sh <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (release_valid && release_half == h[0]) begin
+          a_sent_sh[h]   <= 1'b0;
+          b_sent_sh[h]   <= 1'b0;
+          b_done_sh[h]   <= 1'b0;
+          a_groups_sh[h] <= '0;
+        end else begin
+          if (ld_take && ld_tile_a && ld_half == h[0]) a_sent_sh[h] <= 1'b1;
+          if (ld_take && ld_tile_b && ld_half == h[0]) b_sent_sh[h] <= 1'b1;
+          if (s_ld_bdone_valid && s_ld_bdone_half == h[0]) b_done_sh[h] <= 1'b1;
+          if (s_ld_agrp_valid && s_ld_agrp_half == h[0]) a_groups_sh[h] <= a_groups_sh[h] + 1'b1;
+        end
+
+        if (m_blk_valid && m_blk_par == h[0]) begin
+          prm_busy_sh[h]   <= 1'b1;
+          prm_done_sh[h]   <= 1'b0;
+          prm_needed_sh[h] <= m_blk_info[PJ_FMT_D+:FMT_W] != OUT_INT32;
+        end else begin
+          if (s_prm_free_valid && s_prm_free_par == h[0]) prm_busy_sh[h] <= 1'b0;
+          if (s_ld_pdone_valid && s_ld_pdone_par == h[0]) prm_done_sh[h] <= 1'b1;
+        end
+      end
+      drain_busy_sh <= (drain_busy_sh & ~s_drain_free) |
+          ((m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0);
+    end
+  end
+
+  wire [GROUP_W-1:0] groups_in = m_step_half ? a_groups_sh[1] : a_groups_sh[0];
+  wire step_needs_prm = (m_step_tag[T_INITSEL+:2] == INIT_BIAS) || prm_needed_sh[step_par];
+
+  // Compute reads a half only after its semaphores allow the sub-tile row
+  a_step_semaphore :
+  assert property (@(posedge clk) !live || !m_step_valid ||
+                   (b_done_sh[m_step_half] && (groups_in > {1'b0, step_ti})));
+
+  // Ping-pong: A goes only to a released half, B only after its own A
+  a_load_a_released :
+  assert property (@(posedge clk) !live || !ld_tile_a || !a_sent_sh[ld_half]);
+
+  a_load_b_after_a :
+  assert property (@(posedge clk) !live || !ld_tile_b || (a_sent_sh[ld_half] && !b_sent_sh[ld_half]));
+
+  a_step_on_loaded_half :
+  assert property (@(posedge clk) !live || !m_step_valid ||
+                   (a_sent_sh[m_step_half] && b_sent_sh[m_step_half]));
+
+  a_release_with_step :
+  assert property (@(posedge clk) !live || !release_valid ||
+                   (m_step_valid && (m_step_half == release_half) && b_sent_sh[release_half]));
+
+  // Accumulator spacing
+  logic [MIN_GAP-1:1] hist_valid;
+  logic [2*SUB_W-1:0] hist_entry [MIN_GAP];
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      hist_valid <= '0;
+    end else begin
+      hist_valid[1] <= m_step_valid;
+      hist_entry[1] <= {step_ti, step_tj};
+      for (int d = 2; d < MIN_GAP; d++) begin
+        hist_valid[d] <= hist_valid[d-1];
+        hist_entry[d] <= hist_entry[d-1];
+      end
+    end
+  end
+
+  for (genvar d = 1; d < MIN_GAP; d++) begin : g_spacing
+    a_entry_spacing :
+    assert property (@(posedge clk) !live || !m_step_valid || !hist_valid[d] ||
+                     (hist_entry[d] != {step_ti, step_tj}));
+  end
+
+  // Drain slots and parameters
+  a_final_slot_free :
+  assert property (@(posedge clk) !live || !(m_step_valid && step_final) || !drain_busy_sh[step_tj]);
+
+  a_step_parameters :
+  assert property (@(posedge clk) !live || !m_step_valid ||
+                   (prm_busy_sh[step_par] && (!step_needs_prm || prm_done_sh[step_par])));
+
+  a_block_parity_free :
+  assert property (@(posedge clk) !live || !m_blk_valid || !prm_busy_sh[m_blk_par]);
+
+  a_param_load_owned :
+  assert property (@(posedge clk) !live || !ld_param ||
+                   (prm_busy_sh[ld_half] && !prm_done_sh[ld_half]));
+
+  // What the neighbours must respect
+  a_bdone_expected :
+  assert property (@(posedge clk) !live || !s_ld_bdone_valid || b_sent_sh[s_ld_bdone_half]);
+
+  a_agrp_expected :
+  assert property (@(posedge clk) !live || !s_ld_agrp_valid || a_sent_sh[s_ld_agrp_half]);
+
+  a_pdone_expected :
+  assert property (@(posedge clk) !live || !s_ld_pdone_valid || prm_busy_sh[s_ld_pdone_par]);
+
+  a_drain_free_expected :
+  assert property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+
+  // Step shape
+  a_step_shape :
+  assert property (@(posedge clk) disable iff (!live)
+      m_step_valid |-> (m_step_aload == (step_tj == '0)) && !m_step_tag[T_KHALF] &&
+      (m_step_tag[T_ROWM+:LANES] != '0) && (m_step_tag[T_COLM+:LANES] != '0) &&
+      (!m_step_tag[T_ROWEND] || step_final));
+
+  // A lines are read on the first step of a sweep and reused by the rest of it
+  logic [SLICE_W-1:0] sweep_k;
+  logic sweep_half;
+
+  always_ff @(posedge clk) begin
+    if (m_step_valid && m_step_aload) begin
+      sweep_k <= m_step_k;
+      sweep_half <= m_step_half;
+    end
+  end
+
+  a_sweep_slice :
+  assert property (@(posedge clk) disable iff (!live)
+      m_step_valid && !m_step_aload |-> (m_step_k == sweep_k) && (m_step_half == sweep_half));
+
+  a_block_shape :
+  assert property (@(posedge clk) disable iff (!live)
+      m_blk_valid |-> (m_blk_info[PJ_ROWS+:ROWS_W] != '0) && (int'(m_blk_info[PJ_ROWS+:ROWS_W]) <= BLK) &&
+      (m_blk_info[PJ_COLS+:ROWS_W] != '0) && (int'(m_blk_info[PJ_COLS+:ROWS_W]) <= BLK));
+
+  a_one_stall_cause :
+  assert property (@(posedge clk) disable iff (!live) !(stall_load && stall_drain));
+
+  // Handshakes
+  a_ld_stable :
+  assert property (@(posedge clk) disable iff (!live)
+      m_ld_valid && !m_ld_ready |=> m_ld_valid && $stable(
+      m_ld_cmd
+  ));
+
+  a_st_stable :
+  assert property (@(posedge clk) disable iff (!live)
+      m_st_valid && !m_st_ready |=> m_st_valid && $stable(
+      m_st_cmd
+  ));
+
+  a_job_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !s_job_ready);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!live)
+      seq_idle |-> !m_step_valid && !m_ld_valid && !m_st_valid);
+
+  // Jobs are reported done in the order they were taken
+  logic [JOB_W-1:0] order_job[ORDER_DEPTH];
+  logic [$clog2(ORDER_DEPTH):0] order_wr;
+  logic [$clog2(ORDER_DEPTH):0] order_rd;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      order_wr <= '0;
+      order_rd <= '0;
+    end else begin
+      if (s_job_valid && s_job_ready) begin
+        order_job[order_wr[$clog2(ORDER_DEPTH)-1:0]] <= s_job_data[J_JOB+:JOB_W];
+        order_wr <= order_wr + 1'b1;
+      end
+      if (m_done_valid) order_rd <= order_rd + 1'b1;
+    end
+  end
+
+  logic store_job_known;
+  logic [$clog2(ORDER_DEPTH):0] order_used;
+  logic [$clog2(ORDER_DEPTH)-1:0] order_slot;
+
+  always_comb begin
+    store_job_known = 1'b0;
+    order_used = order_wr - order_rd;
+    for (int i = 0; i < ORDER_DEPTH; i++) begin
+      order_slot = order_rd[$clog2(ORDER_DEPTH)-1:0] + i[$clog2(ORDER_DEPTH)-1:0];
+      if (i < int'(order_used) && order_job[order_slot] == s_st_done_job) store_job_known = 1'b1;
+    end
+  end
+
+  a_store_done_known :
+  assert property (@(posedge clk) disable iff (!live) s_st_done_valid |-> store_job_known);
+
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!live)
+      m_done_valid |-> (order_wr != order_rd) &&
+      (m_done_job == order_job[order_rd[$clog2(
+      ORDER_DEPTH
+  )-1:0]]));
+
+endmodule
+
+bind tmx_seq tmx_seq_sva #(
+    .LANES (LANES),
+    .SPM_KB(SPM_KB)
+) u_seq_sva (.*);

@@ -1,0 +1,245 @@
+// Scratchpad checks, bound into every tmx_spm instance
+module tmx_spm_sva #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    sleep,
+    s_step_valid,
+    s_step_half,
+    s_step_aload,
+    s_step_k,
+    s_step_tag,
+    m_line_valid,
+    m_line_aload,
+    m_line_a,
+    m_line_b,
+    m_line_tag,
+    s_spw_valid,
+    s_spw_ready,
+    s_spw_half,
+    s_spw_opb,
+    s_spw_row,
+    s_spw_slice,
+    s_spw_data,
+    stall_bank
+);
+
+  `include "tmx_defs.vh"
+
+  localparam integer PORTS = 2;
+  localparam integer SHADOW_LINES = 4 * BLK * SLICES;
+
+  input logic clk;
+  input logic rst_n;
+  input logic flush;
+  input logic sleep;
+  input logic s_step_valid;
+  input logic s_step_half;
+  input logic s_step_aload;
+  input logic [SLICE_W-1:0] s_step_k;
+  input logic [TAG_W-1:0] s_step_tag;
+  input logic m_line_valid;
+  input logic m_line_aload;
+  input logic [LANES*LINE_W-1:0] m_line_a;
+  input logic [LANES*LINE_W-1:0] m_line_b;
+  input logic [TAG_W-1:0] m_line_tag;
+  input logic [PORTS-1:0] s_spw_valid;
+  input logic [PORTS-1:0] s_spw_ready;
+  input logic [PORTS-1:0] s_spw_half;
+  input logic [PORTS-1:0] s_spw_opb;
+  input logic [PORTS*BLK_W-1:0] s_spw_row;
+  input logic [PORTS*SLICE_W-1:0] s_spw_slice;
+  input logic [PORTS*LINE_W-1:0] s_spw_data;
+  input logic stall_bank;
+
+  // Reference placement, written from the mapping rule and not from the RTL
+  function automatic integer line_index(input logic half, input logic opb, input integer row,
+                                        input integer slice);
+    line_index = ((((half ? 2 : 0) + (opb ? 1 : 0)) * BLK + row) * SLICES) + slice;
+  endfunction
+
+  function automatic integer bank_of(input logic half, input logic opb, input integer row,
+                                     input integer slice);
+    bank_of = ((half ? 2 : 0) + (opb ? 1 : 0)) * LANES + ((row + slice) % LANES);
+  endfunction
+
+  wire [PORTS-1:0] accept = s_spw_valid & s_spw_ready;
+  wire [SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
+  wire [SUB_W-1:0] step_tj = s_step_tag[T_TJ+:SUB_W];
+
+  // Banks read by the step in this cycle
+  logic [SPM_BANKS-1:0] read_banks;
+  always_comb begin
+    read_banks = '0;
+    for (int b = 0; b < LANES; b++) begin
+      if (s_step_valid && s_step_aload) read_banks[(s_step_half?2 : 0)*LANES+b] = 1'b1;
+      if (s_step_valid) read_banks[(s_step_half?3 : 1)*LANES+b] = 1'b1;
+    end
+  end
+
+  integer write_bank[PORTS];
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      write_bank[p] = bank_of(
+        s_spw_half[p],
+        s_spw_opb[p],
+        int'(s_spw_row[p*BLK_W+:BLK_W]),
+        int'(s_spw_slice[p*SLICE_W+:SLICE_W])
+      );
+    end
+  end
+
+  // Bank arbitration
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_no_read_write :
+    assert property (@(posedge clk) !(rst_n && accept[p] && read_banks[write_bank[p]]));
+
+    a_stable :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        s_spw_valid[p] && !s_spw_ready[p] |=> s_spw_valid[p] &&
+        $stable(
+        s_spw_half[p]
+    ) && $stable(
+        s_spw_opb[p]
+    ) && $stable(
+        s_spw_row[p*BLK_W+:BLK_W]
+    ) && $stable(
+        s_spw_slice[p*SLICE_W+:SLICE_W]
+    ) && $stable(
+        s_spw_data[p*LINE_W+:LINE_W]
+    ));
+
+    a_reset_closed :
+    assert property (@(posedge clk) !rst_n |-> !s_spw_ready[p]);
+
+    a_no_write_asleep :
+    assert property (@(posedge clk) sleep |-> !accept[p]);
+  end
+
+  a_one_writer :
+  assert property (@(posedge clk) !(rst_n && (&accept) && (write_bank[0] == write_bank[1])));
+
+  a_port0_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_spw_valid[0] && !sleep && !read_banks[write_bank[0]] |-> s_spw_ready[0]);
+
+  a_port1_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_spw_valid[1] && !sleep && !read_banks[write_bank[1]] &&
+      !(s_spw_valid[0] && write_bank[0] == write_bank[1]) |-> s_spw_ready[1]);
+
+  a_stall_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      stall_bank == ((s_spw_valid[0] && read_banks[write_bank[0]]) ||
+                     (s_spw_valid[1] && read_banks[write_bank[1]])));
+
+  // Step timing
+  a_no_step_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep |-> !s_step_valid);
+
+  a_line_follows_step :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_step_valid |=> m_line_valid && m_line_tag == $past(
+      s_step_tag
+  ) && m_line_aload == $past(
+      s_step_aload
+  ));
+
+  a_no_line_without_step :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !s_step_valid |=> !m_line_valid);
+
+  // Shadow copy of every line, to check what compute reads
+  logic [LINE_W-1:0] shadow_data[SHADOW_LINES];
+  logic [SHADOW_LINES-1:0] shadow_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shadow_written <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (accept[p]) begin
+          automatic
+          integer
+          index = line_index(
+              s_spw_half[p],
+              s_spw_opb[p],
+              int'(s_spw_row[p*BLK_W+:BLK_W]),
+              int'(s_spw_slice[p*SLICE_W+:SLICE_W])
+          );
+          shadow_data[index] <= s_spw_data[p*LINE_W+:LINE_W];
+          shadow_written[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Expected lines one cycle after the step, checked only for lanes in the masks
+  logic [LANES*LINE_W-1:0] expect_a;
+  logic [LANES*LINE_W-1:0] expect_b;
+  logic [LANES-1:0] check_a;
+  logic [LANES-1:0] check_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      check_a <= '0;
+      check_b <= '0;
+    end else begin
+      check_a <= '0;
+      check_b <= '0;
+      if (s_step_valid) begin
+        for (int i = 0; i < LANES; i++) begin
+          automatic integer row_a = int'(step_ti) * LANES + i;
+          automatic integer row_b = int'(step_tj) * LANES + i;
+          automatic integer index_a = line_index(s_step_half, 1'b0, row_a, int'(s_step_k));
+          automatic integer index_b = line_index(s_step_half, 1'b1, row_b, int'(s_step_k));
+          if (s_step_aload && s_step_tag[T_ROWM+i]) begin
+            a_a_line_written :
+            assert (shadow_written[index_a])
+            else
+              $error(
+                  "tmx_spm: A line of row %0d slice %0d read before it was written", row_a, s_step_k
+              );
+            check_a[i] <= 1'b1;
+            expect_a[i*LINE_W+:LINE_W] <= shadow_data[index_a];
+          end
+          if (s_step_tag[T_COLM+i]) begin
+            a_b_line_written :
+            assert (shadow_written[index_b])
+            else
+              $error(
+                  "tmx_spm: B line of row %0d slice %0d read before it was written", row_b, s_step_k
+              );
+            check_b[i] <= 1'b1;
+            expect_b[i*LINE_W+:LINE_W] <= shadow_data[index_b];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (check_a[i]) begin
+          a_a_line_data :
+          assert (m_line_a[i*LINE_W+:LINE_W] == expect_a[i*LINE_W+:LINE_W])
+          else $error("tmx_spm: lane row %0d got the wrong A line", i);
+        end
+        if (check_b[i]) begin
+          a_b_line_data :
+          assert (m_line_b[i*LINE_W+:LINE_W] == expect_b[i*LINE_W+:LINE_W])
+          else $error("tmx_spm: lane column %0d got the wrong B line", i);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind tmx_spm tmx_spm_sva #(
+    .LANES (LANES),
+    .SPM_KB(SPM_KB)
+) u_spm_sva (.*);

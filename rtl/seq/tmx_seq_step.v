@@ -1,0 +1,281 @@
+// Compute walker of the sequencer. It walks each loaded chunk in ti, k, tj
+// order and issues one step per cycle when the half's semaphores, the block's
+// parameters and the drain slot allow it. A sweep over tj that is shorter than
+// the accumulator read-to-write distance is padded with idle cycles, so two
+// updates of one entry are never closer than MIN_GAP cycles.
+module tmx_seq_step #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    chunk_valid,
+    chunk_half,
+    chunk_job,
+    chunk_fmt_a,
+    chunk_fmt_b,
+    chunk_acc,
+    chunk_init,
+    chunk_par,
+    chunk_need_prm,
+    chunk_ti_last,
+    chunk_tj_last,
+    chunk_k_last,
+    chunk_row_mask,
+    chunk_col_mask,
+    chunk_first,
+    chunk_last,
+    b_done,
+    a_groups,
+    prm_done,
+    s_drain_free,
+    m_step_valid,
+    m_step_half,
+    m_step_aload,
+    m_step_k,
+    m_step_tag,
+    release_valid,
+    release_half,
+    stall_load,
+    stall_drain,
+    step_idle
+);
+
+  `include "tmx_defs.vh"
+
+  localparam integer MIN_GAP = 8;
+  localparam integer GAP_W = $clog2(MIN_GAP);
+  localparam integer GROUP_W = SUB_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  input wire chunk_valid;
+  input wire chunk_half;
+  input wire [JOB_W-1:0] chunk_job;
+  input wire [FMT_W-1:0] chunk_fmt_a;
+  input wire [FMT_W-1:0] chunk_fmt_b;
+  input wire [ACC_W-1:0] chunk_acc;
+  input wire [1:0] chunk_init;
+  input wire chunk_par;
+  input wire chunk_need_prm;
+  input wire [SUB_W-1:0] chunk_ti_last;
+  input wire [SUB_W-1:0] chunk_tj_last;
+  input wire [SLICE_W-1:0] chunk_k_last;
+  input wire [LANES-1:0] chunk_row_mask;
+  input wire [LANES-1:0] chunk_col_mask;
+  input wire chunk_first;
+  input wire chunk_last;
+
+  input wire [1:0] b_done;
+  input wire [2*GROUP_W-1:0] a_groups;
+  input wire [1:0] prm_done;
+  input wire [SUB-1:0] s_drain_free;
+
+  output wire m_step_valid;
+  output wire m_step_half;
+  output wire m_step_aload;
+  output wire [SLICE_W-1:0] m_step_k;
+  output wire [TAG_W-1:0] m_step_tag;
+
+  output wire release_valid;
+  output wire release_half;
+  output wire stall_load;
+  output wire stall_drain;
+  output wire step_idle;
+
+  // Chunk descriptions, one per half
+  reg [1:0] held_reg;
+  reg [JOB_W-1:0] job_reg[0:1];
+  reg [FMT_W-1:0] fmt_a_reg[0:1];
+  reg [FMT_W-1:0] fmt_b_reg[0:1];
+  reg [ACC_W-1:0] acc_reg[0:1];
+  reg [1:0] init_reg[0:1];
+  reg par_reg[0:1];
+  reg need_prm_reg[0:1];
+  reg [SUB_W-1:0] ti_last_reg[0:1];
+  reg [SUB_W-1:0] tj_last_reg[0:1];
+  reg [SLICE_W-1:0] k_last_reg[0:1];
+  reg [LANES-1:0] row_mask_reg[0:1];
+  reg [LANES-1:0] col_mask_reg[0:1];
+  reg first_reg[0:1];
+  reg last_reg[0:1];
+
+  always @(posedge clk) begin
+    if (chunk_valid) begin
+      job_reg[chunk_half] <= chunk_job;
+      fmt_a_reg[chunk_half] <= chunk_fmt_a;
+      fmt_b_reg[chunk_half] <= chunk_fmt_b;
+      acc_reg[chunk_half] <= chunk_acc;
+      init_reg[chunk_half] <= chunk_init;
+      par_reg[chunk_half] <= chunk_par;
+      need_prm_reg[chunk_half] <= chunk_need_prm;
+      ti_last_reg[chunk_half] <= chunk_ti_last;
+      tj_last_reg[chunk_half] <= chunk_tj_last;
+      k_last_reg[chunk_half] <= chunk_k_last;
+      row_mask_reg[chunk_half] <= chunk_row_mask;
+      col_mask_reg[chunk_half] <= chunk_col_mask;
+      first_reg[chunk_half] <= chunk_first;
+      last_reg[chunk_half] <= chunk_last;
+    end
+  end
+
+  // Walker position
+  reg half_reg;
+  reg [SUB_W-1:0] ti_reg;
+  reg [SLICE_W-1:0] k_reg;
+  reg [SUB_W-1:0] tj_reg;
+  reg [GAP_W-1:0] gap_reg;
+  reg [SUB-1:0] busy_reg;
+
+  wire [SUB_W-1:0] cur_ti_last = ti_last_reg[half_reg];
+  wire [SUB_W-1:0] cur_tj_last = tj_last_reg[half_reg];
+  wire cur_par = par_reg[half_reg];
+
+  wire active = held_reg[half_reg];
+  wire ti_end = ti_reg == cur_ti_last;
+  wire k_end = k_reg == k_last_reg[half_reg];
+  wire tj_end = tj_reg == cur_tj_last;
+  wire chunk_end = ti_end && k_end && tj_end;
+  wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}});
+  wire last_update = last_reg[half_reg] && k_end;
+
+  // Issue conditions
+  wire [GROUP_W-1:0] groups = half_reg ? a_groups[GROUP_W+:GROUP_W] : a_groups[0+:GROUP_W];
+  wire load_ok = b_done[half_reg] && (groups > {1'b0, ti_reg});
+  wire prm_ok = !need_prm_reg[half_reg] || prm_done[cur_par];
+  wire gap_ok = (tj_reg != {SUB_W{1'b0}}) || (gap_reg == {GAP_W{1'b0}});
+  wire drain_ok = !last_update || !busy_reg[tj_reg];
+  wire issue = active && load_ok && prm_ok && gap_ok && drain_ok;
+
+  // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
+  localparam integer GAP_LAST = MIN_GAP - 1;
+  localparam [SUB_W-1:0] GAP_LIMIT = GAP_LAST[SUB_W-1:0];
+  wire short_sweep = cur_tj_last < GAP_LIMIT;
+  wire [GAP_W-1:0] gap_fill = short_sweep ? GAP_LIMIT[GAP_W-1:0] - cur_tj_last[GAP_W-1:0] :
+      {GAP_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held_reg <= 2'b00;
+      half_reg <= 1'b0;
+      ti_reg <= {SUB_W{1'b0}};
+      k_reg <= {SLICE_W{1'b0}};
+      tj_reg <= {SUB_W{1'b0}};
+      gap_reg <= {GAP_W{1'b0}};
+    end else begin
+      if (chunk_valid) begin
+        held_reg[chunk_half] <= 1'b1;
+      end
+
+      if (issue && tj_end) begin
+        gap_reg <= gap_fill;
+      end else if (gap_reg != {GAP_W{1'b0}}) begin
+        gap_reg <= gap_reg - 1'b1;
+      end
+
+      if (issue) begin
+        if (!tj_end) begin
+          tj_reg <= tj_reg + 1'b1;
+        end else begin
+          tj_reg <= {SUB_W{1'b0}};
+          if (!k_end) begin
+            k_reg <= k_reg + 1'b1;
+          end else begin
+            k_reg <= {SLICE_W{1'b0}};
+            if (!ti_end) begin
+              ti_reg <= ti_reg + 1'b1;
+            end else begin
+              ti_reg <= {SUB_W{1'b0}};
+              held_reg[half_reg] <= 1'b0;
+              half_reg <= !half_reg;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Drain slots
+  wire [SUB-1:0] busy_set = (issue && last_update) ? ({{(SUB - 1) {1'b0}}, 1'b1} << tj_reg) : {SUB{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      busy_reg <= {SUB{1'b0}};
+    end else begin
+      busy_reg <= (busy_reg & ~s_drain_free) | busy_set;
+    end
+  end
+
+  // Step tag
+  reg [TAG_W-1:0] tag;
+
+  always @(*) begin
+    tag = {TAG_W{1'b0}};
+    tag[T_ROWM+:LANES] = ti_end ? row_mask_reg[half_reg] : {LANES{1'b1}};
+    tag[T_COLM+:LANES] = tj_end ? col_mask_reg[half_reg] : {LANES{1'b1}};
+    tag[T_FMT_A+:FMT_W] = fmt_a_reg[half_reg];
+    tag[T_FMT_B+:FMT_W] = fmt_b_reg[half_reg];
+    tag[T_ACC+:ACC_W] = acc_reg[half_reg];
+    tag[T_TJ+:SUB_W] = tj_reg;
+    tag[T_TI+:SUB_W] = ti_reg;
+    tag[T_INIT] = first_update;
+    tag[T_INITSEL+:2] = init_reg[half_reg];
+    tag[T_FINAL] = last_update;
+    tag[T_ROWEND] = last_update && tj_end;
+    tag[T_BLKEND] = ti_end;
+    tag[T_PAR] = cur_par;
+    tag[T_JOB+:JOB_W] = job_reg[half_reg];
+  end
+
+  // Step outputs
+  reg step_valid_reg;
+  reg step_half_reg;
+  reg step_aload_reg;
+  reg [SLICE_W-1:0] step_k_reg;
+  reg [TAG_W-1:0] step_tag_reg;
+  reg release_valid_reg;
+  reg release_half_reg;
+  reg stall_load_reg;
+  reg stall_drain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      step_valid_reg <= 1'b0;
+      release_valid_reg <= 1'b0;
+      release_half_reg <= 1'b0;
+      stall_load_reg <= 1'b0;
+      stall_drain_reg <= 1'b0;
+    end else begin
+      step_valid_reg <= issue;
+      release_valid_reg <= issue && chunk_end;
+      release_half_reg <= half_reg;
+      stall_load_reg <= active && gap_ok && !(load_ok && prm_ok);
+      stall_drain_reg <= active && gap_ok && load_ok && prm_ok && !drain_ok;
+    end
+  end
+
+  // Operands hold their last values between steps to save toggles
+  always @(posedge clk) begin
+    if (issue) begin
+      step_half_reg <= half_reg;
+      step_aload_reg <= tj_reg == {SUB_W{1'b0}};
+      step_k_reg <= k_reg;
+      step_tag_reg <= tag;
+    end
+  end
+
+  assign m_step_valid = step_valid_reg;
+  assign m_step_half = step_half_reg;
+  assign m_step_aload = step_aload_reg;
+  assign m_step_k = step_k_reg;
+  assign m_step_tag = step_tag_reg;
+  assign release_valid = release_valid_reg;
+  assign release_half = release_half_reg;
+  assign stall_load = stall_load_reg;
+  assign stall_drain = stall_drain_reg;
+  assign step_idle = (held_reg == 2'b00) && !step_valid_reg && (busy_reg == {SUB{1'b0}});
+
+endmodule

@@ -1,0 +1,193 @@
+// Operand scratchpad. Each half holds one A tile and one B tile in LANES
+// single-port banks per operand, with line l of row r in bank (r + l) mod LANES,
+// so the LANES lines of a step come from LANES different banks and are rotated
+// back into lane order on the way out. Compute reads win every bank conflict
+// and a DMA write to a bank being read waits on its port.
+module tmx_spm #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    sleep,
+    s_step_valid,
+    s_step_half,
+    s_step_aload,
+    s_step_k,
+    s_step_tag,
+    m_line_valid,
+    m_line_aload,
+    m_line_a,
+    m_line_b,
+    m_line_tag,
+    s_spw_valid,
+    s_spw_ready,
+    s_spw_half,
+    s_spw_opb,
+    s_spw_row,
+    s_spw_slice,
+    s_spw_data,
+    stall_bank
+);
+
+  `include "tmx_defs.vh"
+
+  localparam integer GROUPS = 4;
+  localparam integer PORTS = 2;
+  localparam integer ROW_HI_W = BLK_W - LANE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire sleep;
+
+  input wire s_step_valid;
+  input wire s_step_half;
+  input wire s_step_aload;
+  input wire [SLICE_W-1:0] s_step_k;
+  input wire [TAG_W-1:0] s_step_tag;
+
+  output wire m_line_valid;
+  output wire m_line_aload;
+  output wire [LANES*LINE_W-1:0] m_line_a;
+  output wire [LANES*LINE_W-1:0] m_line_b;
+  output wire [TAG_W-1:0] m_line_tag;
+
+  input wire [PORTS-1:0] s_spw_valid;
+  output wire [PORTS-1:0] s_spw_ready;
+  input wire [PORTS-1:0] s_spw_half;
+  input wire [PORTS-1:0] s_spw_opb;
+  input wire [PORTS*BLK_W-1:0] s_spw_row;
+  input wire [PORTS*SLICE_W-1:0] s_spw_slice;
+  input wire [PORTS*LINE_W-1:0] s_spw_data;
+
+  output wire stall_bank;
+
+  genvar g;
+  genvar p;
+  genvar i;
+
+  // Compute reads, whole bank groups
+  wire [ SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
+  wire [ SUB_W-1:0] step_tj = s_step_tag[T_TJ+:SUB_W];
+  wire [SPM_AW-1:0] addr_a = {step_ti, s_step_k};
+  wire [SPM_AW-1:0] addr_b = {step_tj, s_step_k};
+
+  wire [GROUPS-1:0] group_read;
+  assign group_read[0] = s_step_valid && !s_step_half && s_step_aload;
+  assign group_read[1] = s_step_valid && !s_step_half;
+  assign group_read[2] = s_step_valid && s_step_half && s_step_aload;
+  assign group_read[3] = s_step_valid && s_step_half;
+
+  // Write ports
+  wire [PORTS*SPM_BANK_W-1:0] write_bank;
+  wire [PORTS*SPM_AW-1:0] write_addr;
+  wire [PORTS-1:0] write_blocked;
+  wire [PORTS-1:0] write_grant;
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      wire [BLK_W-1:0] row = s_spw_row[p*BLK_W+:BLK_W];
+      wire [SLICE_W-1:0] slice = s_spw_slice[p*SLICE_W+:SLICE_W];
+      wire [1:0] group = {s_spw_half[p], s_spw_opb[p]};
+      wire [ROW_HI_W-1:0] row_high = row[BLK_W-1:LANE_W];
+      wire [LANE_W-1:0] bank_local = row[LANE_W-1:0] + slice[LANE_W-1:0];
+
+      assign write_bank[p*SPM_BANK_W+:SPM_BANK_W] = {group, bank_local};
+      assign write_addr[p*SPM_AW+:SPM_AW] = {row_high, slice};
+      assign write_blocked[p] = group_read[group];
+    end
+  endgenerate
+
+  // Port 0 wins a bank it shares with port 1
+  wire same_bank = write_bank[0+:SPM_BANK_W] == write_bank[SPM_BANK_W+:SPM_BANK_W];
+  wire port_open = rst_n && !flush && !sleep;
+
+  assign s_spw_ready[0] = port_open && !write_blocked[0];
+  assign s_spw_ready[1] = port_open && !write_blocked[1] && !(s_spw_valid[0] && same_bank);
+  assign write_grant = s_spw_valid & s_spw_ready;
+  assign stall_bank = |(s_spw_valid & write_blocked);
+
+  // Banks
+  wire [LINE_W-1:0] bank_rdata[0:SPM_BANKS-1];
+
+  generate
+    for (g = 0; g < SPM_BANKS; g = g + 1) begin : g_bank
+      localparam [SPM_BANK_W-1:0] BANK = g;
+      localparam integer GROUP = g / LANES;
+
+      wire read = group_read[GROUP];
+      wire write0 = write_grant[0] && (write_bank[0+:SPM_BANK_W] == BANK);
+      wire write1 = write_grant[1] && (write_bank[SPM_BANK_W+:SPM_BANK_W] == BANK);
+      wire [SPM_AW-1:0] read_addr = (GROUP % 2 == 1) ? addr_b : addr_a;
+      wire [SPM_AW-1:0] addr = read ? read_addr :
+          write0 ? write_addr[0+:SPM_AW] : write_addr[SPM_AW+:SPM_AW];
+      wire [LINE_W-1:0] wdata = write0 ? s_spw_data[0+:LINE_W] : s_spw_data[LINE_W+:LINE_W];
+
+      tmx_ram_1rw #(
+          .DEPTH(SPM_LINES),
+          .WIDTH(LINE_W)
+      ) u_ram (
+          .clk  (clk),
+          .sleep(sleep),
+          .en   (read || write0 || write1),
+          .we   (!read),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(bank_rdata[g])
+      );
+    end
+  endgenerate
+
+  // Output stage
+  reg line_valid_reg;
+  reg line_aload_reg;
+  reg [TAG_W-1:0] line_tag_reg;
+  reg half_a_reg;
+  reg half_b_reg;
+  reg [LANE_W-1:0] rotate_a_reg;
+  reg [LANE_W-1:0] rotate_b_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      line_valid_reg <= 1'b0;
+    end else begin
+      line_valid_reg <= s_step_valid;
+    end
+  end
+
+  // The rotation of the A lines changes only on A-load steps, because the A
+  // banks keep their last read data in between.
+  always @(posedge clk) begin
+    if (s_step_valid) begin
+      line_aload_reg <= s_step_aload;
+      line_tag_reg <= s_step_tag;
+      half_b_reg <= s_step_half;
+      rotate_b_reg <= s_step_k[LANE_W-1:0];
+      if (s_step_aload) begin
+        half_a_reg   <= s_step_half;
+        rotate_a_reg <= s_step_k[LANE_W-1:0];
+      end
+    end
+  end
+
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_lane
+      localparam [LANE_W-1:0] LANE = i;
+
+      wire [LANE_W-1:0] bank_a = LANE + rotate_a_reg;
+      wire [LANE_W-1:0] bank_b = LANE + rotate_b_reg;
+      wire [SPM_BANK_W-1:0] index_a = {half_a_reg, 1'b0, bank_a};
+      wire [SPM_BANK_W-1:0] index_b = {half_b_reg, 1'b1, bank_b};
+
+      assign m_line_a[i*LINE_W+:LINE_W] = bank_rdata[index_a];
+      assign m_line_b[i*LINE_W+:LINE_W] = bank_rdata[index_b];
+    end
+  endgenerate
+
+  assign m_line_valid = line_valid_reg;
+  assign m_line_aload = line_aload_reg;
+  assign m_line_tag   = line_tag_reg;
+
+endmodule
