@@ -1,1 +1,2 @@
+tmx_post_elem.v
 tmx_post.v

@@ -1,0 +1,193 @@
+// Accumulator checks: update spacing, init/final bracketing, drain slots and
+// the drain stream handshake.
+module tmx_acc_sva (
+    clk,
+    rst_n,
+    flush,
+    s_gs_valid,
+    s_gs_tag,
+    m_drain_free,
+    m_drn_valid,
+    m_drn_ready,
+    m_drn_data,
+    m_drn_col,
+    m_drn_count,
+    m_drn_rowend,
+    m_drn_blkend,
+    m_drn_par
+);
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+
+  `include "tmx_defs.vh"
+
+  localparam integer SEG = 2 * LANES;
+  localparam integer COUNT_W = $clog2(SEG + 1);
+  localparam integer MIN_DISTANCE = 8;
+
+  input logic clk;
+  input logic rst_n;
+  input logic flush;
+  input logic s_gs_valid;
+  input logic [TAG_W-1:0] s_gs_tag;
+  input logic [SUB-1:0] m_drain_free;
+  input logic m_drn_valid;
+  input logic m_drn_ready;
+  input logic [SEG*32-1:0] m_drn_data;
+  input logic [BLK_W-1:0] m_drn_col;
+  input logic [COUNT_W-1:0] m_drn_count;
+  input logic m_drn_rowend;
+  input logic m_drn_blkend;
+  input logic m_drn_par;
+
+  wire [ENTRY_W-1:0] entry = {s_gs_tag[T_TI+:SUB_W], s_gs_tag[T_TJ+:SUB_W]};
+  wire [SUB_W-1:0] slot = s_gs_tag[T_TJ+:SUB_W];
+  wire init = s_gs_tag[T_INIT];
+  wire final_ = s_gs_tag[T_FINAL];
+  wire [LANES-1:0] rowm = s_gs_tag[T_ROWM+:LANES];
+  wire [LANES-1:0] colm = s_gs_tag[T_COLM+:LANES];
+
+  // Spacing in cycles between an update that writes the entry back and a
+  // later one that reads it
+  genvar d;
+  generate
+    for (d = 1; d < MIN_DISTANCE; d = d + 1) begin : g_distance
+      a_distance :
+      assert property (@(posedge clk) disable iff (!rst_n || flush)
+          (s_gs_valid && !init) |->
+          !($past(
+          s_gs_valid && !final_, d
+      ) && $past(
+          entry, d
+      ) == entry))
+      else $error("tmx_acc: entry %0d updated %0d cycles after its last update", entry, d);
+    end
+  endgenerate
+
+  // Every entry is opened by an init update and closed by a final one
+  logic [SUB*SUB-1:0] open_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      open_reg <= '0;
+    end else if (s_gs_valid) begin
+      open_reg[entry] <= !final_;
+    end
+  end
+
+  a_open :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (s_gs_valid && !init) |-> open_reg[entry])
+  else $error("tmx_acc: update of entry %0d without an init", entry);
+
+  a_reinit :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (s_gs_valid && init) |-> !open_reg[entry])
+  else $error("tmx_acc: init of entry %0d that was never finalized", entry);
+
+  // Drain slots
+  logic [SUB-1:0] busy_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      busy_reg <= '0;
+    end else begin
+      busy_reg <= (busy_reg & ~m_drain_free) | ((s_gs_valid && final_) ? (SUB'(1) << slot) : '0);
+    end
+  end
+
+  a_final_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (s_gs_valid && final_) |-> !busy_reg[slot])
+  else $error("tmx_acc: final into busy drain slot %0d", slot);
+
+  a_free_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (m_drain_free & ~busy_reg) == '0)
+  else $error("tmx_acc: release of a drain slot that holds nothing");
+
+  // Step tags this release supports
+  a_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_gs_valid |-> s_gs_tag[T_ACC+:ACC_W] == ACC_INT32 &&
+      (!init || s_gs_tag[T_INITSEL+:2] inside {INIT_ZERO, INIT_BIAS}) &&
+      rowm != '0 && ((rowm & (rowm + 1'b1)) == '0) &&
+      colm != '0 && ((colm & (colm + 1'b1)) == '0) &&
+      (!s_gs_tag[T_ROWEND] || final_) && (!s_gs_tag[T_BLKEND] || s_gs_tag[T_ROWEND]))
+  else $error("tmx_acc: unsupported or inconsistent step tag %h", s_gs_tag);
+
+  // Drain stream
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_drn_valid |-> m_drn_count != '0 && m_drn_count <= COUNT_W'(SEG) &&
+      m_drn_col[$clog2(
+      SEG
+  )-1:0] == '0 && (!m_drn_blkend || m_drn_rowend))
+  else $error("tmx_acc: drain segment count %0d at column %0d", m_drn_count, m_drn_col);
+
+  a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (m_drn_valid && !m_drn_ready) |=> m_drn_valid &&
+      $stable(
+      {m_drn_data, m_drn_col, m_drn_count, m_drn_rowend, m_drn_blkend, m_drn_par}
+  ))
+  else $error("tmx_acc: drain segment changed while stalled");
+
+  a_known_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_drn_valid, m_drain_free}))
+  else $error("tmx_acc: unknown drain valid or slot release");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_drn_valid |-> !$isunknown(
+      {m_drn_data, m_drn_col, m_drn_count, m_drn_rowend, m_drn_blkend, m_drn_par}
+  ))
+  else $error("tmx_acc: unknown value on a valid drain output");
+
+endmodule
+
+// The drain queue holds the row being streamed and one behind it. A third
+// row needs slots that only the second row's drain releases.
+module tmx_acc_drain_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic row_valid,
+    input logic head_pop,
+    input logic next_valid_reg
+);
+
+  a_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      row_valid |-> !next_valid_reg || head_pop)
+  else $error("tmx_acc: drain row queue overflow");
+
+endmodule
+
+bind tmx_acc tmx_acc_sva #(
+    .LANES (LANES),
+    .SPM_KB(SPM_KB)
+) u_acc_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .s_gs_valid  (s_gs_valid),
+    .s_gs_tag    (s_gs_tag),
+    .m_drain_free(m_drain_free),
+    .m_drn_valid (m_drn_valid),
+    .m_drn_ready (m_drn_ready),
+    .m_drn_data  (m_drn_data),
+    .m_drn_col   (m_drn_col),
+    .m_drn_count (m_drn_count),
+    .m_drn_rowend(m_drn_rowend),
+    .m_drn_blkend(m_drn_blkend),
+    .m_drn_par   (m_drn_par)
+);
+
+bind tmx_acc_drain tmx_acc_drain_sva u_drain_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .row_valid     (row_valid),
+    .head_pop      (head_pop),
+    .next_valid_reg(next_valid_reg)
+);

@@ -1,0 +1,58 @@
+# Accumulator and post-processor unit tests, both builds
+BUILD ?= build
+VERILATOR ?= verilator
+HERE := $(dir $(lastword $(MAKEFILE_LIST)))
+ROOT := $(abspath $(HERE)/../../..)
+OUT := $(abspath $(BUILD))/unit/acc
+
+SOURCES := \
+	$(ROOT)/rtl/lib/tmx_ram_model_1r1w.v \
+	$(ROOT)/rtl/lib/tmx_ram_1r1w.v \
+	$(addprefix $(ROOT)/rtl/acc/,$(shell cat $(ROOT)/rtl/acc/tmx_acc.f)) \
+	$(addprefix $(ROOT)/rtl/post/,$(shell cat $(ROOT)/rtl/post/tmx_post.f)) \
+	$(ROOT)/dv/sva/tmx_acc_sva.sv \
+	$(ROOT)/dv/sva/tmx_post_sva.sv \
+	$(ROOT)/dv/unit/acc/tb_acc_pkg.sv \
+	$(ROOT)/dv/unit/acc/tb_acc.sv
+
+VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j 0
+
+ship_PARAMS := -GLANES=8 -GSPM_KB=128
+layout_PARAMS := -GLANES=2 -GSPM_KB=16
+
+# build:test:seed:blocks:ready
+TESTS := \
+	ship:full:1:4:100 \
+	ship:narrow:2:6:100 \
+	ship:random:3:6:60 \
+	layout:narrow:4:12:100 \
+	layout:random:5:24:50 \
+	layout:random:6:24:20 \
+	layout:reset:7:18:60 \
+	ship:reset:8:9:80
+
+.PHONY: run build
+.NOTPARALLEL:
+
+run: build
+	@pass=0; fail=0; \
+	for t in $(TESTS); do \
+	  set -- $$(echo $$t | tr ':' ' '); \
+	  log=$(OUT)/$$1-$$2-$$3.log; \
+	  if $(OUT)/$$1/Vtb_acc +verilator+rand+reset+2 +verilator+seed+$$3 \
+	       +test=$$2 +blocks=$$4 +ready=$$5 > $$log 2>&1 && grep -q "^TEST $$2 PASS" $$log; then \
+	    pass=$$((pass + 1)); echo "PASS $$t"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$t (see $$log)"; tail -5 $$log; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+build: $(OUT)/ship/Vtb_acc $(OUT)/layout/Vtb_acc
+
+$(OUT)/%/Vtb_acc: $(SOURCES)
+	@mkdir -p $(OUT)/$*
+	$(VERILATOR) $(VFLAGS) $($*_PARAMS) -Mdir $(OUT)/$* -o Vtb_acc $(SOURCES) > $(OUT)/$*/build.log 2>&1 || \
+	  { tail -30 $(OUT)/$*/build.log; exit 1; }

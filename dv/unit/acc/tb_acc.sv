@@ -1,0 +1,585 @@
+// Accumulator and post-processor unit testbench
+// Testbench arithmetic mixes int with bus widths on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module tb_acc;
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+
+  `include "tmx_defs.vh"
+
+  import tb_acc_pkg::*;
+
+  localparam integer SEG = 2 * LANES;
+  localparam integer COUNT_W = $clog2(SEG + 1);
+  localparam integer MIN_DISTANCE = 8;
+  localparam integer IDLE_LIMIT = 20000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+  logic flush;
+
+  always #1 clk = ~clk;
+
+  // Step and parameter inputs
+  logic gs_valid;
+  logic [TAG_W-1:0] gs_tag;
+  logic [NLANE*GS_SLOTS*GS_W-1:0] gs_data;
+  logic prm_valid;
+  logic prm_par;
+  logic [BLK_W-1:0] prm_col;
+  logic [PARAM_W-1:0] prm_data;
+  logic blk_valid;
+  logic blk_par;
+  logic [PJOB_W-1:0] blk_info;
+  logic out_ready;
+
+  // Outputs
+  wire [SUB-1:0] drain_free;
+  wire drn_valid;
+  wire drn_ready;
+  wire [SEG*32-1:0] drn_data;
+  wire [BLK_W-1:0] drn_col;
+  wire [COUNT_W-1:0] drn_count;
+  wire drn_rowend;
+  wire drn_blkend;
+  wire drn_par;
+  wire out_valid;
+  wire [AXI_DW-1:0] out_data;
+  wire [6:0] out_bytes;
+  wire out_last;
+  wire prm_free_valid;
+  wire prm_free_par;
+  wire stall_store;
+
+  tmx_acc #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_acc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .sleep       (1'b0),
+      .s_gs_valid  (gs_valid),
+      .s_gs_tag    (gs_tag),
+      .s_gs_data   (gs_data),
+      .s_prm_valid (prm_valid),
+      .s_prm_par   (prm_par),
+      .s_prm_col   (prm_col),
+      .s_prm_data  (prm_data),
+      .m_drain_free(drain_free),
+      .m_drn_valid (drn_valid),
+      .m_drn_ready (drn_ready),
+      .m_drn_data  (drn_data),
+      .m_drn_col   (drn_col),
+      .m_drn_count (drn_count),
+      .m_drn_rowend(drn_rowend),
+      .m_drn_blkend(drn_blkend),
+      .m_drn_par   (drn_par)
+  );
+
+  tmx_post #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_post (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .s_blk_valid     (blk_valid),
+      .s_blk_par       (blk_par),
+      .s_blk_info      (blk_info),
+      .s_prm_valid     (prm_valid),
+      .s_prm_par       (prm_par),
+      .s_prm_col       (prm_col),
+      .s_prm_data      (prm_data),
+      .s_drn_valid     (drn_valid),
+      .s_drn_ready     (drn_ready),
+      .s_drn_data      (drn_data),
+      .s_drn_col       (drn_col),
+      .s_drn_count     (drn_count),
+      .s_drn_rowend    (drn_rowend),
+      .s_drn_blkend    (drn_blkend),
+      .s_drn_par       (drn_par),
+      .m_out_valid     (out_valid),
+      .m_out_ready     (out_ready),
+      .m_out_data      (out_data),
+      .m_out_bytes     (out_bytes),
+      .m_out_last      (out_last),
+      .m_prm_free_valid(prm_free_valid),
+      .m_prm_free_par  (prm_free_par),
+      .stall_store     (stall_store)
+  );
+
+  // Test state
+  string test_name;
+  int n_blocks;
+  int ready_pct;
+  longint cycle;
+  longint max_cycles;
+  longint last_progress;
+  int errors;
+  int seg_checks;
+  int beat_checks;
+  int free_checks;
+  int bypass_cases;
+  int bypass_hits;
+  int stall_cycles;
+  bit abort_traffic;
+  bit verbose;
+
+  block_t blocks[$];
+  bit params_ready[int];
+  bit parity_free[2];
+  bit [SUB-1:0] slot_busy;
+  longint last_issue[SUB*SUB];
+  bit last_was_final[SUB*SUB];
+  int unsigned model[];
+
+  seg_item exp_seg[$];
+  beat_item exp_beat[$];
+  bit exp_free[$];
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // Block shapes for each test
+  function automatic block_t make_block(int index);
+    block_t b = new(index, BLK);
+    b.chunk_slices = SLICES;
+    b.rows = $urandom_range(1, BLK);
+    b.cols = $urandom_range(1, BLK);
+    b.slices = $urandom_range(1, 3 * SLICES);
+    b.init = ($urandom_range(0, 1) != 0) ? INIT_BIAS : INIT_ZERO;
+    b.fmt_d = ($urandom_range(0, 1) != 0) ? OUT_INT8 : OUT_INT32;
+    b.act = $urandom_range(0, 2);
+    b.two = ($urandom_range(0, 4) == 0);
+    b.clamp_lo = byte'($urandom_range(0, 255));
+    b.clamp_hi = byte'($urandom_range(0, 255));
+    if ($urandom_range(0, 3) != 0 && b.clamp_lo > b.clamp_hi) begin
+      byte t = b.clamp_lo;
+      b.clamp_lo = b.clamp_hi;
+      b.clamp_hi = t;
+    end
+    b.bubble_pct = $urandom_range(0, 3) * 5;
+    case (test_name)
+      "full": begin
+        b.rows = BLK;
+        b.cols = BLK;
+        b.slices = 2 * SLICES;
+        b.init = (index >= 2) ? INIT_BIAS : INIT_ZERO;
+        b.fmt_d = (index >= 3) ? OUT_INT8 : OUT_INT32;
+        b.two = 1'b0;
+        b.bubble_pct = 0;
+      end
+      "narrow": begin
+        b.cols = $urandom_range(1, 8 * LANES);
+        b.slices = $urandom_range(2, 2 * SLICES);
+        b.bubble_pct = 0;
+      end
+      default: begin
+      end
+    endcase
+    b.fill_params();
+    return b;
+  endfunction
+
+  function automatic bit needs_params(block_t b);
+    return b.init == INIT_BIAS || b.fmt_d != OUT_INT32;
+  endfunction
+
+  // Expected stream of one finished sub-tile row
+  function automatic void expect_row(block_t b, int ti);
+    int rows_here = (b.rows - ti * LANES < LANES) ? b.rows - ti * LANES : LANES;
+    int segs = (b.cols + SEG - 1) / SEG;
+    for (int i = 0; i < rows_here; i++) begin
+      int r = ti * LANES + i;
+      byte unsigned row_bytes[$];
+      for (int s = 0; s < segs; s++) begin
+        seg_item item = new();
+        item.col = s * SEG;
+        item.count = (b.cols - s * SEG < SEG) ? b.cols - s * SEG : SEG;
+        item.rowend = (s == segs - 1);
+        item.blkend = item.rowend && (i == rows_here - 1) && (ti == b.sub_rows(LANES) - 1);
+        item.par = b.par;
+        for (int e = 0; e < item.count; e++) begin
+          item.data.push_back(model[r*BLK+item.col+e]);
+        end
+        exp_seg.push_back(item);
+      end
+      for (int c = 0; c < b.cols; c++) begin
+        int unsigned v = model[r*BLK+c];
+        if (b.fmt_d == OUT_INT8) begin
+          row_bytes.push_back(
+              byte'(requant(int'(v), int'(b.mult[c]), b.shift[c], b.act, b.clamp_lo, b.clamp_hi)));
+        end else begin
+          for (int n = 0; n < 4; n++) row_bytes.push_back(v[8*n+:8]);
+        end
+      end
+      while (row_bytes.size() > 0) begin
+        beat_item beat = new();
+        while (row_bytes.size() > 0 && beat.data.size() < 64)
+        beat.data.push_back(row_bytes.pop_front());
+        beat.bytes = beat.data.size();
+        beat.last  = (row_bytes.size() == 0);
+        exp_beat.push_back(beat);
+      end
+    end
+    if (ti == b.sub_rows(LANES) - 1) exp_free.push_back(b.par);
+  endfunction
+
+  // Drivers run on the falling edge
+  task automatic idle_cycle();
+    gs_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic issue_step(block_t b, int ti, int tj, bit init, bit final_);
+    logic [TAG_W-1:0] tag;
+    logic [NLANE*GS_SLOTS*GS_W-1:0] data;
+    int rows_here = (b.rows - ti * LANES < LANES) ? b.rows - ti * LANES : LANES;
+    int cols_here = (b.cols - tj * LANES < LANES) ? b.cols - tj * LANES : LANES;
+    int entry = ti * SUB + tj;
+
+    tag = '0;
+    for (int i = 0; i < LANES; i++) tag[T_ROWM+i] = (i < rows_here);
+    for (int j = 0; j < LANES; j++) tag[T_COLM+j] = (j < cols_here);
+    tag[T_FMT_A+:FMT_W] = b.two ? FMT_FP4 : FMT_INT8;
+    tag[T_FMT_B+:FMT_W] = b.two ? FMT_FP4 : FMT_INT8;
+    tag[T_ACC+:ACC_W] = ACC_INT32;
+    tag[T_TJ+:SUB_W] = tj[SUB_W-1:0];
+    tag[T_TI+:SUB_W] = ti[SUB_W-1:0];
+    tag[T_INIT] = init;
+    tag[T_INITSEL+:2] = b.init[1:0];
+    tag[T_FINAL] = final_;
+    tag[T_ROWEND] = final_ && (tj == b.sub_cols(LANES) - 1);
+    tag[T_BLKEND] = tag[T_ROWEND] && (ti == b.sub_rows(LANES) - 1);
+    tag[T_PAR] = b.par;
+    tag[T_JOB+:JOB_W] = b.index[JOB_W-1:0];
+
+    // Lanes outside the masks and unused slots carry noise
+    for (int n = 0; n < $bits(data); n += 32) begin
+      int unsigned noise = $urandom();
+      for (int m = 0; m < 32 && n + m < $bits(data); m++) data[n+m] = noise[m];
+    end
+    for (int i = 0; i < rows_here; i++) begin
+      for (int j = 0; j < cols_here; j++) begin
+        int l = i * LANES + j;
+        int idx = (ti * LANES + i) * BLK + tj * LANES + j;
+        int unsigned g0 = random_sum();
+        int unsigned g1 = random_sum();
+        data[(l*GS_SLOTS)*GS_W+:GS_W] = {{GS_SPC_W{1'b0}}, {GS_EXP_W{1'b0}}, {4{g0[31]}}, g0};
+        if (b.two)
+          data[(l*GS_SLOTS+1)*GS_W+:GS_W] = {{GS_SPC_W{1'b0}}, {GS_EXP_W{1'b0}}, {4{g1[31]}}, g1};
+        if (init) model[idx] = (b.init == INIT_BIAS) ? b.bias[tj*LANES+j] : 0;
+        model[idx] += g0;
+        if (b.two) model[idx] += g1;
+      end
+    end
+
+    if (!init && last_issue[entry] == cycle - MIN_DISTANCE && !last_was_final[entry])
+      bypass_cases++;
+    last_issue[entry] = cycle;
+    last_was_final[entry] = final_;
+    if (final_) slot_busy[tj] = 1'b1;
+
+    if (verbose)
+      $display(
+          "cycle %0d: block %0d step ti %0d tj %0d init %0d final %0d",
+          cycle,
+          b.index,
+          ti,
+          tj,
+          init,
+          final_
+      );
+    gs_valid = 1'b1;
+    gs_tag   = tag;
+    gs_data  = data;
+    @(negedge clk);
+    gs_valid = 1'b0;
+    if (tag[T_ROWEND]) expect_row(b, ti);
+  endtask
+
+  // Walk of one block: chunks, sub-tile rows, slices, sub-tile columns
+  task automatic run_block(block_t b);
+    int chunks = b.chunks();
+    while (!params_ready.exists(b.index) && !abort_traffic) idle_cycle();
+    for (int c = 0; c < chunks; c++) begin
+      int chunk_len = (c == chunks - 1) ? b.slices - c * b.chunk_slices : b.chunk_slices;
+      for (int ti = 0; ti < b.sub_rows(LANES); ti++) begin
+        for (int k = 0; k < chunk_len; k++) begin
+          for (int tj = 0; tj < b.sub_cols(LANES); tj++) begin
+            bit init = (c == 0 && k == 0);
+            bit final_ = (c == chunks - 1 && k == chunk_len - 1);
+            int entry = ti * SUB + tj;
+            if (abort_traffic) return;
+            while (!init && cycle - last_issue[entry] < MIN_DISTANCE) idle_cycle();
+            while (final_ && slot_busy[tj] && !abort_traffic) idle_cycle();
+            while ($urandom_range(0, 99) < b.bubble_pct) idle_cycle();
+            if (abort_traffic) return;
+            issue_step(b, ti, tj, init, final_);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_steps(int first, int last);
+    for (int n = first; n <= last && !abort_traffic; n++) run_block(blocks[n]);
+  endtask
+
+  // Parameters and block information, one parity ahead at most
+  task automatic load_params(int first, int last);
+    for (int n = first; n <= last && !abort_traffic; n++) begin
+      block_t b = blocks[n];
+      while (!parity_free[b.par] && !abort_traffic) @(negedge clk);
+      if (abort_traffic) return;
+      parity_free[b.par] = 1'b0;
+      if (needs_params(b)) begin
+        for (int c = 0; c < b.cols && !abort_traffic; c++) begin
+          logic [PARAM_W-1:0] record = '0;
+          record[P_BIAS+:32] = b.bias[c];
+          record[P_SCALE+:32] = $urandom();
+          record[P_MULT+:32] = b.mult[c];
+          record[P_SHIFT+:6] = b.shift[c][5:0];
+          prm_valid = 1'b1;
+          prm_par = b.par;
+          prm_col = c[BLK_W-1:0];
+          prm_data = record;
+          @(negedge clk);
+          prm_valid = 1'b0;
+          while ($urandom_range(0, 3) == 0) @(negedge clk);
+        end
+      end
+      blk_valid = 1'b1;
+      blk_par = b.par;
+      blk_info = '0;
+      blk_info[PJ_FMT_D+:FMT_W] = b.fmt_d[FMT_W-1:0];
+      blk_info[PJ_ACC+:ACC_W] = ACC_INT32;
+      blk_info[PJ_ACT+:3] = b.act[2:0];
+      blk_info[PJ_CLAMP_LO+:8] = b.clamp_lo;
+      blk_info[PJ_CLAMP_HI+:8] = b.clamp_hi;
+      blk_info[PJ_COLS+:ROWS_W] = b.cols[ROWS_W-1:0];
+      blk_info[PJ_ROWS+:ROWS_W] = b.rows[ROWS_W-1:0];
+      blk_info[PJ_JOB+:JOB_W] = b.index[JOB_W-1:0];
+      params_ready[b.index] = 1'b1;
+      @(negedge clk);
+      blk_valid = 1'b0;
+    end
+  endtask
+
+  task automatic run_phase(int first, int last);
+    fork
+      drive_steps(first, last);
+      load_params(first, last);
+    join
+  endtask
+
+  // Clear everything in flight, as a reset or flush does
+  task automatic forget_traffic();
+    exp_seg.delete();
+    exp_beat.delete();
+    exp_free.delete();
+    slot_busy = '0;
+    parity_free[0] = 1'b1;
+    parity_free[1] = 1'b1;
+    foreach (last_issue[e]) last_issue[e] = -1000;
+  endtask
+
+  // Stops traffic at a random cycle of the phase, then resets or flushes
+  task automatic interrupt(longint at, bit use_flush);
+    while (cycle < at) @(negedge clk);
+    abort_traffic = 1'b1;
+    @(negedge clk);
+    gs_valid  = 1'b0;
+    prm_valid = 1'b0;
+    blk_valid = 1'b0;
+    if (use_flush) begin
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+    end else begin
+      rst_n = 1'b0;
+      repeat ($urandom_range(1, 4)) @(negedge clk);
+      rst_n = 1'b1;
+    end
+    forget_traffic();
+    $display("cycle %0d: %s in mid-traffic", cycle, use_flush ? "flush" : "reset");
+  endtask
+
+  // Monitors
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      fail("cycle watchdog expired");
+      finish_test();
+    end
+    if (rst_n) begin
+      slot_busy = slot_busy & ~drain_free;
+      if (u_acc.hit_in) bypass_hits++;
+      if (out_valid && !out_ready) stall_cycles++;
+      if (drn_valid && drn_ready) check_segment();
+      if (out_valid && out_ready) check_beat();
+      if (prm_free_valid) begin
+        last_progress = cycle;
+        if (exp_free.size() == 0) fail("unexpected parameter release");
+        else begin
+          automatic bit par = exp_free.pop_front();
+          if (prm_free_par != par)
+            fail($sformatf("released parity %0d, expected %0d", prm_free_par, par));
+          free_checks++;
+        end
+        parity_free[prm_free_par] = 1'b1;
+      end
+    end
+  end
+
+  task automatic check_segment();
+    seg_item item;
+    last_progress = cycle;
+    if (exp_seg.size() == 0) begin
+      fail("unexpected drain segment");
+      return;
+    end
+    item = exp_seg.pop_front();
+    seg_checks++;
+    if (drn_col != item.col || drn_count != item.count || drn_rowend != item.rowend ||
+        drn_blkend != item.blkend || drn_par != item.par) begin
+      fail($sformatf(
+           "segment col %0d count %0d rowend %0d blkend %0d par %0d, expected %0d %0d %0d %0d %0d",
+           drn_col,
+           drn_count,
+           drn_rowend,
+           drn_blkend,
+           drn_par,
+           item.col,
+           item.count,
+           item.rowend,
+           item.blkend,
+           item.par
+           ));
+    end
+    for (int e = 0; e < item.count; e++) begin
+      if (drn_data[e*32+:32] !== item.data[e]) begin
+        fail($sformatf(
+             "segment col %0d element %0d: %h, expected %h",
+             item.col,
+             e,
+             drn_data[e*32+:32],
+             item.data[e]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_beat();
+    beat_item beat;
+    last_progress = cycle;
+    if (exp_beat.size() == 0) begin
+      fail("unexpected output beat");
+      return;
+    end
+    beat = exp_beat.pop_front();
+    beat_checks++;
+    if (out_bytes != beat.bytes || out_last != beat.last) begin
+      fail(
+          $sformatf(
+          "beat of %0d bytes last %0d, expected %0d %0d", out_bytes, out_last, beat.bytes, beat.last
+          ));
+    end
+    for (int n = 0; n < beat.bytes; n++) begin
+      if (out_data[n*8+:8] !== beat.data[n]) begin
+        fail($sformatf("beat byte %0d: %h, expected %h", n, out_data[n*8+:8], beat.data[n]));
+      end
+    end
+  endtask
+
+  // Output backpressure
+  always @(negedge clk) begin
+    out_ready = ($urandom_range(0, 99) < ready_pct);
+  end
+
+  task automatic finish_test();
+    bit pass = (errors == 0) && (seg_checks > 0) && (beat_checks > 0) && (free_checks > 0);
+    if (test_name == "narrow" && bypass_cases == 0) begin
+      $display("ERROR: no update met a write of the same entry");
+      pass = 0;
+    end
+    $display(
+        "%s: %0d segments, %0d beats, %0d releases checked, %0d bypass cases (%0d hits), %0d stall cycles, %0d errors",
+        test_name, seg_checks, beat_checks, free_checks, bypass_cases, bypass_hits, stall_cycles,
+        errors);
+    $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
+    $finish;
+  endtask
+
+  initial begin
+    int reset_at;
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("blocks=%d", n_blocks)) n_blocks = 6;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+
+    model = new[BLK * BLK];
+    for (int n = 0; n < n_blocks; n++) blocks.push_back(make_block(n));
+    forget_traffic();
+    cycle = 0;
+    last_progress = 0;
+    abort_traffic = 1'b0;
+
+    gs_valid = 1'b0;
+    gs_tag = '0;
+    gs_data = '0;
+    prm_valid = 1'b0;
+    prm_par = 1'b0;
+    prm_col = '0;
+    prm_data = '0;
+    blk_valid = 1'b0;
+    blk_par = 1'b0;
+    blk_info = '0;
+    flush = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Traffic starts in the first cycle after reset
+    if (test_name == "reset") begin
+      automatic int third = n_blocks / 3;
+      fork
+        run_phase(0, third - 1);
+        interrupt(cycle + $urandom_range(200, 3000), 1'b0);
+      join
+      abort_traffic = 1'b0;
+      fork
+        run_phase(third, 2 * third - 1);
+        interrupt(cycle + $urandom_range(200, 3000), 1'b1);
+      join
+      abort_traffic = 1'b0;
+      run_phase(2 * third, n_blocks - 1);
+    end else begin
+      run_phase(0, n_blocks - 1);
+    end
+
+    // Drain what is still in flight
+    while (exp_seg.size() > 0 || exp_beat.size() > 0 || exp_free.size() > 0) begin
+      @(negedge clk);
+      if (cycle - last_progress > IDLE_LIMIT) begin
+        fail($sformatf(
+             "no progress with %0d segments, %0d beats, %0d releases outstanding",
+             exp_seg.size(),
+             exp_beat.size(),
+             exp_free.size()
+             ));
+        break;
+      end
+    end
+    repeat (100) @(negedge clk);
+    finish_test();
+  end
+
+endmodule
