@@ -1,0 +1,6 @@
+`verilator_config
+// Testbench classes mix int and bit-vector arithmetic on purpose
+lint_off -rule WIDTHTRUNC -file "*dv/tb/*"
+lint_off -rule WIDTHEXPAND -file "*dv/tb/*"
+lint_off -rule WIDTHTRUNC -file "*dv/model/*"
+lint_off -rule WIDTHEXPAND -file "*dv/model/*"

@@ -1,0 +1,495 @@
+// Test environment: stimulus placement, ring handling and scoreboard
+
+class tmx_report;
+  static int errors = 0;
+  static int max_errors = 30;
+  static virtual tmx_ctl_if ctl;
+  static int results_fd = 0;
+
+  static function void error(string message);
+    errors++;
+    if (errors <= max_errors) $display("ERROR @%0d: %s", ctl.cycle, message);
+    if (errors == max_errors) $display("ERROR: further errors are counted but not printed");
+  endfunction
+
+  static function void info(string message);
+    $display("INFO @%0d: %s", ctl.cycle, message);
+  endfunction
+
+  // Measured figure against its target, printed for the results file
+  static function void figure(string name, real value, string unit, string target, bit met);
+    $display("RESULT %s = %0.2f %s (target %s) %s", name, value, unit, target,
+             met ? "MET" : "MISSED");
+  endfunction
+endclass
+
+class tmx_cov;
+  int m_class;
+  int n_class;
+  int k_class;
+  int fmt_d;
+  int init;
+  int act;
+
+  covergroup cg_job;
+    cp_m: coverpoint m_class {
+      bins tiny = {0};
+      bins below_block = {1};
+      bins block_multiple = {2};
+      bins ragged_above = {3};
+    }
+    cp_n: coverpoint n_class {
+      bins tiny = {0};
+      bins below_block = {1};
+      bins block_multiple = {2};
+      bins ragged_above = {3};
+    }
+    cp_k: coverpoint k_class {
+      bins tiny = {0};
+      bins below_slice = {1};
+      bins ragged = {2};
+      bins slice_multiple = {3};
+      bins chunk_multiple = {4};
+    }
+    cp_fmt: coverpoint fmt_d {bins int32 = {OUT_INT32}; bins int8 = {OUT_INT8};}
+    cp_init: coverpoint init {bins zero = {INIT_ZERO}; bins bias = {INIT_BIAS};}
+    cp_act: coverpoint act {
+      bins none = {ACT_NONE};
+      bins relu = {ACT_RELU};
+      bins clamp = {ACT_CLAMP};
+    }
+    cx_fmt_init: cross cp_fmt, cp_init;
+    cx_m_n: cross cp_m, cp_n;
+  endgroup
+
+  function new();
+    cg_job = new();
+  endfunction
+
+  static function int edge_class(int unsigned value, int blk);
+    if (value <= 3) return 0;
+    if (value < blk) return 1;
+    if (value % blk == 0) return 2;
+    return 3;
+  endfunction
+
+  function void sample(tmx_desc desc, int blk, int chunk_bytes);
+    m_class = edge_class(desc.m, blk);
+    n_class = edge_class(desc.n, blk);
+    if (desc.k <= 3) k_class = 0;
+    else if (desc.k < 32) k_class = 1;
+    else if (desc.k % 32 != 0) k_class = 2;
+    else if (desc.k % chunk_bytes != 0) k_class = 3;
+    else k_class = 4;
+    fmt_d = desc.fmt_d;
+    init = desc.init;
+    act = desc.act;
+    cg_job.sample();
+  endfunction
+endclass
+
+class tmx_env;
+  int lanes;
+  int spm_kb;
+  int blk;
+  int chunk_bytes;
+  virtual tmx_ctl_if ctl;
+  tmx_mem mem;
+  tmx_axi_mem axi;
+  tmx_axil_drv axil;
+  tmx_model model;
+  tmx_cov cov;
+
+  // Ring as software sees it
+  addr_t ring_base;
+  int unsigned ring_size;
+  int unsigned tail;
+  int unsigned head;
+  bit [31:0] jobs_retired;
+  tmx_desc slots[int unsigned];
+
+  // Bump allocator for operands
+  addr_t next_free;
+
+  longint irq_cycle;
+
+  function new(int lanes_value, int spm_kb_value, virtual tmx_axi_if axi_vif,
+               virtual tmx_axil_if axil_vif, virtual tmx_ctl_if ctl_vif);
+    lanes = lanes_value;
+    spm_kb = spm_kb_value;
+    ctl = ctl_vif;
+    model = new(lanes, spm_kb);
+    blk = model.blk;
+    chunk_bytes = model.chunk_bytes;
+    mem = new();
+    axi = new(axi_vif, ctl_vif, mem);
+    axil = new(axil_vif, ctl_vif);
+    cov = new();
+    next_free = 40'h12_3400_0000 + addr_t'($urandom_range(1023) * 64);
+    ring_size = 0;
+    tail = 0;
+    head = 0;
+    jobs_retired = 0;
+  endfunction
+
+  task automatic cycles(int count);
+    repeat (count) begin
+      @(posedge ctl.clk);
+      #1;
+    end
+  endtask
+
+  // Reset of the block and of the fabric around it
+  task automatic reset(int length = 8);
+    ctl.rst_n = 1'b0;
+    cycles(length);
+    ctl.rst_n = 1'b1;
+    ctl.resets++;
+    ring_size = 0;
+    tail = 0;
+    head = 0;
+    jobs_retired = 0;
+  endtask
+
+  // Memory writes go to the design's memory and the model's image alike
+  function void poke(addr_t address, const ref byte unsigned data[]);
+    mem.write_bytes(address, data);
+    model.image.write_bytes(address, data);
+  endfunction
+
+  function void poke_word(addr_t address, bit [31:0] value);
+    mem.write_word(address, value);
+    model.image.write_word(address, value);
+  endfunction
+
+  function addr_t allocate(longint unsigned bytes, int unsigned offset);
+    addr_t start;
+    start = {next_free[39:6], 6'd0} + addr_t'(64 * $urandom_range(3)) + addr_t'(offset);
+    next_free = start + addr_t'(bytes) + 64;
+    return start;
+  endfunction
+
+  function byte unsigned element(tmx_data_kind_e kind, int unsigned row, int unsigned col,
+                                 int unsigned depth);
+    int unsigned last_group = (depth - 1) / 32;
+    case (kind)
+      DATA_EXTREME: begin
+        case ($urandom_range(5))
+          0: return 8'h80;
+          1: return 8'h7F;
+          2: return 8'h81;
+          3: return 8'h00;
+          default: return $urandom_range(255);
+        endcase
+      end
+      DATA_SPARSE: begin
+        if ($urandom_range(1) == 0) return 8'h00;
+        return ($urandom_range(1) == 0) ? 8'h80 + $urandom_range(3) : 8'h7F - $urandom_range(3);
+      end
+      DATA_ZERO_EDGE: begin
+        if (col / 32 == 0 || col / 32 == last_group) return 8'h00;
+        if (row % 5 == 3) return 8'h00;
+        return $urandom_range(255);
+      end
+      DATA_SMALL: return 8'($urandom_range(6)) - 8'd3;
+      default: return $urandom_range(255);
+    endcase
+  endfunction
+
+  // Operands, parameters and a dirty output area in memory
+  function void place(tmx_gemm_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    int unsigned b_tiles = (job.n + blk - 1) / blk;
+    int unsigned chunks = (job.k + chunk_bytes - 1) / chunk_bytes;
+    int unsigned tile_cols = (job.n < blk) ? job.n : blk;
+
+    // A, row-major with padded rows
+    job.a_stride = job.k + job.a_pad;
+    bytes = longint'(job.m - 1) * job.a_stride + job.k;
+    job.a_address = allocate(bytes, job.a_offset);
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned row = 0; row < job.m; row++) begin
+      for (int unsigned col = 0; col < job.k; col++) begin
+        int at = int'(longint'(row) * job.a_stride + col);
+        byte unsigned value = element(job.a_data, row, col, job.k);
+        region[at] = value;
+      end
+    end
+    poke(job.a_address, region);
+
+    // B, held as B transposed in one of three layouts
+    case (job.b_layout)
+      B_PLAIN: begin
+        job.b_stride = job.k + job.b_pad;
+        job.b_blk_stride = longint'(blk) * job.b_stride;
+        job.b_chunk_stride = chunk_bytes;
+        bytes = longint'(job.n - 1) * job.b_stride + job.k;
+      end
+      B_PACKED: begin
+        job.b_stride = chunk_bytes + job.b_pad;
+        job.b_chunk_stride = longint'(tile_cols) * job.b_stride + job.b_pad;
+        job.b_blk_stride = longint'(chunks) * job.b_chunk_stride + job.b_pad;
+        bytes = longint'(b_tiles) * job.b_blk_stride;
+      end
+      default: begin
+        job.b_stride = chunk_bytes + job.b_pad;
+        job.b_blk_stride = longint'(tile_cols) * job.b_stride + job.b_pad;
+        job.b_chunk_stride = longint'(b_tiles) * job.b_blk_stride + job.b_pad;
+        bytes = longint'(chunks) * job.b_chunk_stride;
+      end
+    endcase
+    job.b_address = allocate(bytes, job.b_offset);
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned col = 0; col < job.n; col++) begin
+      for (int unsigned depth = 0; depth < job.k; depth++) begin
+        int at = int'(longint'(col % blk) * job.b_stride + longint'(col / blk) * job.b_blk_stride
+                      + longint'(depth / chunk_bytes) * job.b_chunk_stride + (depth % chunk_bytes));
+        byte unsigned value = element(job.b_data, col, depth, job.k);
+        region[at] = value;
+      end
+    end
+    poke(job.b_address, region);
+
+    // Parameters, 16 bytes per column
+    job.p_address = allocate(longint'(job.n) * PARAM_BYTES, job.p_offset * 4);
+    region = new[job.n * PARAM_BYTES];
+    for (int unsigned col = 0; col < job.n; col++) begin
+      bit [31:0] shift_word = {$urandom_range(3) == 0 ? 26'($urandom()) : 26'h0, 6'(job.shift[col])};
+      bit [127:0] record = {shift_word, job.mult[col], $urandom(), job.bias[col]};
+      for (int b = 0; b < PARAM_BYTES; b++) region[col*PARAM_BYTES+b] = record[8*b+:8];
+    end
+    poke(job.p_address, region);
+
+    // Output area starts dirty
+    job.d_stride = longint'(job.n) * job.esize() + job.d_pad;
+    bytes = longint'(job.m - 1) * job.d_stride + longint'(job.n) * job.esize();
+    job.d_address = allocate(bytes, job.d_offset);
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    poke(job.d_address, region);
+  endfunction
+
+  function void write_descriptor(tmx_gemm_job job, int unsigned index);
+    bit [31:0] word[16];
+    byte unsigned bytes[];
+    word[0] = {2'b00, job.b_kn, job.fence, job.irq, 3'(job.act), 2'(job.init), 2'(job.acc), 4'(job.fmt_d),
+               4'(job.fmt_b), 4'(job.fmt_a), 4'h0, 4'(job.opcode)};
+    word[1] = {16'(job.n), 16'(job.m)};
+    word[2] = {8'($urandom_range(255)), 24'(job.k)};
+    word[3] = job.a_address[31:0];
+    word[4] = job.b_address[31:0];
+    word[5] = job.d_address[31:0];
+    word[6] = job.p_address[31:0];
+    word[7] = {job.p_address[39:32], job.d_address[39:32], job.b_address[39:32],
+               job.a_address[39:32]};
+    word[8] = 32'(job.a_stride);
+    word[9] = 32'(job.b_stride);
+    word[10] = 32'(job.d_stride);
+    word[11] = 32'(job.b_blk_stride);
+    word[12] = 32'(job.b_chunk_stride);
+    word[13] = $urandom();
+    word[14] = $urandom();
+    word[15] = {8'h00, 8'(job.clamp_hi), 8'(job.clamp_lo), 8'($urandom_range(255))};
+    bytes = new[DESC_BYTES];
+    for (int w = 0; w < 16; w++) for (int b = 0; b < 4; b++) bytes[4*w+b] = word[w][8*b+:8];
+    poke(ring_base + addr_t'(DESC_BYTES * index), bytes);
+    job.ring_index = index;
+  endfunction
+
+  function tmx_gemm_job new_job();
+    tmx_gemm_job job = new();
+    job.blk = blk;
+    job.chunk_bytes = chunk_bytes;
+    if (blk > 32) begin
+      job.max_dim = 2 * blk + 20;
+      job.max_k = 3 * chunk_bytes + 40;
+    end
+    return job;
+  endfunction
+
+  function tmx_gemm_job random_job();
+    tmx_gemm_job job = new_job();
+    if (!job.randomize()) tmx_report::error("job randomization failed");
+    return job;
+  endfunction
+
+  // Ring set-up after reset: base, size, interrupts and enable
+  task automatic setup_ring(int unsigned size);
+    ring_size = size;
+    ring_base = allocate(longint'(size) * DESC_BYTES, 0);
+    axil.write(REG_RING_BASE_LO, ring_base[31:0]);
+    axil.write(REG_RING_BASE_HI, {24'h0, ring_base[39:32]});
+    axil.write(REG_RING_SIZE, size);
+    axil.write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_ABORT);
+    axil.write(REG_CTRL, CTRL_ENABLE);
+  endtask
+
+  function int unsigned advance(int unsigned index);
+    return (index + 1 == ring_size) ? 0 : index + 1;
+  endfunction
+
+  function int unsigned free_slots();
+    int unsigned used = (tail >= head) ? tail - head : tail + ring_size - head;
+    return ring_size - 1 - used;
+  endfunction
+
+  // Place jobs, write their descriptors after the tail, ring the doorbell
+  task automatic submit(tmx_gemm_job jobs[$], bit ring_bell = 1'b1);
+    foreach (jobs[i]) begin
+      if (free_slots() == 0) begin
+        tmx_report::error("test wrote more jobs than the ring holds");
+        return;
+      end
+      place(jobs[i]);
+      write_descriptor(jobs[i], tail);
+      tail = advance(tail);
+      tmx_report::info($sformatf("job at slot %0d: %s", jobs[i].ring_index, jobs[i].describe()));
+    end
+    if (ring_bell) doorbell();
+  endtask
+
+  task automatic doorbell();
+    axil.write(REG_RING_TAIL, tail);
+  endtask
+
+  // Expected image for the jobs from head up to the tail
+  function tmx_ring_result predict();
+    tmx_ring_result result = model.run(ring_base, ring_size, head, tail);
+    axi.written.delete();
+    for (int unsigned index = head; index != result.head; index = advance(index)) begin
+      tmx_desc desc = model.decode(ring_base + addr_t'(DESC_BYTES * index), index);
+      cov.sample(desc, blk, chunk_bytes);
+    end
+    return result;
+  endfunction
+
+  // Interrupt wait with a cycle budget
+  task automatic wait_irq(longint budget, output bit seen);
+    longint deadline = ctl.cycle + budget;
+    seen = 1'b0;
+    forever begin
+      @(negedge ctl.clk);
+      if (ctl.irq) begin
+        seen = 1'b1;
+        irq_cycle = ctl.cycle;
+        break;
+      end
+      if (ctl.cycle >= deadline) break;
+    end
+    @(posedge ctl.clk);
+    #1;
+  endtask
+
+  // Run the ring to its tail and compare the result with the model
+  task automatic run_and_check(string label, longint budget = 400000);
+    tmx_ring_result expected = predict();
+    bit done;
+    bit [31:0] value;
+    bit [31:0] status;
+    bit seen;
+    longint deadline = ctl.cycle + budget;
+    done = 1'b0;
+    while (!done) begin
+      wait_irq(deadline - ctl.cycle, seen);
+      if (!seen) begin
+        axil.read(REG_RING_HEAD, value);
+        axil.read(REG_STATUS, status);
+        tmx_report::error($sformatf("%s: no interrupt within %0d cycles (head %0d status %h, expected head %0d)",
+                                    label, budget, value, status, expected.head));
+        break;
+      end
+      axil.read(REG_IRQ_STATUS, status);
+      axil.write(REG_IRQ_STATUS, status);
+      axil.read(REG_RING_HEAD, value);
+      if (status & (IRQ_ERROR | IRQ_ABORT)) begin
+        if (expected.err_code == ERR_NONE)
+          tmx_report::error($sformatf("%s: unexpected IRQ_STATUS %h at head %0d", label, status,
+                                      value));
+        done = 1'b1;
+      end else if (value == expected.head && expected.err_code == ERR_NONE) begin
+        done = 1'b1;
+      end
+    end
+    finish_batch(label, expected);
+  endtask
+
+  task automatic finish_batch(string label, tmx_ring_result expected);
+    bit [31:0] value;
+    bit ok;
+    jobs_retired += expected.retired;
+    axil.expect_reg(REG_RING_HEAD, expected.head, 32'hFFFF, {label, " head"});
+    axil.expect_reg(REG_CNT_JOBS, jobs_retired, '1, {label, " jobs retired"});
+    if (expected.err_code == ERR_NONE) begin
+      axil.poll(REG_STATUS, STATUS_BUSY | STATUS_HALTED | STATUS_PENDING | STATUS_DRAINING, 0,
+                50, value, ok);
+      if (!ok) tmx_report::error($sformatf("%s: STATUS %h after the last retire", label, value));
+    end else begin
+      axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED, {label, " halted"});
+      axil.expect_reg(REG_ERR_CODE, expected.err_code, 32'hF, {label, " error code"});
+      axil.expect_reg(REG_ERR_INDEX, expected.err_index, 32'hFFFF, {label, " error index"});
+      axil.expect_reg(REG_ERR_ADDR_LO, expected.err_address[31:0], '1, {label, " error address"});
+      axil.expect_reg(REG_ERR_ADDR_HI, {24'h0, expected.err_address[39:32]}, 32'hFF,
+                      {label, " error address high"});
+    end
+    head = expected.head;
+    check_image(label);
+  endtask
+
+  // Whole-memory comparison, every line either side has touched
+  function void check_image(string label);
+    int bad = 0;
+    bit [33:0] indices[$];
+    foreach (mem.lines[index]) indices.push_back(index);
+    foreach (model.image.lines[index]) if (!mem.lines.exists(index)) indices.push_back(index);
+    foreach (indices[i]) begin
+      line_t got = mem.read_line(indices[i]);
+      line_t expected = model.image.read_line(indices[i]);
+      if (got == expected) continue;
+      for (int b = 0; b < 64; b++) begin
+        addr_t address = {indices[i], 6'd0} + addr_t'(b);
+        byte unsigned got_byte = got[8*b+:8];
+        byte unsigned expected_byte = expected[8*b+:8];
+        if (got_byte == expected_byte) continue;
+        if (model.loose.exists(address) && model.loose[address] == got_byte) continue;
+        bad++;
+        if (bad <= 8)
+          tmx_report::error($sformatf("%s: memory %h expected %02h got %02h", label, address,
+                                      expected_byte, got_byte));
+      end
+    end
+    if (bad > 0) tmx_report::error($sformatf("%s: %0d bytes differ from the model", label, bad));
+    else tmx_report::info($sformatf("%s: memory image matches the model (%0d lines)", label,
+                                    indices.size()));
+  endfunction
+
+  // Output bytes of the jobs from head to the hardware head are final, the rest may be partial
+  function void settle_interrupted(int unsigned hardware_head);
+    int unsigned index = head;
+    while (index != tail) begin
+      tmx_desc desc = model.decode(ring_base + addr_t'(DESC_BYTES * index), index);
+      if (model.check(desc) == ERR_NONE) begin
+        if (index == hardware_head || !retired_before(index, hardware_head)) model.loosen(desc);
+        else model.execute(desc, 1'b0);
+      end
+      index = advance(index);
+    end
+  endfunction
+
+  function bit retired_before(int unsigned index, int unsigned hardware_head);
+    int unsigned scan = head;
+    while (scan != hardware_head) begin
+      if (scan == index) return 1'b1;
+      scan = advance(scan);
+    end
+    return 1'b0;
+  endfunction
+
+  // Error address must be that of a burst that got an error response
+  function bit error_address_known(addr_t address);
+    foreach (axi.error_bursts[i]) if (address == axi.error_bursts[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass

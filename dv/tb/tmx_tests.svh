@@ -1,0 +1,976 @@
+// Top-level tests
+
+class tmx_tests;
+  tmx_env env;
+  virtual tmx_ctl_if ctl;
+
+  function new(tmx_env environment);
+    env = environment;
+    ctl = environment.ctl;
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "model_selftest": test_model_selftest();
+      "int8_smoke": test_smoke();
+      "int8_random": test_random();
+      "csr_access": test_csr();
+      "reject_unsupported": test_reject();
+      "ring_wrap": test_ring_wrap();
+      "fence_chain": test_fence_chain();
+      "int8_edge_block": test_edge_block();
+      "int8_sparse_zeros": test_sparse();
+      "zero_groups_first_last": test_zero_edges();
+      "two_blocks_params": test_params();
+      "abort_restart": test_abort();
+      "slverr_restart": test_slverr();
+      "err_overlap_predecessor": test_error_overlap();
+      "reset_mid_traffic": test_reset_mid();
+      "reset_first_cycle": test_reset_first();
+      "qchannel_idle_accept": test_qch_idle();
+      "qchannel_busy_deny": test_qch_busy();
+      "qchannel_access_wakes": test_qch_wake();
+      "qchannel_doorbell_deny": test_qch_doorbell();
+      "latency_64x64x64": test_latency64();
+      "utilization_256x256x1024": test_util256();
+      default: tmx_report::error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  task automatic start(int unsigned ring_size = 8);
+    env.reset(10);
+    env.cycles(4);
+    env.setup_ring(ring_size);
+  endtask
+
+  function void memory_mode_from_plusargs();
+    string mode;
+    if (!$value$plusargs("MEM=%s", mode)) mode = "random";
+    case (mode)
+      "fast": env.axi.set_mode_fast();
+      "fixed": env.axi.set_mode_fixed();
+      "random": env.axi.set_mode_random(0);
+      "throttle": env.axi.set_mode_random(2);
+      default: tmx_report::error($sformatf("unknown memory mode %s", mode));
+    endcase
+    tmx_report::info($sformatf("memory mode %s", mode));
+  endfunction
+
+  function tmx_gemm_job shaped(int unsigned m, int unsigned n, int unsigned k, int fmt_d,
+                               int init = INIT_ZERO, int act = ACT_NONE);
+    tmx_gemm_job job = env.random_job();
+    job.fmt_d = fmt_d;
+    job.init = init;
+    job.act = act;
+    job.set_shape(m, n, k);
+    return job;
+  endfunction
+
+  function void last_irq(tmx_gemm_job jobs[$]);
+    if (jobs.size() > 0) jobs[jobs.size()-1].irq = 1'b1;
+  endfunction
+
+  task automatic batch(string label, tmx_gemm_job jobs[$]);
+    last_irq(jobs);
+    env.submit(jobs);
+    env.run_and_check(label);
+  endtask
+
+  // Hand-worked values for the model, no design involved
+  task automatic test_model_selftest();
+    int cases[$] = '{
+        // acc, mult, shift, act, lo, hi, expected
+        5, 1, 1, ACT_NONE, 0, 0, 2,
+        7, 1, 1, ACT_NONE, 0, 0, 4,
+        -5, 1, 1, ACT_NONE, 0, 0, -2,
+        -7, 1, 1, ACT_NONE, 0, 0, -4,
+        6, 1, 2, ACT_NONE, 0, 0, 2,
+        10, 1, 2, ACT_NONE, 0, 0, 2,
+        -6, 1, 2, ACT_NONE, 0, 0, -2,
+        -10, 1, 2, ACT_NONE, 0, 0, -2,
+        11, 1, 2, ACT_NONE, 0, 0, 3,
+        1000, 1, 0, ACT_NONE, 0, 0, 127,
+        -1000, 1, 0, ACT_NONE, 0, 0, -128,
+        -20, 3, 1, ACT_RELU, 0, 0, 0,
+        50, 1, 0, ACT_CLAMP, -10, 20, 20,
+        -50, 1, 0, ACT_CLAMP, -10, 20, -10,
+        5, 1, 0, ACT_CLAMP, 10, -10, -10,
+        32'h7FFF_FFFF, 32'h7FFF_FFFF, 62, ACT_NONE, 0, 0, 1,
+        32'h8000_0000, 32'h8000_0000, 63, ACT_NONE, 0, 0, 0,
+        32'h8000_0000, 32'h7FFF_FFFF, 63, ACT_NONE, 0, 0, 0,
+        32'h8000_0000, 32'h8000_0000, 62, ACT_NONE, 0, 0, 1,
+        32'h8000_0000, 32'h7FFF_FFFF, 62, ACT_NONE, 0, 0, -1,
+        32'h8000_0000, 1, 31, ACT_NONE, 0, 0, -1,
+        32'h4000_0000, 1, 31, ACT_NONE, 0, 0, 0,
+        32'hC000_0000, 1, 31, ACT_NONE, 0, 0, 0,
+        3, 32'h4000_0000, 31, ACT_NONE, 0, 0, 2,
+        5, 32'h4000_0000, 31, ACT_NONE, 0, 0, 2,
+        100, -1, 0, ACT_NONE, 0, 0, -100
+    };
+    tmx_model model = new(env.lanes, env.spm_kb);
+    tmx_desc desc = new();
+    byte unsigned bytes[];
+    int expected[4];
+    for (int i = 0; i < cases.size(); i += 7) begin
+      int got = tmx_model::requantize(cases[i], cases[i+1], cases[i+2], cases[i+3], cases[i+4],
+                                      cases[i+5]);
+      if (got != cases[i+6])
+        tmx_report::error($sformatf("requantize(%0d, %0d, %0d, act %0d) = %0d, expected %0d",
+                                    cases[i], cases[i+1], cases[i+2], cases[i+3], got, cases[i+6]));
+    end
+
+    // 2x2x3 GEMM with bias and a wrapping column, B stored plain with a padded row
+    bytes = '{1, 2, 8'hFF, 0, 3, 4};
+    model.image.write_bytes(40'h10_0000_0010, bytes);
+    bytes = '{5, 6, 7, 0, 8'hF8, 8'h80, 8'h7F, 9};
+    model.image.write_bytes(40'h10_0000_1000, bytes);
+    model.image.write_word(40'h10_0000_2000, 32'd10);
+    model.image.write_word(40'h10_0000_2010, 32'h7FFF_FFFF);
+    desc.m = 2;
+    desc.n = 2;
+    desc.k = 3;
+    desc.fmt_d = OUT_INT32;
+    desc.init = INIT_BIAS;
+    desc.act = ACT_NONE;
+    desc.a = 40'h10_0000_0010;
+    desc.a_stride = 3;
+    desc.b = 40'h10_0000_1000;
+    desc.b_stride = 4;
+    desc.b_blk_stride = 4 * model.blk;
+    desc.b_chunk_stride = model.chunk_bytes;
+    desc.d = 40'h10_0000_3001;
+    desc.d_stride = 12;
+    desc.p = 40'h10_0000_2000;
+    model.execute(desc, 1'b0);
+    // A = [1 2 -1; 0 3 4], B columns [5 6 7] and [-8 -128 127]
+    expected = '{10 + 5 + 12 - 7, 32'h7FFF_FFFF + (-8 - 256 - 127), 10 + 18 + 28,
+                 32'h7FFF_FFFF + (-384 + 508)};
+    for (int i = 0; i < 4; i++) begin
+      int got = int'(model.image.read_word(40'h10_0000_3001 + addr_t'(12 * (i / 2) + 4 * (i % 2))));
+      if (got != expected[i])
+        tmx_report::error($sformatf("model GEMM element %0d = %0d, expected %0d", i, got, expected[i]));
+    end
+    begin
+      line_t untouched = tmx_mem::background(34'(40'h10_0000_3009 >> 6));
+      if (model.image.read_byte(40'h10_0000_3009) != untouched[79:72])
+        tmx_report::error("model wrote a byte between D rows");
+    end
+    tmx_report::info($sformatf("model self-test: %0d requantization cases and one GEMM", cases.size() / 7));
+  endtask
+
+  // A job that reads what the previous one wrote, ordered by its fence bit
+  task automatic test_fence_chain();
+    memory_mode_from_plusargs();
+    start(8);
+    for (int round = 0; round < 3; round++) begin
+      tmx_gemm_job first = shaped(env.blk + 3, 40 + $urandom_range(40), 50 + $urandom_range(100),
+                                  OUT_INT8, INIT_BIAS, ACT_NONE);
+      tmx_gemm_job second = shaped(env.blk + 3, 5 + $urandom_range(30), first.n, OUT_INT32, INIT_ZERO);
+      tmx_gemm_job jobs[$];
+      first.irq = 1'b0;
+      second.irq = 1'b1;
+      second.fence = 1'b1;
+      env.place(first);
+      env.place(second);
+      second.a_address = first.d_address;
+      second.a_stride = first.d_stride;
+      jobs.push_back(first);
+      jobs.push_back(second);
+      foreach (jobs[i]) begin
+        env.write_descriptor(jobs[i], env.tail);
+        env.tail = env.advance(env.tail);
+        tmx_report::info($sformatf("job at slot %0d: %s", jobs[i].ring_index, jobs[i].describe()));
+      end
+      env.doorbell();
+      env.run_and_check($sformatf("fence chain %0d", round));
+    end
+  endtask
+
+  // One small INT32 job, then one requantized INT8 job with bias and ReLU
+  task automatic test_smoke();
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    start();
+    jobs.push_back(shaped(env.blk, env.blk, env.chunk_bytes, OUT_INT32));
+    batch("smoke int32", jobs);
+    jobs.delete();
+    jobs.push_back(shaped(env.blk / 2 + 3, env.blk - 5, 40, OUT_INT8, INIT_BIAS, ACT_RELU));
+    batch("smoke int8", jobs);
+  endtask
+
+  // Random jobs in random batches, several doorbells per batch
+  task automatic test_random();
+    int batches;
+    if (!$value$plusargs("BATCHES=%d", batches)) batches = 6;
+    memory_mode_from_plusargs();
+    start(4 + $urandom_range(6));
+    for (int b = 0; b < batches; b++) begin
+      tmx_gemm_job jobs[$];
+      int count = 1 + $urandom_range((env.ring_size - 2 < 4) ? env.ring_size - 2 : 4);
+      for (int i = 0; i < count; i++) jobs.push_back(env.random_job());
+      last_irq(jobs);
+      if (count > 1 && $urandom_range(1)) begin
+        tmx_gemm_job first[$];
+        tmx_gemm_job rest[$];
+        for (int i = 0; i < count; i++)
+          if (i < count / 2) first.push_back(jobs[i]);
+          else rest.push_back(jobs[i]);
+        env.submit(first);
+        env.cycles($urandom_range(300));
+        env.submit(rest);
+      end else begin
+        env.submit(jobs);
+      end
+      env.run_and_check($sformatf("random batch %0d", b));
+      if ($urandom_range(3) == 0) env.axi.set_mode_random($urandom_range(5));
+    end
+  endtask
+
+  // Register reset values and access rules
+  task automatic test_csr();
+    bit [31:0] value;
+    env.reset(10);
+    env.cycles(2);
+    env.axil.expect_reg(REG_ID, ID_VALUE, '1, "ID");
+    env.axil.expect_reg(REG_CONFIG, env.model.config_value(), '1, "CONFIG");
+    env.axil.expect_reg(REG_CTRL, 0, '1, "CTRL reset");
+    env.axil.expect_reg(REG_STATUS, 0, '1, "STATUS reset");
+    env.axil.expect_reg(REG_RING_BASE_LO, 0, '1, "RING_BASE_LO reset");
+    env.axil.expect_reg(REG_RING_BASE_HI, 0, '1, "RING_BASE_HI reset");
+    env.axil.expect_reg(REG_RING_SIZE, 0, '1, "RING_SIZE reset");
+    env.axil.expect_reg(REG_RING_HEAD, 0, '1, "RING_HEAD reset");
+    env.axil.expect_reg(REG_RING_TAIL, 0, '1, "RING_TAIL reset");
+    env.axil.expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS reset");
+    env.axil.expect_reg(REG_IRQ_ENABLE, 0, '1, "IRQ_ENABLE reset");
+    env.axil.expect_reg(REG_ERR_CODE, 0, '1, "ERR_CODE reset");
+    env.axil.expect_reg(REG_ERR_INDEX, 0, '1, "ERR_INDEX reset");
+    env.axil.expect_reg(REG_ERR_ADDR_LO, 0, '1, "ERR_ADDR_LO reset");
+    env.axil.expect_reg(REG_ERR_ADDR_HI, 0, '1, "ERR_ADDR_HI reset");
+    env.axil.expect_reg(REG_IDLE_DELAY, 256, '1, "IDLE_DELAY reset");
+    env.axil.expect_reg(REG_CNT_JOBS, 0, '1, "CNT_JOBS reset");
+    env.axil.expect_reg(REG_CNT_CTRL, 0, '1, "CNT_CTRL reads 0");
+
+    // Unmapped space reads 0 and ignores writes
+    env.axil.write(12'h0F0, 32'hDEAD_BEEF);
+    env.axil.expect_reg(12'h0F0, 0, '1, "unmapped");
+    env.axil.expect_reg(12'hFFC, 0, '1, "unmapped top");
+
+    // Field masks and byte strobes
+    env.axil.write(REG_RING_BASE_LO, 32'hFFFF_FFFF);
+    env.axil.expect_reg(REG_RING_BASE_LO, 32'hFFFF_FFC0, '1, "RING_BASE_LO low bits");
+    env.axil.write(REG_RING_BASE_LO, 32'h1234_5678, 4'b0101);
+    env.axil.expect_reg(REG_RING_BASE_LO, 32'hFF34_FF40, '1, "RING_BASE_LO strobes");
+    env.axil.write(REG_RING_BASE_HI, 32'hFFFF_FFA5);
+    env.axil.expect_reg(REG_RING_BASE_HI, 32'h0000_00A5, '1, "RING_BASE_HI width");
+    env.axil.write(REG_RING_SIZE, 32'hABCD_0007);
+    env.axil.expect_reg(REG_RING_SIZE, 32'h0000_0007, '1, "RING_SIZE width");
+    env.axil.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    env.axil.expect_reg(REG_IRQ_ENABLE, 32'h7, '1, "IRQ_ENABLE width");
+    env.axil.write(REG_IDLE_DELAY, 32'h0001_0040, 4'b0001);
+    env.axil.expect_reg(REG_IDLE_DELAY, 32'h0000_0140, '1, "IDLE_DELAY strobe");
+    env.axil.write(REG_CTRL, CTRL_ABORT | CTRL_RESTART);
+    env.axil.read(REG_CTRL, value);
+    if (value[2:1] != 0) tmx_report::error($sformatf("CTRL pulses read back as %h", value));
+    env.cycles(20);
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED,
+                        "ABORT and RESTART in one write leave the ring halted");
+    env.axil.write(REG_ID, 32'h0);
+    env.axil.expect_reg(REG_ID, ID_VALUE, '1, "ID after write");
+
+    // Abort while idle halts at once with the abort syndrome
+    env.axil.read(REG_IRQ_STATUS, value);
+    env.axil.write(REG_IRQ_STATUS, value);
+    env.axil.write(REG_IRQ_ENABLE, IRQ_ABORT);
+    env.axil.write(REG_CTRL, CTRL_ABORT);
+    env.cycles(20);
+    env.axil.expect_reg(REG_IRQ_STATUS, IRQ_ABORT, IRQ_ABORT, "IRQ ABORT after idle abort");
+    if (!ctl.irq) tmx_report::error("irq low with ABORT pending and enabled");
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY, "halted after abort");
+    env.axil.expect_reg(REG_ERR_CODE, ERR_ABORT, 32'hF, "ERR_CODE abort");
+    env.axil.expect_reg(REG_ERR_INDEX, 0, 32'hFFFF, "ERR_INDEX abort");
+    env.axil.expect_reg(REG_ERR_ADDR_LO, 32'hFF34_FF40, '1, "ERR_ADDR_LO abort at the head descriptor");
+    env.axil.expect_reg(REG_ERR_ADDR_HI, 32'hA5, '1, "ERR_ADDR_HI abort at the head descriptor");
+    env.axil.write(REG_IRQ_STATUS, IRQ_ABORT);
+    env.axil.expect_reg(REG_IRQ_STATUS, 0, IRQ_ABORT, "IRQ_STATUS W1C");
+    env.cycles(2);
+    if (ctl.irq) tmx_report::error("irq high after W1C");
+
+    // Head is writable while halted
+    env.axil.write(REG_RING_HEAD, 32'h3);
+    env.axil.expect_reg(REG_RING_HEAD, 32'h3, 32'hFFFF, "RING_HEAD while halted");
+    env.axil.write(REG_CTRL, CTRL_RESTART);
+    env.cycles(4);
+    env.axil.expect_reg(REG_STATUS, 0, STATUS_HALTED, "RESTART clears HALTED");
+
+    // Counters clear
+    env.axil.write(REG_CNT_CTRL, 32'h1);
+    env.axil.expect_reg(REG_CNT_JOBS, 0, '1, "CNT_JOBS after clear");
+    env.axil.expect_reg(REG_CNT_ZERO_SKIP, 0, '1, "CNT_ZERO_SKIP after clear");
+
+    // A job still runs after all that
+    env.reset(4);
+    env.cycles(2);
+    env.setup_ring(4);
+    begin
+      tmx_gemm_job jobs[$];
+      jobs.push_back(shaped(5, 7, 9, OUT_INT32));
+      batch("csr job", jobs);
+    end
+  endtask
+
+  // Each unsupported descriptor halts the ring at itself after earlier jobs retire
+  task automatic test_reject();
+    memory_mode_from_plusargs();
+    start(6);
+    for (int kind = 0; kind < 9; kind++) begin
+      tmx_gemm_job jobs[$];
+      tmx_gemm_job bad;
+      tmx_ring_result expected;
+      int unsigned bad_index;
+      jobs.push_back(shaped(9, 11, 70, OUT_INT32));
+      bad = shaped(6, 6, 33, OUT_INT8);
+      case (kind)
+        0: bad.opcode = OP_CONV;
+        1: bad.opcode = OP_FENCE;
+        2: bad.fmt_a = FMT_E4M3;
+        3: bad.fmt_d = OUT_FP32;
+        4: bad.init = INIT_PRIOR;
+        5: bad.act = ACT_LEAKY;
+        6: bad.acc = ACC_FP32;
+        8: bad.b_kn = 1'b1;
+        default: ;
+      endcase
+      jobs.push_back(bad);
+      jobs.push_back(shaped(4, 4, 4, OUT_INT32));
+      jobs[0].irq = 1'b0;
+      jobs[2].irq = 1'b1;
+      env.submit(jobs, 1'b0);
+      bad_index = bad.ring_index;
+      // A d_stride below N*esize is a shape error
+      if (kind == 7) begin
+        env.poke_word(env.ring_base + addr_t'(DESC_BYTES * bad_index + 40), 32'(bad.n - 1));
+      end
+      env.doorbell();
+      expected = env.predict();
+      if (expected.err_index != bad_index || expected.err_code == ERR_NONE)
+        tmx_report::error($sformatf("reject %0d: model did not reject slot %0d", kind, bad_index));
+      wait_error($sformatf("reject %0d", kind), expected);
+
+      // Replace the bad descriptor and restart
+      begin
+        tmx_gemm_job good[$];
+        good.push_back(shaped(7, 5, 50, OUT_INT8, INIT_BIAS, ACT_CLAMP));
+        env.place(good[0]);
+        env.write_descriptor(good[0], bad_index);
+        env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+        env.run_and_check($sformatf("reject %0d restart", kind));
+      end
+    end
+  endtask
+
+  task automatic wait_error(string label, tmx_ring_result expected);
+    bit seen;
+    bit [31:0] status;
+    env.wait_irq(200000, seen);
+    while (seen) begin
+      env.axil.read(REG_IRQ_STATUS, status);
+      env.axil.write(REG_IRQ_STATUS, status);
+      if (status & (IRQ_ERROR | IRQ_ABORT)) break;
+      env.wait_irq(200000, seen);
+    end
+    if (!seen) tmx_report::error($sformatf("%s: no error interrupt", label));
+    env.finish_batch(label, expected);
+  endtask
+
+  // Small ring, many jobs, several trips round it
+  task automatic test_ring_wrap();
+    memory_mode_from_plusargs();
+    start(3);
+    for (int b = 0; b < 7; b++) begin
+      tmx_gemm_job jobs[$];
+      int count = 1 + $urandom_range(1);
+      for (int i = 0; i < count; i++)
+        jobs.push_back(shaped(1 + $urandom_range(20), 1 + $urandom_range(20),
+                              1 + $urandom_range(150), $urandom_range(1), $urandom_range(1),
+                              $urandom_range(2)));
+      batch($sformatf("wrap %0d", b), jobs);
+    end
+  endtask
+
+  // Full-width block followed by a four-wide edge block, and back-to-back format switches
+  task automatic test_edge_block();
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    start(8);
+    jobs.push_back(shaped(env.blk, env.blk + 4, env.chunk_bytes + 32, OUT_INT32));
+    batch("edge N=BLK+4", jobs);
+    jobs.delete();
+    jobs.push_back(shaped(env.blk + 4, env.blk + 4, 64, OUT_INT8, INIT_BIAS, ACT_NONE));
+    jobs.push_back(shaped(env.blk, env.blk + 4, 96, OUT_INT32, INIT_BIAS));
+    jobs.push_back(shaped(3, env.blk + 4, 32, OUT_INT8, INIT_ZERO, ACT_RELU));
+    jobs.push_back(shaped(env.blk + 1, 4, 200, OUT_INT32));
+    foreach (jobs[i]) jobs[i].irq = 1'b0;
+    batch("edge back-to-back", jobs);
+  endtask
+
+  // Sparse zeros next to large values
+  task automatic test_sparse();
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    start(8);
+    for (int i = 0; i < 4; i++) begin
+      tmx_gemm_job job = shaped(env.blk / 2 + $urandom_range(env.blk), env.blk / 2 + $urandom_range(env.blk),
+                                 32 + $urandom_range(2 * env.chunk_bytes), $urandom_range(1),
+                                 $urandom_range(1), $urandom_range(2));
+      job.a_data = DATA_SPARSE;
+      job.b_data = (i % 2 == 0) ? DATA_SPARSE : DATA_EXTREME;
+      job.irq = 1'b0;
+      jobs.push_back(job);
+    end
+    batch("sparse", jobs);
+  endtask
+
+  // Zero groups in the first and last K slice of every block, over several blocks
+  task automatic test_zero_edges();
+    tmx_gemm_job jobs[$];
+    tmx_gemm_job job;
+    memory_mode_from_plusargs();
+    start(8);
+    job = shaped(2 * env.blk, env.blk + 8, 2 * env.chunk_bytes + 32, OUT_INT32);
+    job.a_data = DATA_ZERO_EDGE;
+    job.b_data = DATA_DENSE;
+    jobs.push_back(job);
+    job = shaped(env.blk + 5, 2 * env.blk, env.chunk_bytes + 64, OUT_INT8, INIT_BIAS);
+    job.a_data = DATA_DENSE;
+    job.b_data = DATA_ZERO_EDGE;
+    jobs.push_back(job);
+    job = shaped(2 * env.blk, 2 * env.blk, 96, OUT_INT32, INIT_BIAS);
+    job.a_data = DATA_ZERO_EDGE;
+    job.b_data = DATA_ZERO_EDGE;
+    jobs.push_back(job);
+    foreach (jobs[i]) jobs[i].irq = 1'b0;
+    batch("zero edges", jobs);
+  endtask
+
+  // Two single-chunk blocks with their own bias and requantization parameters
+  task automatic test_params();
+    memory_mode_from_plusargs();
+    start(8);
+    for (int round = 0; round < 3; round++) begin
+      tmx_gemm_job jobs[$];
+      for (int i = 0; i < 2; i++) begin
+        tmx_gemm_job job = shaped(env.blk - $urandom_range(3), 2 * env.blk,
+                                  env.chunk_bytes - $urandom_range(40), OUT_INT8, INIT_BIAS,
+                                  $urandom_range(2));
+        // Second block columns get a distinct parameter set
+        for (int col = env.blk; col < 2 * env.blk; col++) begin
+          job.bias[col] = job.bias[col] ^ 32'h0000_5A5A;
+          job.shift[col] = (job.shift[col] + 5) % 64;
+        end
+        job.irq = 1'b0;
+        jobs.push_back(job);
+      end
+      jobs.push_back(shaped(env.blk, 2 * env.blk, env.chunk_bytes, OUT_INT32, INIT_BIAS));
+      env.axi.set_mode_random(round);
+      batch($sformatf("params round %0d", round), jobs);
+    end
+  endtask
+
+  // Abort after a random delay, then check the halt and the syndrome
+  task automatic abort_now(string label);
+    bit seen;
+    bit [31:0] status;
+    bit found = 1'b0;
+    env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    for (int tries = 0; tries < 8 && !found; tries++) begin
+      env.wait_irq(100000, seen);
+      if (!seen) break;
+      env.axil.read(REG_IRQ_STATUS, status);
+      env.axil.write(REG_IRQ_STATUS, status);
+      found = (status & IRQ_ABORT) != 0;
+    end
+    if (!found) tmx_report::error($sformatf("%s: no ABORT interrupt", label));
+    settle_halt(label, ERR_ABORT);
+    begin
+      addr_t descriptor = env.ring_base + addr_t'(DESC_BYTES * env.head);
+      env.axil.expect_reg(REG_ERR_ADDR_LO, descriptor[31:0], '1, {label, " ERR_ADDR_LO"});
+      env.axil.expect_reg(REG_ERR_ADDR_HI, {24'h0, descriptor[39:32]}, '1, {label, " ERR_ADDR_HI"});
+    end
+  endtask
+
+  // Jobs before the hardware head are final, the others may be partial
+  task automatic settle_halt(string label, int code);
+    bit [31:0] hardware_head;
+    int unsigned retired = 0;
+    env.axil.read(REG_RING_HEAD, hardware_head);
+    for (int unsigned index = env.head; index != hardware_head[15:0] && index != env.tail;
+         index = env.advance(index))
+      retired++;
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY | STATUS_DRAINING,
+                        {label, " halted"});
+    env.axil.expect_reg(REG_ERR_CODE, code, 32'hF, {label, " error code"});
+    env.axil.expect_reg(REG_ERR_INDEX, hardware_head, 32'hFFFF, {label, " error index"});
+    env.jobs_retired += retired;
+    env.axil.expect_reg(REG_CNT_JOBS, env.jobs_retired, '1, {label, " jobs retired"});
+    env.settle_interrupted(hardware_head[15:0]);
+    env.head = hardware_head[15:0];
+    env.check_image(label);
+  endtask
+
+  task automatic test_abort();
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    env.axi.drain_expected = 1'b1;
+    start(8);
+
+    // Abort mid-chunk, restart the same jobs
+    jobs.push_back(shaped(2 * env.blk, 2 * env.blk - 3, 3 * env.chunk_bytes + 17, OUT_INT32));
+    jobs.push_back(shaped(env.blk + 3, env.blk, env.chunk_bytes, OUT_INT8, INIT_BIAS));
+    jobs[0].irq = 1'b0;
+    jobs[1].irq = 1'b1;
+    env.submit(jobs);
+    env.cycles(300 + $urandom_range(1500));
+    abort_now("abort 1");
+    if (env.head == env.tail) begin
+      tmx_report::info("abort 1 came after both jobs retired, nothing to restart");
+    end else begin
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+      env.run_and_check("abort 1 restart");
+    end
+
+    // Abort mid-chunk, then a different job in the head slot
+    jobs.delete();
+    jobs.push_back(shaped(2 * env.blk + 5, env.blk + 9, 2 * env.chunk_bytes + 40, OUT_INT8,
+                          INIT_BIAS, ACT_CLAMP));
+    jobs.push_back(shaped(env.blk, env.blk, env.chunk_bytes, OUT_INT32));
+    foreach (jobs[i]) jobs[i].irq = 1'b0;
+    env.submit(jobs);
+    env.cycles(300 + $urandom_range(1500));
+    abort_now("abort 2");
+    begin
+      tmx_gemm_job other = shaped(env.blk - 7, env.blk + 2, 70, OUT_INT32, INIT_BIAS);
+      other.irq = 1'b1;
+      env.place(other);
+      env.write_descriptor(other, env.head);
+      // Later slots are dropped by moving the tail back
+      env.tail = env.advance(env.head);
+      env.axil.write(REG_RING_TAIL, env.tail);
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+      env.run_and_check("abort 2 restart with a different job");
+    end
+  endtask
+
+  // Read SLVERR in the middle of a chunk
+  task automatic test_slverr();
+    tmx_gemm_job jobs[$];
+    tmx_gemm_job job;
+    bit seen;
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    addr_t target;
+    memory_mode_from_plusargs();
+    env.axi.drain_expected = 1'b1;
+    start(8);
+    for (int round = 0; round < 2; round++) begin
+      jobs.delete();
+      job = shaped(2 * env.blk, env.blk + 5, 2 * env.chunk_bytes + 20, OUT_INT32, INIT_BIAS);
+      job.irq = 1'b1;
+      jobs.push_back(job);
+      env.submit(jobs, 1'b0);
+      // A row in the middle of the first block, in the second chunk
+      target = job.a_address + addr_t'(longint'(env.blk / 2 + 1) * job.a_stride + env.chunk_bytes + 40);
+      if (round == 1) target = env.model.b_address(env.model.decode(env.ring_base + addr_t'(DESC_BYTES * job.ring_index), job.ring_index), env.blk / 2, env.chunk_bytes + 3);
+      env.axi.read_errors[target[39:6]] = (round == 0) ? 2'b10 : 2'b11;
+      env.axi.error_bursts.delete();
+      env.doorbell();
+      env.wait_irq(200000, seen);
+      if (!seen) tmx_report::error("slverr: no interrupt");
+      env.axil.read(REG_IRQ_STATUS, status);
+      env.axil.write(REG_IRQ_STATUS, status);
+      if (!(status & IRQ_ERROR)) tmx_report::error($sformatf("slverr: IRQ_STATUS %h", status));
+      env.axil.read(REG_ERR_ADDR_LO, low);
+      env.axil.read(REG_ERR_ADDR_HI, high);
+      if (!env.error_address_known({high[7:0], low}))
+        tmx_report::error($sformatf("slverr: ERR_ADDR %h is not in a failed burst", {high[7:0], low}));
+      settle_halt($sformatf("slverr %0d", round), (round == 0) ? ERR_RD_SLVERR : ERR_RD_DECERR);
+      env.axil.expect_reg(REG_RING_HEAD, job.ring_index, 32'hFFFF, "slverr head at the failing job");
+      env.axi.read_errors.delete();
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+      env.run_and_check($sformatf("slverr %0d restart", round));
+    end
+  endtask
+
+  // Error on the first load of a job that overlaps the last block of its predecessor
+  task automatic test_error_overlap();
+    tmx_gemm_job jobs[$];
+    bit seen;
+    bit [31:0] status;
+    memory_mode_from_plusargs();
+    env.axi.drain_expected = 1'b1;
+    start(8);
+    jobs.push_back(shaped(2 * env.blk, 2 * env.blk, env.chunk_bytes, OUT_INT32, INIT_BIAS));
+    jobs.push_back(shaped(env.blk, env.blk, 2 * env.chunk_bytes, OUT_INT8, INIT_BIAS));
+    jobs.push_back(shaped(9, 9, 9, OUT_INT32));
+    jobs[0].irq = 1'b1;
+    jobs[1].irq = 1'b0;
+    jobs[2].irq = 1'b1;
+    env.submit(jobs, 1'b0);
+    env.axi.read_errors[jobs[1].a_address[39:6]] = 2'b10;
+    env.axi.read_errors[jobs[1].b_address[39:6]] = 2'b10;
+    env.axi.error_bursts.delete();
+    env.doorbell();
+    begin
+      bit found = 1'b0;
+      for (int tries = 0; tries < 4 && !found; tries++) begin
+        env.wait_irq(200000, seen);
+        if (!seen) break;
+        env.axil.read(REG_IRQ_STATUS, status);
+        env.axil.write(REG_IRQ_STATUS, status);
+        found = (status & IRQ_ERROR) != 0;
+      end
+      if (!found) tmx_report::error("error overlap: no ERROR interrupt");
+    end
+    // The predecessor must have retired complete, the failing job and its successor not
+    env.model.execute(env.model.decode(env.ring_base + addr_t'(DESC_BYTES * jobs[0].ring_index), jobs[0].ring_index), 1'b0);
+    env.axil.expect_reg(REG_RING_HEAD, jobs[1].ring_index, 32'hFFFF, "error overlap head");
+    env.model.loosen(env.model.decode(env.ring_base + addr_t'(DESC_BYTES * jobs[1].ring_index), jobs[1].ring_index));
+    env.jobs_retired += 1;
+    env.head = jobs[1].ring_index;
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY, "error overlap halted");
+    env.axil.expect_reg(REG_ERR_CODE, ERR_RD_SLVERR, 32'hF, "error overlap code");
+    env.axil.expect_reg(REG_ERR_INDEX, jobs[1].ring_index, 32'hFFFF, "error overlap index");
+    env.axil.expect_reg(REG_CNT_JOBS, env.jobs_retired, '1, "error overlap retired");
+    env.check_image("error overlap");
+    begin
+      bit [31:0] low;
+      bit [31:0] high;
+      env.axil.read(REG_ERR_ADDR_LO, low);
+      env.axil.read(REG_ERR_ADDR_HI, high);
+      if (!env.error_address_known({high[7:0], low}))
+        tmx_report::error($sformatf("error overlap: ERR_ADDR %h is not in a failed burst",
+                                    {high[7:0], low}));
+    end
+    env.axi.read_errors.delete();
+    env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+    env.run_and_check("error overlap restart");
+  endtask
+
+  // Reset in mid-traffic, then registers and a new job
+  task automatic test_reset_mid();
+    tmx_gemm_job jobs[$];
+    bit [31:0] hardware_head;
+    memory_mode_from_plusargs();
+    for (int round = 0; round < 2; round++) begin
+      start(6);
+      jobs.delete();
+      jobs.push_back(shaped(env.blk + 3, env.blk + 7, env.chunk_bytes + 50, OUT_INT32));
+      jobs.push_back(shaped(env.blk, env.blk, 2 * env.chunk_bytes, OUT_INT8, INIT_BIAS));
+      foreach (jobs[i]) jobs[i].irq = 1'b0;
+      env.submit(jobs);
+      env.cycles(200 + $urandom_range(2500));
+      env.axil.read(REG_RING_HEAD, hardware_head);
+      env.settle_interrupted(hardware_head[15:0]);
+      if (hardware_head[15:0] != jobs[0].ring_index)
+        tmx_report::info($sformatf("reset round %0d: head %0d before reset", round, hardware_head));
+      env.reset(3 + $urandom_range(20));
+      env.axil.expect_reg(REG_STATUS, 0, '1, "STATUS after reset");
+      env.axil.expect_reg(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
+      env.axil.expect_reg(REG_RING_TAIL, 0, '1, "RING_TAIL after reset");
+      env.axil.expect_reg(REG_RING_SIZE, 0, '1, "RING_SIZE after reset");
+      env.axil.expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after reset");
+      env.axil.expect_reg(REG_CNT_JOBS, 0, '1, "CNT_JOBS after reset");
+      env.axil.expect_reg(REG_IDLE_DELAY, 256, '1, "IDLE_DELAY after reset");
+      if (ctl.irq) tmx_report::error("irq high after reset");
+      env.setup_ring(5);
+      jobs.delete();
+      jobs.push_back(shaped(env.blk + 1, env.blk - 1, env.chunk_bytes + 1, OUT_INT8, INIT_BIAS,
+                            ACT_RELU));
+      jobs.push_back(shaped(7, 3, 100, OUT_INT32));
+      batch($sformatf("after reset %0d", round), jobs);
+    end
+  endtask
+
+  // Register access and doorbell in the first cycle after reset
+  task automatic test_reset_first();
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    start(4);
+    jobs.push_back(shaped(20, 20, 64, OUT_INT32));
+    batch("before reset", jobs);
+
+    // Write in the first cycle, then read back
+    ctl.rst_n = 1'b0;
+    env.cycles(5);
+    ctl.rst_n = 1'b1;
+    env.ring_size = 0;
+    env.tail = 0;
+    env.head = 0;
+    env.jobs_retired = 0;
+    env.axil.write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR, 4'hF, 1'b1);
+    env.axil.expect_reg(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR, '1, "write in the first cycle");
+
+    // Doorbell in the first cycle; the ring size is still zero, so it only sets the tail
+    ctl.rst_n = 1'b0;
+    env.cycles(5);
+    ctl.rst_n = 1'b1;
+    env.head = 0;
+    env.jobs_retired = 0;
+    env.axil.write(REG_RING_TAIL, 32'h1, 4'hF, 1'b1);
+    env.axil.expect_reg(REG_RING_TAIL, 32'h1, 32'hFFFF, "doorbell in the first cycle");
+    jobs.delete();
+    jobs.push_back(shaped(17, 9, 45, OUT_INT8, INIT_BIAS, ACT_CLAMP));
+    jobs[0].irq = 1'b1;
+    env.ring_size = 4;
+    env.ring_base = env.allocate(4 * DESC_BYTES, 0);
+    env.tail = 0;
+    env.place(jobs[0]);
+    env.write_descriptor(jobs[0], 0);
+    env.tail = 1;
+    env.axil.write(REG_RING_BASE_LO, env.ring_base[31:0]);
+    env.axil.write(REG_RING_BASE_HI, {24'h0, env.ring_base[39:32]});
+    env.axil.write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_ABORT);
+    env.axil.write(REG_CTRL, CTRL_ENABLE);
+    env.axil.write(REG_RING_SIZE, 4);
+    env.run_and_check("doorbell in the first cycle");
+  endtask
+
+  // Q-channel helpers
+  task automatic quiesce(string label, output bit accepted);
+    ctl.qreqn = 1'b0;
+    accepted = 1'b0;
+    for (int i = 0; i < 2000; i++) begin
+      @(negedge ctl.clk);
+      if (ctl.qdeny) begin
+        tmx_report::error($sformatf("%s: request denied while idle", label));
+        break;
+      end
+      if (!ctl.qacceptn) begin
+        accepted = 1'b1;
+        break;
+      end
+    end
+    @(posedge ctl.clk);
+    #1;
+    if (!accepted && !ctl.qdeny) tmx_report::error($sformatf("%s: no accept within 2000 cycles", label));
+  endtask
+
+  task automatic wake(string label);
+    ctl.qreqn = 1'b1;
+    for (int i = 0; i < 2000; i++) begin
+      @(negedge ctl.clk);
+      if (ctl.qacceptn) break;
+    end
+    @(posedge ctl.clk);
+    #1;
+    if (!ctl.qacceptn) tmx_report::error($sformatf("%s: qacceptn stayed low after wake", label));
+  endtask
+
+  task automatic test_qch_idle();
+    bit accepted;
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    start(4);
+    jobs.push_back(shaped(10, 12, 50, OUT_INT32));
+    batch("before quiesce", jobs);
+    env.cycles(20);
+    quiesce("qch idle", accepted);
+    if (accepted) begin
+      env.cycles(50);
+      if (ctl.qactive) tmx_report::error("qactive high while quiesced and idle");
+      if (ctl.qacceptn || ctl.qdeny) tmx_report::error("Q-channel left the stopped state by itself");
+      if (env.axi.reads_in_flight() != 0 || env.axi.writes_in_flight() != 0)
+        tmx_report::error("AXI traffic in flight while quiesced");
+    end
+    wake("qch idle");
+    env.axil.expect_reg(REG_STATUS, 0, STATUS_QUIESCED, "QUIESCED clear after wake");
+    jobs.delete();
+    jobs.push_back(shaped(env.blk + 2, 6, 40, OUT_INT8, INIT_BIAS));
+    batch("after quiesce", jobs);
+  endtask
+
+  task automatic test_qch_busy();
+    tmx_gemm_job jobs[$];
+    bit [31:0] status;
+    bit denied = 1'b0;
+    bit seen;
+    memory_mode_from_plusargs();
+    start(4);
+    jobs.push_back(shaped(2 * env.blk, env.blk, 2 * env.chunk_bytes, OUT_INT32));
+    jobs[0].irq = 1'b1;
+    env.submit(jobs);
+    env.cycles(100);
+    ctl.qreqn = 1'b0;
+    for (int i = 0; i < 50; i++) begin
+      @(negedge ctl.clk);
+      if (!ctl.qacceptn) tmx_report::error("qch busy: accepted while a job runs");
+      if (ctl.qdeny) begin
+        denied = 1'b1;
+        break;
+      end
+    end
+    @(posedge ctl.clk);
+    #1;
+    if (!denied) tmx_report::error("qch busy: no deny within 50 cycles");
+    if (!ctl.qactive) tmx_report::error("qch busy: qactive low while a job runs");
+    env.run_and_check("qch busy job");
+    // Deny holds until the request is withdrawn
+    if (!ctl.qdeny) tmx_report::error("qch busy: qdeny dropped before qreqn rose");
+    if (!ctl.qacceptn) tmx_report::error("qch busy: accepted after deny");
+    ctl.qreqn = 1'b1;
+    for (int i = 0; i < 50; i++) begin
+      @(negedge ctl.clk);
+      if (!ctl.qdeny) break;
+    end
+    @(posedge ctl.clk);
+    #1;
+    if (ctl.qdeny) tmx_report::error("qch busy: qdeny stuck after qreqn rose");
+    jobs.delete();
+    jobs.push_back(shaped(5, 5, 5, OUT_INT32));
+    batch("after deny", jobs);
+  endtask
+
+  // A register write during quiescence raises qactive; the controller wakes the block
+  task automatic test_qch_wake();
+    tmx_gemm_job jobs[$];
+    bit accepted;
+    bit raised = 1'b0;
+    longint write_done = -1;
+    longint woke = -1;
+    memory_mode_from_plusargs();
+    start(4);
+    env.cycles(20);
+    jobs.push_back(shaped(12, 20, 100, OUT_INT8, INIT_BIAS, ACT_RELU));
+    jobs[0].irq = 1'b1;
+    env.submit(jobs, 1'b0);
+    quiesce("qch wake", accepted);
+    if (!accepted) return;
+    fork
+      begin
+        env.doorbell();
+        write_done = env.axil.last_write_cycle;
+      end
+      begin
+        for (int i = 0; i < 200; i++) begin
+          @(negedge ctl.clk);
+          if (ctl.qactive) begin
+            raised = 1'b1;
+            break;
+          end
+        end
+        @(posedge ctl.clk);
+        #1;
+        env.cycles(10);
+        woke = ctl.cycle;
+        wake("qch wake");
+      end
+    join
+    if (!raised) tmx_report::error("qch wake: qactive stayed low with a register write waiting");
+    if (write_done >= 0 && woke >= 0 && write_done < woke)
+      tmx_report::error($sformatf("qch wake: write completed at %0d while quiesced (wake at %0d)",
+                                  write_done, woke));
+    env.run_and_check("qch wake job");
+  endtask
+
+  // Request meeting a doorbell: denied, and the job runs
+  task automatic test_qch_doorbell();
+    tmx_gemm_job jobs[$];
+    bit accepted_seen = 1'b0;
+    bit denied = 1'b0;
+    memory_mode_from_plusargs();
+    start(4);
+    env.cycles(20);
+    jobs.push_back(shaped(env.blk, env.blk + 4, 64, OUT_INT32));
+    jobs[0].irq = 1'b1;
+    env.submit(jobs, 1'b0);
+    fork
+      env.axil.write(REG_RING_TAIL, env.tail, 4'hF, 1'b1);
+      begin
+        ctl.qreqn = 1'b0;
+        for (int i = 0; i < 100; i++) begin
+          @(negedge ctl.clk);
+          if (!ctl.qacceptn) accepted_seen = 1'b1;
+          if (ctl.qdeny) denied = 1'b1;
+        end
+        @(posedge ctl.clk);
+        #1;
+      end
+    join
+    if (accepted_seen) tmx_report::error("qch doorbell: quiesce accepted next to a doorbell");
+    if (!denied) tmx_report::error("qch doorbell: request neither denied nor accepted");
+    ctl.qreqn = 1'b1;
+    env.run_and_check("qch doorbell job");
+  endtask
+
+  // 64x64x64 INT8 from doorbell to interrupt
+  task automatic test_latency64();
+    tmx_gemm_job jobs[$];
+    longint cycles;
+    env.axi.set_mode_fixed();
+    start(4);
+    for (int round = 0; round < 2; round++) begin
+      string output_name = "int32_out";
+      tmx_gemm_job job = shaped(64, 64, 64, (round == 0) ? OUT_INT32 : OUT_INT8, INIT_ZERO);
+      if (round == 1) output_name = "int8_out";
+      job.a_pad = 0;
+      job.d_pad = 0;
+      job.b_pad = 0;
+      job.a_offset = 0;
+      job.b_offset = 0;
+      job.d_offset = 0;
+      job.b_layout = B_PACKED;
+      job.a_data = DATA_DENSE;
+      job.b_data = DATA_DENSE;
+      job.irq = 1'b1;
+      jobs.delete();
+      jobs.push_back(job);
+      env.submit(jobs, 1'b0);
+      env.doorbell();
+      begin
+        longint bell = env.axil.last_write_cycle;
+        env.run_and_check({"latency64 ", output_name});
+        cycles = env.irq_cycle - bell;
+      end
+      tmx_report::figure({"latency_64x64x64_", output_name, "_cycles"},
+                         real'(cycles), "cycles", "<= 1500", cycles <= 1500);
+    end
+  endtask
+
+  // 256x256x1024 INT8 array utilization at 120-cycle reads, 48-cycle writes, 3 of 4 beats
+  task automatic test_util256();
+    tmx_gemm_job jobs[$];
+    tmx_gemm_job job;
+    longint cycles;
+    longint ideal;
+    real utilization;
+    env.axi.set_mode_fixed();
+    start(4);
+    job = shaped(256, 256, 1024, OUT_INT32, INIT_ZERO);
+    job.a_pad = 0;
+    job.b_pad = 0;
+    job.d_pad = 0;
+    job.a_offset = 0;
+    job.b_offset = 0;
+    job.d_offset = 0;
+    job.b_layout = B_PACKED;
+    job.a_data = DATA_DENSE;
+    job.b_data = DATA_DENSE;
+    job.irq = 1'b1;
+    jobs.push_back(job);
+    env.submit(jobs, 1'b0);
+    if (job.b_stride != 256 || job.b_chunk_stride != 128 * 256 || job.b_blk_stride != 4 * 128 * 256)
+      tmx_report::info($sformatf("util256: B strides %0d/%0d/%0d differ from the packed weights layout",
+                                 job.b_stride, job.b_chunk_stride, job.b_blk_stride));
+    env.doorbell();
+    begin
+      longint bell = env.axil.last_write_cycle;
+      env.run_and_check("util256", 2000000);
+      cycles = env.irq_cycle - bell;
+    end
+    ideal = longint'((256 + env.lanes - 1) / env.lanes) * ((256 + env.lanes - 1) / env.lanes) * ((1024 + 31) / 32);
+    utilization = 100.0 * real'(ideal) / real'(cycles);
+    tmx_report::info($sformatf("util256: %0d ideal steps in %0d cycles, peak reads %0d writes %0d",
+                               ideal, cycles, env.axi.peak_reads, env.axi.peak_writes));
+    tmx_report::figure("utilization_256x256x1024_int8_pct", utilization, "%", ">= 90", utilization >= 90.0);
+  endtask
+endclass

@@ -1,0 +1,97 @@
+# Top-level testbench: build both sizes, run the test list, summarize
+BUILD ?= build
+VERILATOR ?= verilator
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TIMEOUT ?= 900
+
+TB_DIR := $(BUILD)/tb
+TEST_LIST := dv/tb/tests.txt
+KNOWN := dv/tb/known_failures.txt
+
+# DUT_layout / DUT_ship may point at another tmx_top source for bring-up
+DUT_layout ?= -F rtl/tmx_layout.f
+DUT_ship ?= -F rtl/tmx_ship.f
+PARAMS_layout := -GLANES=2 -GSPM_KB=16
+PARAMS_ship := -GLANES=8 -GSPM_KB=128
+
+TB_SOURCES := dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv dv/tb/tmx_tb_top.sv
+TB_HEADERS := $(wildcard dv/tb/*.svh)
+SVA_SOURCES := $(wildcard dv/sva/*.sv)
+RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
+
+VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
+          --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
+          -Wno-MULTITOP -j 0 -CFLAGS -O1 dv/tb/tb_waivers.vlt
+
+BUILDS := layout ship
+TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
+
+.PHONY: all build run summary $(BUILDS)
+
+all:
+	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) build
+	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j$(JOBS) -k run || true
+	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) summary
+
+build: $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
+
+# One simulator per build
+$(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk
+	@mkdir -p $(TB_DIR)/$*
+	$(VERILATOR) $(VFLAGS) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
+	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
+
+run: $(foreach t,$(TESTS),$(TB_DIR)/runs/$(t).result)
+
+# A test passes when the simulator exits cleanly and prints TEST PASSED.
+# With +VECTORS the model's INT8 vectors also go through the onnxruntime check.
+$(TB_DIR)/runs/%.result: $(TEST_LIST) $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
+	@mkdir -p $(TB_DIR)/runs
+	@line=$$(awk -v n=$* '$$1 == n' $(TEST_LIST)); \
+	set -- $$line; name=$$1; build=$$2; test=$$3; seed=$$4; shift 4; \
+	args=""; vectors=""; \
+	for a in "$$@"; do \
+	  if [ "$$a" = "+VECTORS" ]; then vectors=$(TB_DIR)/runs/$$name.vectors; args="$$args +VECTORS=$$name.vectors"; \
+	  else args="$$args $$a"; fi; \
+	done; \
+	log=$(TB_DIR)/runs/$$name.log; \
+	start=$$(date +%s); \
+	( cd $(TB_DIR)/runs && timeout $(TIMEOUT) ../$$build/obj/Vtmx_tb_top +TEST=$$test \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$$name.cov $$args ) > $$log 2>&1; \
+	rc=$$?; \
+	status=FAIL; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log; then status=PASS; fi; \
+	if [ $$rc -eq 124 ]; then echo "wall-clock timeout after $(TIMEOUT) s" >> $$log; fi; \
+	if [ $$status = PASS ] && [ -n "$$vectors" ]; then \
+	  if $(PYTHON) dv/py/xcheck_int8.py $$vectors >> $$log 2>&1; then :; else status=FAIL; fi; \
+	fi; \
+	echo "$$status $$name $$(( $$(date +%s) - start ))s" > $@; \
+	echo "$$status $$name ($$build, seed $$seed)"
+
+summary:
+	@passed=0; failed=0; unexpected=0; \
+	rm -f $(TB_DIR)/results.txt; \
+	for t in $(TESTS); do \
+	  r=$(TB_DIR)/runs/$$t.result; \
+	  if [ -f $$r ] && grep -q '^PASS' $$r; then passed=$$((passed+1)); \
+	  else \
+	    failed=$$((failed+1)); \
+	    reason=$$(awk -v n=$$t '$$1 == n {$$1=""; sub(/^ /, ""); print}' $(KNOWN)); \
+	    if [ -n "$$reason" ]; then echo "known failure: $$t ($$reason)"; \
+	    else echo "FAILED: $$t (log $(TB_DIR)/runs/$$t.log)"; unexpected=$$((unexpected+1)); fi; \
+	  fi; \
+	  if [ -f $(TB_DIR)/runs/$$t.log ]; then \
+	    grep '^RESULT' $(TB_DIR)/runs/$$t.log | sed "s|^RESULT |$$t: |; s|$$| [make test-top]|" >> $(TB_DIR)/results.txt; \
+	  fi; \
+	done; \
+	touch $(TB_DIR)/results.txt; \
+	cat $(TB_DIR)/results.txt; \
+	if $(PYTHON) dv/py/cover_report.py $(TB_DIR)/runs/*.cov > $(TB_DIR)/coverage.txt 2>&1; then \
+	  grep 'bins hit' $(TB_DIR)/coverage.txt; \
+	else \
+	  echo "FAILED: covergroup report"; cat $(TB_DIR)/coverage.txt; unexpected=$$((unexpected+1)); \
+	fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unexpected -eq 0 ]
