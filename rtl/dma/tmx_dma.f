@@ -1,1 +1,10 @@
 tmx_dma.v
+tmx_dma_rd.v
+tmx_dma_rd_agen.v
+tmx_dma_rd_align.v
+tmx_dma_rd_shift.v
+tmx_dma_rd_lbuf.v
+tmx_dma_rd_spw.v
+tmx_dma_rd_prm.v
+tmx_dma_wr.v
+tmx_dma_wr_pack.v

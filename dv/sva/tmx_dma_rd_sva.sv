@@ -1,0 +1,246 @@
+// Checks on the DMA read path, bound into every test
+module tmx_dma_rd_sva #(
+    parameter integer LANES   = 8,
+    parameter integer SPM_KB  = 128,
+    parameter integer BLK_W   = 7,
+    parameter integer SLICE_W = 3,
+    parameter integer LCMD_W  = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [3:0] m_axi_arid,
+    input wire [39:0] m_axi_araddr,
+    input wire [7:0] m_axi_arlen,
+    input wire [2:0] m_axi_arsize,
+    input wire [1:0] m_axi_arburst,
+    input wire m_axi_rvalid,
+    input wire m_axi_rready,
+    input wire [3:0] m_axi_rid,
+    input wire [1:0] m_spw_valid,
+    input wire [1:0] m_spw_ready,
+    input wire [1:0] m_spw_half,
+    input wire [1:0] m_spw_opb,
+    input wire [2*BLK_W-1:0] m_spw_row,
+    input wire [2*SLICE_W-1:0] m_spw_slice,
+    input wire [511:0] m_spw_data,
+    input wire [4:0] outstanding,
+    input wire [4:0] p_reserved,
+    input wire [4:0] p_grant_beats,
+    input wire [2:0] burst_grant,
+    input wire [2:0] info_room,
+    input wire s_ld_valid,
+    input wire s_ld_ready,
+    input wire [LCMD_W-1:0] s_ld_cmd
+);
+
+  localparam integer P_BEATS = 8;
+  localparam integer BLK = (SPM_KB < 32) ? 32 : SPM_KB;
+  localparam integer CHUNK_BYTES = (SPM_KB * 1024) / (4 * BLK);
+  localparam integer SLICES = CHUNK_BYTES / 32;
+
+  // Load command fields, as in the shared definitions
+  localparam integer L_KIND = 4;
+  localparam integer L_ROWS = L_KIND + 3 + 1 + 40;
+  localparam integer L_BYTES = L_ROWS + 9;
+  wire [ 2:0] ld_kind = s_ld_cmd[L_KIND+:3];
+  wire [ 8:0] ld_rows = s_ld_cmd[L_ROWS+:9];
+  wire [11:0] ld_bytes = s_ld_cmd[L_BYTES+:12];
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Read address channel
+  wire [6:0] page_end = {1'b0, m_axi_araddr[11:6]} + {3'b000, m_axi_arlen[3:0]};
+
+  a_ar_page :
+  assert property (m_axi_arvalid |-> page_end <= 7'd63)
+  else $error("read burst crosses a 4 KB boundary");
+  a_ar_len :
+  assert property (m_axi_arvalid |-> m_axi_arlen <= 8'd15)
+  else $error("read burst longer than 16 beats");
+  a_ar_shape :
+  assert property (m_axi_arvalid |-> (m_axi_arsize == 3'd6) && (m_axi_arburst == 2'b01) &&
+                   (m_axi_araddr[5:0] == 6'd0))
+  else $error("read burst not INCR of aligned 64-byte beats");
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ))
+  else $error("read address changed before it was accepted");
+  a_outstanding :
+  assert property (outstanding <= 5'd16)
+  else $error("more than 16 read bursts outstanding");
+  a_cmd_slot :
+  assert property ((burst_grant != 3'b000) |-> outstanding < 5'd15)
+  else $error("a stream took the slot kept for descriptors");
+
+  // Destination room. Parameter beats are reserved at issue, every burst
+  // has a slot for its job and address, and only A or B beats can wait.
+  a_p_room :
+  assert property ((burst_grant[2]) |-> (p_reserved + p_grant_beats) <= P_BEATS[4:0])
+  else $error("parameter read issued without room for its beats");
+  a_info_room :
+  assert property ((burst_grant & ~info_room) == 3'b000)
+  else $error("read issued without a burst record");
+  a_rready :
+  assert property (m_axi_rvalid && !m_axi_rready |-> (m_axi_rid == 4'd1) || (m_axi_rid == 4'd2))
+  else $error("rready held low for a stream with reserved room");
+
+  // Scratchpad writes: whole lines inside the tile, stable until taken
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_port
+      a_spw_bounds :
+      assert property (m_spw_valid[p] |-> m_spw_slice[SLICE_W*p+:SLICE_W] < SLICES)
+      else $error("scratchpad write outside the tile");
+      a_spw_known :
+      assert property (m_spw_valid[p] |-> !$isunknown(m_spw_data[256*p+:256]))
+      else $error("scratchpad write with unknown bytes");
+      a_spw_stable :
+      assert property (m_spw_valid[p] && !m_spw_ready[p] |=> m_spw_valid[p] && $stable(
+          m_spw_data[256*p+:256]
+      ) && $stable(
+          m_spw_half[p]
+      ) && $stable(
+          m_spw_opb[p]
+      ) && $stable(
+          m_spw_row[BLK_W*p+:BLK_W]
+      ) && $stable(
+          m_spw_slice[SLICE_W*p+:SLICE_W]
+      ))
+      else $error("scratchpad write changed before it was taken");
+    end
+  endgenerate
+
+  // Tiles fit the scratchpad and parameters fit one block
+  a_ld_tile :
+  assert property (s_ld_valid && (ld_kind <= 3'd1) |->
+                   (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_bytes <= CHUNK_BYTES))
+  else $error("tile load larger than the scratchpad tile");
+  a_ld_param :
+  assert property (s_ld_valid && (ld_kind == 3'd2) |->
+                   (ld_rows == 9'd1) && (ld_bytes >= 12'd1) && (ld_bytes <= 16 * BLK))
+  else $error("parameter load larger than one block");
+
+  a_ld_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_ld_ready)
+  else $error("load queue open during reset");
+
+  c_spw_refused :
+  cover property (m_spw_valid[0] && !m_spw_ready[0]);
+  c_full :
+  cover property (outstanding == 5'd16);
+
+endmodule
+
+// Realigner invariants
+module tmx_dma_rd_align_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire run,
+    input wire emit_a,
+    input wire emit_b,
+    input wire [15:0] a_stop,
+    input wire [15:0] b_stop,
+    input wire win0_valid_reg,
+    input wire win1_valid_reg,
+    input wire group_end,
+    input wire [15:0] pulled_reg,
+    input wire [15:0] beats_reg,
+    input wire s_cmd_valid,
+    input wire s_beat_ready,
+    input wire out_room
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  wire [15:0] window_end = win1_valid_reg ? 16'd128 : 16'd64;
+
+  // A line leaves only when every source byte of it is in the window
+  a_line_whole :
+  assert property (emit_a |-> win0_valid_reg && (a_stop <= window_end))
+  else $error("line A cut before all of its bytes arrived");
+  a_line_b_whole :
+  assert property (emit_b |-> a_stop <= b_stop && (b_stop <= window_end))
+  else $error("line B cut before all of its bytes arrived");
+  a_line_room :
+  assert property ((emit_a || emit_b) |-> out_room)
+  else $error("line emitted without room in the line queue");
+
+  // The realigner consumes exactly the beats the burst generator asked for
+  a_group_beats :
+  assert property (run && group_end |-> pulled_reg == beats_reg)
+  else $error("group ended with beats left over or missing");
+  a_beat_owner :
+  assert property (s_beat_ready |-> s_cmd_valid)
+  else $error("beat taken with no command to own it");
+
+endmodule
+
+bind tmx_dma_rd tmx_dma_rd_sva #(
+    .LANES  (LANES),
+    .SPM_KB (SPM_KB),
+    .BLK_W  (BLK_W),
+    .SLICE_W(SLICE_W),
+    .LCMD_W (LCMD_W)
+) u_tmx_dma_rd_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_spw_valid  (m_spw_valid),
+    .m_spw_ready  (m_spw_ready),
+    .m_spw_half   (m_spw_half),
+    .m_spw_opb    (m_spw_opb),
+    .m_spw_row    (m_spw_row),
+    .m_spw_slice  (m_spw_slice),
+    .m_spw_data   (m_spw_data),
+    .outstanding  (outstanding_reg),
+    .p_reserved   (p_reserved_reg),
+    .p_grant_beats(p_grant_beats),
+    .burst_grant  (burst_grant),
+    .info_room    (info_room),
+    .s_ld_valid   (s_ld_valid),
+    .s_ld_ready   (s_ld_ready),
+    .s_ld_cmd     (s_ld_cmd)
+);
+
+bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .run           (run),
+    .emit_a        (emit_a),
+    .emit_b        (emit_b),
+    .a_stop        (a_stop),
+    .b_stop        (b_stop),
+    .win0_valid_reg(win0_valid_reg),
+    .win1_valid_reg(win1_valid_reg),
+    .group_end     (group_end),
+    .pulled_reg    (pulled_reg),
+    .beats_reg     (beats_reg),
+    .s_cmd_valid   (s_cmd_valid),
+    .s_beat_ready  (s_beat_ready),
+    .out_room      (out_room)
+);

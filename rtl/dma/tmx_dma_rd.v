@@ -1,0 +1,707 @@
+// DMA read path. Load commands arrive in order on one queue and are routed to
+// the A, B and parameter streams, each with its own AXI ID, burst generator,
+// beat queue and realigner, so one stream never waits behind another. Bursts
+// from the streams and descriptor reads share one AR register, with one of
+// the 16 outstanding reads always left for descriptors. Realigned A and B
+// lines go to the scratchpad write ports, parameter lines become column records.
+module tmx_dma_rd #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    stop_valid,
+    stop_job,
+    oldest_job,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    s_dsc_valid,
+    s_dsc_ready,
+    s_dsc_addr,
+    m_dsc_valid,
+    m_dsc_data,
+    m_dsc_resp,
+    s_ld_valid,
+    s_ld_ready,
+    s_ld_cmd,
+    m_ld_bdone_valid,
+    m_ld_bdone_half,
+    m_ld_agrp_valid,
+    m_ld_agrp_half,
+    m_ld_pdone_valid,
+    m_ld_pdone_par,
+    m_spw_valid,
+    m_spw_ready,
+    m_spw_half,
+    m_spw_opb,
+    m_spw_row,
+    m_spw_slice,
+    m_spw_data,
+    m_prm_valid,
+    m_prm_par,
+    m_prm_col,
+    m_prm_data,
+    m_err_valid,
+    m_err_code,
+    m_err_job,
+    m_err_addr,
+    quiet
+);
+
+  `include "tmx_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  input wire stop_valid;
+  input wire [JOB_W-1:0] stop_job;
+  input wire [JOB_W-1:0] oldest_job;
+
+  // AXI read channels
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [3:0] m_axi_arid;
+  output wire [39:0] m_axi_araddr;
+  output wire [7:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [3:0] m_axi_rid;
+  input wire [511:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+
+  // Descriptor reads
+  input wire s_dsc_valid;
+  output wire s_dsc_ready;
+  input wire [AXI_AW-1:0] s_dsc_addr;
+  output reg m_dsc_valid;
+  output reg [DESC_W-1:0] m_dsc_data;
+  output reg [1:0] m_dsc_resp;
+
+  // Load commands and reports
+  input wire s_ld_valid;
+  output wire s_ld_ready;
+  input wire [LCMD_W-1:0] s_ld_cmd;
+  output wire m_ld_bdone_valid;
+  output wire m_ld_bdone_half;
+  output wire m_ld_agrp_valid;
+  output wire m_ld_agrp_half;
+  output wire m_ld_pdone_valid;
+  output wire m_ld_pdone_par;
+
+  // Scratchpad writes
+  output wire [1:0] m_spw_valid;
+  input wire [1:0] m_spw_ready;
+  output wire [1:0] m_spw_half;
+  output wire [1:0] m_spw_opb;
+  output wire [2*BLK_W-1:0] m_spw_row;
+  output wire [2*SLICE_W-1:0] m_spw_slice;
+  output wire [2*LINE_W-1:0] m_spw_data;
+
+  // Parameter records
+  output wire m_prm_valid;
+  output wire m_prm_par;
+  output wire [BLK_W-1:0] m_prm_col;
+  output wire [PARAM_W-1:0] m_prm_data;
+
+  // Read errors
+  output reg m_err_valid;
+  output reg [ERR_W-1:0] m_err_code;
+  output reg [JOB_W-1:0] m_err_job;
+  output reg [AXI_AW-1:0] m_err_addr;
+
+  output wire quiet;
+
+  localparam integer STREAMS = 3;
+  localparam integer SA = 0;
+  localparam integer SB = 1;
+  localparam integer SP = 2;
+  localparam integer MAX_OUTSTANDING = 16;
+  localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
+
+  // Routed command fields
+  localparam integer X_JOB = 0;
+  localparam integer X_HALF = X_JOB + JOB_W;
+  localparam integer X_ADDR = X_HALF + 1;
+  localparam integer X_SPAN = X_ADDR + AXI_AW;
+  localparam integer X_ROWS = X_SPAN + 1;  // rows - 1
+  localparam integer X_LINES = X_ROWS + 8;  // lines per row - 1
+  localparam integer X_TAIL = X_LINES + 7;  // bytes in the last line of a row
+  localparam integer X_BYTES = X_TAIL + 6;
+  localparam integer X_STRIDE = X_BYTES + LBYTES_W;
+  localparam integer X_BEATS = X_STRIDE + 32;  // beats of a span
+  localparam integer X_ORDER = X_BEATS + 16;  // arrival order, modulo 16
+  localparam integer XCMD_W = X_ORDER + 4;
+
+  // Line entry: data, row, slice, bytes, row end, last, job, half
+  localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1;
+  localparam integer INFO_W = JOB_W + AXI_AW;
+
+  // Command intake
+  reg ld_valid_reg;
+  reg [LCMD_W-1:0] ld_cmd_reg;
+
+  wire [JOB_W-1:0] ld_job = ld_cmd_reg[L_JOB+:JOB_W];
+  wire [LK_W-1:0] ld_kind = ld_cmd_reg[L_KIND+:LK_W];
+  wire [AXI_AW-1:0] ld_addr = ld_cmd_reg[L_ADDR+:AXI_AW];
+  wire [LROWS_W-1:0] ld_rows = ld_cmd_reg[L_ROWS+:LROWS_W];
+  wire [LBYTES_W-1:0] ld_bytes = ld_cmd_reg[L_BYTES+:LBYTES_W];
+  wire [31:0] ld_stride = ld_cmd_reg[L_STRIDE+:32];
+
+  wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
+  wire [JOB_W-1:0] ld_age = ld_job - oldest_job;
+  wire ld_killed = stop_valid && (ld_age >= stop_age);
+
+  // Read mode. Rows at most 64 bytes apart are read as one span when the
+  // span yields at most two lines per beat. Otherwise each row is read alone.
+  wire ld_empty = (ld_rows == {LROWS_W{1'b0}}) || (ld_bytes == {LBYTES_W{1'b0}});
+  wire [7:0] rows_m1 = ld_rows[7:0] - 8'd1;
+  wire [6:0] lines_m1 = ld_bytes[LBYTES_W-1:5] - {6'd0, ld_bytes[4:0] == 5'd0};
+  wire [5:0] tail = (ld_bytes[4:0] == 5'd0) ? 6'd32 : {1'b0, ld_bytes[4:0]};
+  wire [32:0] gap_limit = {21'd0, ld_bytes} + 33'd64;
+  wire [32:0] row_lines = {21'd0, lines_m1 + 1'b1, 5'd0};
+  wire span = (rows_m1 == 8'd0) ||
+      ((ld_stride >= {20'd0, ld_bytes}) && ({1'b0, ld_stride} <= gap_limit) &&
+       ({1'b0, ld_stride} >= row_lines));
+  wire [20:0] span_rows = {13'd0, rows_m1} * {8'd0, ld_stride[12:0]};
+  wire [20:0] span_len = {15'd0, ld_addr[5:0]} + span_rows + {9'd0, ld_bytes};
+  wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
+
+  reg [3:0] order_reg;
+
+  wire [XCMD_W-1:0] ld_ext = {
+    order_reg,
+    span_beats,
+    ld_stride,
+    ld_bytes,
+    tail,
+    lines_m1,
+    rows_m1,
+    span,
+    ld_addr,
+    ld_cmd_reg[L_HALF],
+    ld_job
+  };
+
+  // Routing by kind. Kinds without a stream in this release, and empty
+  // commands, are dropped.
+  wire [STREAMS-1:0] route_room;
+  wire [STREAMS-1:0] route_to;
+  assign route_to[SA] = (ld_kind == LD_A);
+  assign route_to[SB] = (ld_kind == LD_B);
+  assign route_to[SP] = (ld_kind == LD_PARAM);
+  wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
+  wire ld_take = ld_valid_reg && (route_drop || (|(route_to & route_room)));
+  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop) ? route_to : {STREAMS{1'b0}};
+
+  assign s_ld_ready = rst_n && !flush && (!ld_valid_reg || ld_take);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ld_valid_reg <= 1'b0;
+      order_reg    <= 4'd0;
+    end else begin
+      if (s_ld_ready) begin
+        ld_valid_reg <= s_ld_valid;
+      end
+      if (route_push != {STREAMS{1'b0}}) begin
+        order_reg <= order_reg + 4'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_ld_ready && s_ld_valid) begin
+      ld_cmd_reg <= s_ld_cmd;
+    end
+  end
+
+  // Stream wiring
+  wire [STREAMS-1:0] burst_valid;
+  wire [STREAMS-1:0] burst_grant;
+  wire [AXI_AW-1:0] burst_addr[0:STREAMS-1];
+  wire [3:0] burst_len[0:STREAMS-1];
+  wire [JOB_W-1:0] burst_job[0:STREAMS-1];
+  wire [3:0] burst_order[0:STREAMS-1];
+  wire [4:0] info_count[0:STREAMS-1];
+  wire [4:0] credit[0:STREAMS-1];
+  wire [STREAMS-1:0] beat_push;
+  wire [STREAMS-1:0] beat_room;
+  wire [STREAMS-1:0] beat_pop;
+  wire [STREAMS-1:0] info_pop;
+  wire [STREAMS-1:0] info_room;
+  wire [STREAMS-1:0] info_valid;
+  wire [INFO_W-1:0] info_head[0:STREAMS-1];
+  wire [1:0] line_valid[0:STREAMS-1];
+  wire [2*ENT_W-1:0] line_data[0:STREAMS-1];
+  wire [1:0] line_pop[0:STREAMS-1];
+  wire [3:0] stream_id[0:STREAMS-1];
+
+  assign stream_id[SA] = AXI_ID_A;
+  assign stream_id[SB] = AXI_ID_B;
+  assign stream_id[SP] = AXI_ID_PARAM;
+
+  // Parameter beats are reserved when their burst is issued
+  reg  [4:0] p_reserved_reg;
+  wire [4:0] p_grant_beats = burst_grant[SP] ? {1'b0, burst_len[SP]} + 5'd1 : 5'd0;
+  assign credit[SA] = 5'd16;
+  assign credit[SB] = 5'd16;
+  assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      p_reserved_reg <= 5'd0;
+    end else begin
+      p_reserved_reg <= p_reserved_reg + p_grant_beats - {4'd0, beat_pop[SP]};
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < STREAMS; s = s + 1) begin : g_stream
+      localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : 4;
+      localparam integer INFO_DEPTH = (s == SP) ? P_BEATS : 16;
+      localparam integer MAX_BEATS = (s == SP) ? P_BEATS : 16;
+
+      wire                        cmd_valid;
+      wire                        cmd_ready;
+      wire [          XCMD_W-1:0] cmd_data;
+      wire                        start_valid;
+      wire                        start_ready;
+      wire                        align_valid;
+      wire                        align_ready;
+      wire [          XCMD_W-1:0] align_data;
+      wire                        beat_valid;
+      wire [          AXI_DW-1:0] beat_data;
+      wire [                 1:0] cut_valid;
+      wire [        2*LINE_W-1:0] cut_data;
+      wire [                15:0] cut_row;
+      wire [                13:0] cut_slice;
+      wire [                11:0] cut_bytes;
+      wire [                 1:0] cut_rowend;
+      wire [                 1:0] cut_last;
+      wire [           JOB_W-1:0] cut_job;
+      wire                        cut_half;
+      wire                        line_room;
+      wire [                 1:0] cmd_count_unused;
+      wire [                 1:0] align_count_unused;
+      wire [$clog2(INFO_DEPTH):0] info_fill;
+      wire [$clog2(BEAT_DEPTH):0] beat_count_unused;
+
+      tmx_fifo #(
+          .WIDTH(XCMD_W),
+          .DEPTH(2)
+      ) u_cmd_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .flush  (flush),
+          .s_valid(route_push[s]),
+          .s_ready(route_room[s]),
+          .s_data (ld_ext),
+          .m_valid(cmd_valid),
+          .m_ready(cmd_ready),
+          .m_data (cmd_data),
+          .count  (cmd_count_unused)
+      );
+
+      assign info_count[s] = {{(4 - $clog2(INFO_DEPTH)) {1'b0}}, info_fill};
+
+      tmx_dma_rd_agen #(
+          .LANES    (LANES),
+          .SPM_KB   (SPM_KB),
+          .MAX_BEATS(MAX_BEATS)
+      ) u_agen (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (flush),
+          .stop_valid   (stop_valid),
+          .stop_job     (stop_job),
+          .oldest_job   (oldest_job),
+          .s_cmd_valid  (cmd_valid),
+          .s_cmd_ready  (cmd_ready),
+          .s_cmd_job    (cmd_data[X_JOB+:JOB_W]),
+          .s_cmd_addr   (cmd_data[X_ADDR+:AXI_AW]),
+          .s_cmd_span   (cmd_data[X_SPAN]),
+          .s_cmd_rows_m1(cmd_data[X_ROWS+:8]),
+          .s_cmd_bytes  (cmd_data[X_BYTES+:LBYTES_W]),
+          .s_cmd_stride (cmd_data[X_STRIDE+:32]),
+          .s_cmd_beats  (cmd_data[X_BEATS+:16]),
+          .s_cmd_order  (cmd_data[X_ORDER+:4]),
+          .m_start_valid(start_valid),
+          .m_start_ready(start_ready),
+          .credit       (credit[s]),
+          .m_burst_valid(burst_valid[s]),
+          .m_burst_ready(burst_grant[s]),
+          .m_burst_addr (burst_addr[s]),
+          .m_burst_len  (burst_len[s]),
+          .m_burst_job  (burst_job[s]),
+          .m_burst_order(burst_order[s])
+      );
+
+      // Commands whose bursts have started, in the order their beats return
+      tmx_fifo #(
+          .WIDTH(XCMD_W),
+          .DEPTH(2)
+      ) u_align_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .flush  (flush),
+          .s_valid(start_valid),
+          .s_ready(start_ready),
+          .s_data (cmd_data),
+          .m_valid(align_valid),
+          .m_ready(align_ready),
+          .m_data (align_data),
+          .count  (align_count_unused)
+      );
+
+      // Job and address of every burst in flight, for error reports
+      tmx_fifo #(
+          .WIDTH(INFO_W),
+          .DEPTH(INFO_DEPTH)
+      ) u_info_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .flush  (flush),
+          .s_valid(burst_grant[s]),
+          .s_ready(info_room[s]),
+          .s_data ({burst_job[s], burst_addr[s]}),
+          .m_valid(info_valid[s]),
+          .m_ready(info_pop[s]),
+          .m_data (info_head[s]),
+          .count  (info_fill)
+      );
+
+      tmx_fifo #(
+          .WIDTH(AXI_DW),
+          .DEPTH(BEAT_DEPTH)
+      ) u_beat_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .flush  (flush),
+          .s_valid(beat_push[s]),
+          .s_ready(beat_room[s]),
+          .s_data (m_axi_rdata),
+          .m_valid(beat_valid),
+          .m_ready(beat_pop[s]),
+          .m_data (beat_data),
+          .count  (beat_count_unused)
+      );
+
+      tmx_dma_rd_align #(
+          .LANES (LANES),
+          .SPM_KB(SPM_KB)
+      ) u_align (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .flush         (flush),
+          .stop_valid    (stop_valid),
+          .stop_job      (stop_job),
+          .oldest_job    (oldest_job),
+          .s_cmd_valid   (align_valid),
+          .s_cmd_ready   (align_ready),
+          .s_cmd_job     (align_data[X_JOB+:JOB_W]),
+          .s_cmd_half    (align_data[X_HALF]),
+          .s_cmd_span    (align_data[X_SPAN]),
+          .s_cmd_offset  (align_data[X_ADDR+:6]),
+          .s_cmd_rows_m1 (align_data[X_ROWS+:8]),
+          .s_cmd_lines_m1(align_data[X_LINES+:7]),
+          .s_cmd_tail    (align_data[X_TAIL+:6]),
+          .s_cmd_bytes   (align_data[X_BYTES+:LBYTES_W]),
+          .s_cmd_stride  (align_data[X_STRIDE+:16]),
+          .s_cmd_beats   (align_data[X_BEATS+:16]),
+          .s_beat_valid  (beat_valid),
+          .s_beat_ready  (beat_pop[s]),
+          .s_beat_data   (beat_data),
+          .out_room      (line_room),
+          .m_line_valid  (cut_valid),
+          .m_line_data   (cut_data),
+          .m_line_row    (cut_row),
+          .m_line_slice  (cut_slice),
+          .m_line_bytes  (cut_bytes),
+          .m_line_rowend (cut_rowend),
+          .m_line_last   (cut_last),
+          .m_line_job    (cut_job),
+          .m_line_half   (cut_half)
+      );
+
+      tmx_dma_rd_lbuf #(
+          .LANES (LANES),
+          .SPM_KB(SPM_KB),
+          .WIDTH (ENT_W)
+      ) u_lines (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(flush),
+          .s_push(cut_valid),
+          .s_data({
+            cut_half,
+            cut_job,
+            cut_last[1],
+            cut_rowend[1],
+            cut_bytes[11:6],
+            cut_slice[13:7],
+            cut_row[15:8],
+            cut_data[2*LINE_W-1:LINE_W],
+            cut_half,
+            cut_job,
+            cut_last[0],
+            cut_rowend[0],
+            cut_bytes[5:0],
+            cut_slice[6:0],
+            cut_row[7:0],
+            cut_data[LINE_W-1:0]
+          }),
+          .s_room(line_room),
+          .m_valid(line_valid[s]),
+          .m_data(line_data[s]),
+          .m_pop(line_pop[s])
+      );
+    end
+  endgenerate
+
+  // AR arbitration. Descriptors go first. The stream of the oldest load
+  // command comes next while it holds fewer than half of the read slots,
+  // which gets the B side of a chunk in early. Otherwise the stream with the
+  // fewest beats in flight wins, so that short A bursts and long B bursts
+  // share the read bandwidth evenly.
+  reg ar_valid_reg;
+  reg [3:0] ar_id_reg;
+  reg [AXI_AW-1:0] ar_addr_reg;
+  reg [3:0] ar_len_reg;
+  reg [4:0] outstanding_reg;
+  reg [8:0] inflight_reg[0:STREAMS-1];
+
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire cmd_slot = (outstanding_reg < MAX_OUTSTANDING[4:0]);
+  wire data_slot = (outstanding_reg < MAX_OUTSTANDING[4:0] - 5'd1);
+  wire grant_cmd = rst_n && !flush && ar_free && s_dsc_valid && cmd_slot;
+  wire data_open = rst_n && !flush && ar_free && !grant_cmd && data_slot;
+
+  wire [STREAMS-1:0] ready_stream = burst_valid & info_room;
+  wire a_before_b = (inflight_reg[SA] <= inflight_reg[SB]);
+  wire a_before_p = (inflight_reg[SA] <= inflight_reg[SP]);
+  wire b_before_p = (inflight_reg[SB] <= inflight_reg[SP]);
+
+  // Arrival order, modulo 16 with at most six commands in the streams
+  wire [3:0] order_ab = burst_order[SA] - burst_order[SB];
+  wire [3:0] order_ap = burst_order[SA] - burst_order[SP];
+  wire [3:0] order_bp = burst_order[SB] - burst_order[SP];
+  wire a_oldest = ready_stream[SA] && (!ready_stream[SB] || (order_ab >= 4'd8)) &&
+      (!ready_stream[SP] || (order_ap >= 4'd8));
+  wire b_oldest = ready_stream[SB] && (!ready_stream[SA] || !(order_ab >= 4'd8)) &&
+      (!ready_stream[SP] || (order_bp >= 4'd8));
+  wire p_oldest = ready_stream[SP] && (!ready_stream[SA] || !(order_ap >= 4'd8)) &&
+      (!ready_stream[SB] || !(order_bp >= 4'd8));
+  wire [STREAMS-1:0] favored = {
+    p_oldest && (info_count[SP] < 5'd8),
+    b_oldest && (info_count[SB] < 5'd8),
+    a_oldest && (info_count[SA] < 5'd8)
+  };
+
+  reg [STREAMS-1:0] pick;
+  always @* begin
+    pick = {STREAMS{1'b0}};
+    if (favored != {STREAMS{1'b0}}) begin
+      pick = favored;
+    end else if (ready_stream[SA] && (!ready_stream[SB] || a_before_b) &&
+        (!ready_stream[SP] || a_before_p)) begin
+      pick[SA] = 1'b1;
+    end else if (ready_stream[SB] && (!ready_stream[SP] || b_before_p)) begin
+      pick[SB] = 1'b1;
+    end else if (ready_stream[SP]) begin
+      pick[SP] = 1'b1;
+    end
+  end
+
+  assign burst_grant = data_open ? pick : {STREAMS{1'b0}};
+  assign s_dsc_ready = grant_cmd;
+
+  wire ar_load = grant_cmd || (|burst_grant);
+  wire r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ar_valid_reg    <= 1'b0;
+      ar_id_reg       <= 4'd0;
+      ar_addr_reg     <= {AXI_AW{1'b0}};
+      ar_len_reg      <= 4'd0;
+      outstanding_reg <= 5'd0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_reg <= 1'b1;
+        if (grant_cmd) begin
+          ar_id_reg   <= AXI_ID_CMD;
+          ar_addr_reg <= s_dsc_addr;
+          ar_len_reg  <= 4'd0;
+        end else if (burst_grant[SA]) begin
+          ar_id_reg   <= stream_id[SA];
+          ar_addr_reg <= burst_addr[SA];
+          ar_len_reg  <= burst_len[SA];
+        end else if (burst_grant[SB]) begin
+          ar_id_reg   <= stream_id[SB];
+          ar_addr_reg <= burst_addr[SB];
+          ar_len_reg  <= burst_len[SB];
+        end else begin
+          ar_id_reg   <= stream_id[SP];
+          ar_addr_reg <= burst_addr[SP];
+          ar_len_reg  <= burst_len[SP];
+        end
+      end else if (m_axi_arready) begin
+        ar_valid_reg <= 1'b0;
+      end
+      outstanding_reg <= outstanding_reg + {4'd0, ar_load} - {4'd0, r_done};
+    end
+  end
+
+  // Beats in flight per stream
+  integer i;
+  always @(posedge clk) begin
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      if (!rst_n || flush) begin
+        inflight_reg[i] <= 9'd0;
+      end else begin
+        inflight_reg[i] <= inflight_reg[i] + (burst_grant[i] ? {5'd0, burst_len[i]} + 9'd1 : 9'd0) -
+            {8'd0, beat_push[i]};
+      end
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid    = ar_id_reg;
+  assign m_axi_araddr  = ar_addr_reg;
+  assign m_axi_arlen   = {4'd0, ar_len_reg};
+  assign m_axi_arsize  = 3'd6;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot  = 3'b000;
+
+  // Read data. Stream queues are sized so that only a full A or B queue,
+  // which means the scratchpad refused lines, holds a beat back.
+  wire [STREAMS-1:0] r_stream;
+  assign r_stream[SA] = (m_axi_rid == AXI_ID_A);
+  assign r_stream[SB] = (m_axi_rid == AXI_ID_B);
+  assign r_stream[SP] = (m_axi_rid == AXI_ID_PARAM);
+  wire r_cmd = (m_axi_rid == AXI_ID_CMD);
+
+  assign m_axi_rready = rst_n && !(|(r_stream & ~beat_room));
+  assign beat_push = (m_axi_rvalid && m_axi_rready) ? r_stream : {STREAMS{1'b0}};
+  assign info_pop = r_done ? r_stream : {STREAMS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      m_dsc_valid <= 1'b0;
+      m_dsc_resp  <= 2'b00;
+    end else begin
+      m_dsc_valid <= m_axi_rvalid && m_axi_rready && r_cmd;
+      m_dsc_resp  <= m_axi_rresp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && r_cmd) begin
+      m_dsc_data <= m_axi_rdata;
+    end
+  end
+
+  // Error responses on the streams, with the job and address of the burst
+  reg [INFO_W-1:0] err_info;
+  always @* begin
+    if (r_stream[SA]) err_info = info_head[SA];
+    else if (r_stream[SB]) err_info = info_head[SB];
+    else err_info = info_head[SP];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      m_err_valid <= 1'b0;
+      m_err_code  <= ERR_NONE;
+      m_err_job   <= {JOB_W{1'b0}};
+      m_err_addr  <= {AXI_AW{1'b0}};
+    end else begin
+      m_err_valid <= m_axi_rvalid && m_axi_rready && (|(r_stream & info_valid)) && m_axi_rresp[1];
+      m_err_code  <= m_axi_rresp[0] ? ERR_RD_DECERR : ERR_RD_SLVERR;
+      m_err_job   <= err_info[AXI_AW+:JOB_W];
+      m_err_addr  <= err_info[AXI_AW-1:0];
+    end
+  end
+
+  // Scratchpad ports for A and B
+  tmx_dma_rd_spw #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .ENT_W (ENT_W)
+  ) u_spw (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .stop_valid      (stop_valid),
+      .stop_job        (stop_job),
+      .oldest_job      (oldest_job),
+      .a_valid         (line_valid[SA]),
+      .a_data          (line_data[SA]),
+      .a_pop           (line_pop[SA]),
+      .b_valid         (line_valid[SB]),
+      .b_data          (line_data[SB]),
+      .b_pop           (line_pop[SB]),
+      .m_spw_valid     (m_spw_valid),
+      .m_spw_ready     (m_spw_ready),
+      .m_spw_half      (m_spw_half),
+      .m_spw_opb       (m_spw_opb),
+      .m_spw_row       (m_spw_row),
+      .m_spw_slice     (m_spw_slice),
+      .m_spw_data      (m_spw_data),
+      .m_ld_agrp_valid (m_ld_agrp_valid),
+      .m_ld_agrp_half  (m_ld_agrp_half),
+      .m_ld_bdone_valid(m_ld_bdone_valid),
+      .m_ld_bdone_half (m_ld_bdone_half)
+  );
+
+  // Parameter records
+  wire prm_pop;
+  assign line_pop[SP] = {1'b0, prm_pop};
+
+  tmx_dma_rd_prm #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .ENT_W (ENT_W)
+  ) u_prm (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .stop_valid      (stop_valid),
+      .stop_job        (stop_job),
+      .oldest_job      (oldest_job),
+      .s_valid         (line_valid[SP][0]),
+      .s_data          (line_data[SP][ENT_W-1:0]),
+      .s_pop           (prm_pop),
+      .m_prm_valid     (m_prm_valid),
+      .m_prm_par       (m_prm_par),
+      .m_prm_col       (m_prm_col),
+      .m_prm_data      (m_prm_data),
+      .m_ld_pdone_valid(m_ld_pdone_valid),
+      .m_ld_pdone_par  (m_ld_pdone_par)
+  );
+
+  assign quiet = (outstanding_reg == 5'd0);
+
+endmodule

@@ -1,0 +1,293 @@
+// Read realigner for one stream. Beats of the stream arrive in address order
+// and sit in a two-beat window, from which two byte shifters cut up to two
+// 32-byte lines per cycle in destination order (row r, slice l), zero-filling
+// the tail of each row. A command is read either as one span covering all of
+// its rows or as one group of beats per row, and the window restarts at every
+// group. Once the command's job is stopped, every beat is dropped unread.
+module tmx_dma_rd_align #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    stop_valid,
+    stop_job,
+    oldest_job,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_job,
+    s_cmd_half,
+    s_cmd_span,
+    s_cmd_offset,
+    s_cmd_rows_m1,
+    s_cmd_lines_m1,
+    s_cmd_tail,
+    s_cmd_bytes,
+    s_cmd_stride,
+    s_cmd_beats,
+    s_beat_valid,
+    s_beat_ready,
+    s_beat_data,
+    out_room,
+    m_line_valid,
+    m_line_data,
+    m_line_row,
+    m_line_slice,
+    m_line_bytes,
+    m_line_rowend,
+    m_line_last,
+    m_line_job,
+    m_line_half
+);
+
+  `include "tmx_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  input wire stop_valid;
+  input wire [JOB_W-1:0] stop_job;
+  input wire [JOB_W-1:0] oldest_job;
+
+  input wire s_cmd_valid;
+  output wire s_cmd_ready;
+  input wire [JOB_W-1:0] s_cmd_job;
+  input wire s_cmd_half;
+  input wire s_cmd_span;
+  input wire [5:0] s_cmd_offset;
+  input wire [7:0] s_cmd_rows_m1;
+  input wire [6:0] s_cmd_lines_m1;
+  input wire [5:0] s_cmd_tail;
+  input wire [LBYTES_W-1:0] s_cmd_bytes;
+  input wire [15:0] s_cmd_stride;
+  input wire [15:0] s_cmd_beats;
+
+  input wire s_beat_valid;
+  output wire s_beat_ready;
+  input wire [AXI_DW-1:0] s_beat_data;
+
+  input wire out_room;
+  output wire [1:0] m_line_valid;
+  output wire [2*LINE_W-1:0] m_line_data;
+  output wire [15:0] m_line_row;
+  output wire [13:0] m_line_slice;
+  output wire [11:0] m_line_bytes;
+  output wire [1:0] m_line_rowend;
+  output wire [1:0] m_line_last;
+  output wire [JOB_W-1:0] m_line_job;
+  output wire m_line_half;
+
+  localparam integer OFF_W = 16;
+  localparam integer CNT_W = 16;
+  localparam integer ROW_W = 8;
+  localparam integer IDX_W = 7;
+  localparam [OFF_W-1:0] LINE_STEP = 16'd32;
+  localparam [OFF_W-1:0] BEAT_STEP = 16'd64;
+
+  reg started_reg;
+  reg [AXI_DW-1:0] win0_reg;
+  reg [AXI_DW-1:0] win1_reg;
+  reg win0_valid_reg;
+  reg win1_valid_reg;
+  reg [ROW_W-1:0] row_reg;
+  reg [IDX_W-1:0] line_reg;
+  reg [OFF_W-1:0] start_reg;
+  reg [OFF_W-1:0] next1_reg;
+  reg [OFF_W-1:0] next2_reg;
+  reg [CNT_W-1:0] beats_reg;
+  reg [CNT_W-1:0] pulled_reg;
+
+  // Stop check
+  wire [JOB_W-1:0] cmd_age = s_cmd_job - oldest_job;
+  wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
+  wire killed = s_cmd_valid && stop_valid && (cmd_age >= stop_age);
+  wire run = started_reg && s_cmd_valid && !killed;
+  wire begin_cmd = !started_reg && s_cmd_valid && !killed;
+
+  wire [OFF_W-1:0] stride2 = {s_cmd_stride[OFF_W-2:0], 1'b0};
+
+  // Line A
+  wire last_row = (row_reg == s_cmd_rows_m1);
+  wire a_rowend = (line_reg == s_cmd_lines_m1);
+  wire [5:0] a_bytes = a_rowend ? s_cmd_tail : 6'd32;
+  wire [OFF_W-1:0] a_stop = start_reg + {10'd0, a_bytes};
+  wire gap = (start_reg[OFF_W-1:6] != 10'd0);
+  wire a_fit = win0_valid_reg && !gap &&
+      ((a_stop <= BEAT_STEP) || (win1_valid_reg && (a_stop <= 2 * BEAT_STEP)));
+
+  // Line B, the next slice of the row or the first slice of the next row
+  wire b_inrow = !a_rowend;
+  wire b_cross = s_cmd_span && a_rowend && !last_row;
+  wire b_exists = b_inrow || b_cross;
+  wire [IDX_W-1:0] line_plus1 = line_reg + 1'b1;
+  wire [IDX_W-1:0] line_plus2 = line_reg + 7'd2;
+  wire [ROW_W-1:0] row_plus1 = row_reg + 1'b1;
+  wire [ROW_W-1:0] row_plus2 = row_reg + 8'd2;
+  wire [OFF_W-1:0] b_start = b_inrow ? start_reg + LINE_STEP : next1_reg;
+  wire b_rowend = b_inrow ? (line_plus1 == s_cmd_lines_m1) : (s_cmd_lines_m1 == 7'd0);
+  wire [5:0] b_bytes = b_rowend ? s_cmd_tail : 6'd32;
+  wire [OFF_W-1:0] b_stop = b_start + {10'd0, b_bytes};
+  wire b_fit = (b_stop <= BEAT_STEP) || (win1_valid_reg && (b_stop <= 2 * BEAT_STEP));
+
+  wire emit_a = run && a_fit && out_room;
+  wire emit_b = emit_a && b_exists && b_fit;
+  wire a_last = a_rowend && last_row;
+  wire b_last = b_rowend && (b_inrow ? last_row : (row_plus1 == s_cmd_rows_m1));
+
+  // Cursor after this cycle's lines
+  reg [ROW_W-1:0] row_next;
+  reg [IDX_W-1:0] line_next;
+  reg [OFF_W-1:0] start_next;
+  reg [OFF_W-1:0] next1_next;
+  reg [OFF_W-1:0] next2_next;
+  reg new_row;
+  reg cmd_done;
+
+  always @* begin
+    row_next   = row_reg;
+    line_next  = line_reg;
+    start_next = start_reg;
+    next1_next = next1_reg;
+    next2_next = next2_reg;
+    new_row    = 1'b0;
+    cmd_done   = 1'b0;
+    if (emit_a) begin
+      if (emit_b && b_cross) begin
+        if (s_cmd_lines_m1 != 7'd0) begin
+          row_next   = row_plus1;
+          line_next  = 7'd1;
+          start_next = next1_reg + LINE_STEP;
+          next1_next = next2_reg;
+          next2_next = next2_reg + s_cmd_stride;
+        end else if (row_plus1 != s_cmd_rows_m1) begin
+          row_next   = row_plus2;
+          line_next  = 7'd0;
+          start_next = next2_reg;
+          next1_next = next2_reg + s_cmd_stride;
+          next2_next = next2_reg + stride2;
+        end else begin
+          cmd_done = 1'b1;
+        end
+      end else if (emit_b ? !b_rowend : !a_rowend) begin
+        line_next  = emit_b ? line_plus2 : line_plus1;
+        start_next = start_reg + (emit_b ? BEAT_STEP : LINE_STEP);
+      end else if (!last_row) begin
+        row_next   = row_plus1;
+        line_next  = 7'd0;
+        start_next = s_cmd_span ? next1_reg : {10'd0, next1_reg[5:0]};
+        next1_next = next2_reg;
+        next2_next = next2_reg + s_cmd_stride;
+        new_row    = 1'b1;
+      end else begin
+        cmd_done = 1'b1;
+      end
+    end
+  end
+
+  // Window bookkeeping. A new group starts at every row when rows are read
+  // one by one, and at the command end otherwise.
+  wire group_end = cmd_done || (new_row && !s_cmd_span);
+  wire drop = !group_end && win0_valid_reg && (start_next[OFF_W-1:6] != 10'd0);
+  wire v0_after = !group_end && (drop ? win1_valid_reg : win0_valid_reg);
+  wire v1_after = !group_end && !drop && win1_valid_reg;
+  wire [12:0] row_span = {7'd0, start_next[5:0]} + {1'b0, s_cmd_bytes};
+  wire [6:0] row_beats = row_span[12:6] + {6'd0, row_span[5:0] != 6'd0};
+  wire [CNT_W-1:0] beats_after = group_end ? {9'd0, row_beats} : beats_reg;
+  wire [CNT_W-1:0] pulled_after = group_end ? {CNT_W{1'b0}} : pulled_reg;
+  wire pull = run && !cmd_done && s_beat_valid && (pulled_after < beats_after) &&
+      !(v0_after && v1_after);
+
+  assign s_beat_ready = killed ? s_beat_valid : pull;
+  assign s_cmd_ready  = run && cmd_done;
+
+  // Span offsets for a command that starts now
+  wire [12:0] first_span = {7'd0, s_cmd_offset} + {1'b0, s_cmd_bytes};
+  wire [ 6:0] first_beats = first_span[12:6] + {6'd0, first_span[5:0] != 6'd0};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      started_reg    <= 1'b0;
+      win0_valid_reg <= 1'b0;
+      win1_valid_reg <= 1'b0;
+      row_reg        <= {ROW_W{1'b0}};
+      line_reg       <= {IDX_W{1'b0}};
+      start_reg      <= {OFF_W{1'b0}};
+      next1_reg      <= {OFF_W{1'b0}};
+      next2_reg      <= {OFF_W{1'b0}};
+      beats_reg      <= {CNT_W{1'b0}};
+      pulled_reg     <= {CNT_W{1'b0}};
+    end else if (killed) begin
+      win0_valid_reg <= 1'b0;
+      win1_valid_reg <= 1'b0;
+    end else if (begin_cmd) begin
+      started_reg <= 1'b1;
+      row_reg     <= {ROW_W{1'b0}};
+      line_reg    <= {IDX_W{1'b0}};
+      start_reg   <= {10'd0, s_cmd_offset};
+      next1_reg   <= {10'd0, s_cmd_offset} + s_cmd_stride;
+      next2_reg   <= {10'd0, s_cmd_offset} + stride2;
+      beats_reg   <= s_cmd_span ? s_cmd_beats : {9'd0, first_beats};
+      pulled_reg  <= {CNT_W{1'b0}};
+    end else if (run) begin
+      if (cmd_done) begin
+        started_reg <= 1'b0;
+      end
+      row_reg        <= row_next;
+      line_reg       <= line_next;
+      start_reg      <= drop ? start_next - BEAT_STEP : start_next;
+      next1_reg      <= (drop && s_cmd_span) ? next1_next - BEAT_STEP : next1_next;
+      next2_reg      <= (drop && s_cmd_span) ? next2_next - BEAT_STEP : next2_next;
+      beats_reg      <= beats_after;
+      pulled_reg     <= pull ? pulled_after + 1'b1 : pulled_after;
+      win0_valid_reg <= v0_after || (pull && !v0_after);
+      win1_valid_reg <= v1_after || (pull && v0_after);
+    end
+  end
+
+  // Window data needs no reset
+  always @(posedge clk) begin
+    if (run) begin
+      if (pull && !v0_after) begin
+        win0_reg <= s_beat_data;
+      end else if (drop) begin
+        win0_reg <= win1_reg;
+      end
+      if (pull && v0_after) begin
+        win1_reg <= s_beat_data;
+      end
+    end
+  end
+
+  // Line cutters
+  tmx_dma_rd_shift #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_shift_a (
+      .window({win1_reg, win0_reg}),
+      .offset({1'b0, start_reg[5:0]}),
+      .nbytes(a_bytes),
+      .line  (m_line_data[LINE_W-1:0])
+  );
+
+  tmx_dma_rd_shift #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_shift_b (
+      .window({win1_reg, win0_reg}),
+      .offset(b_start[6:0]),
+      .nbytes(b_bytes),
+      .line  (m_line_data[2*LINE_W-1:LINE_W])
+  );
+
+  assign m_line_valid  = {emit_b, emit_a};
+  assign m_line_row    = {b_inrow ? row_reg : row_plus1, row_reg};
+  assign m_line_slice  = {b_inrow ? line_plus1 : 7'd0, line_reg};
+  assign m_line_bytes  = {b_bytes, a_bytes};
+  assign m_line_rowend = {b_rowend, a_rowend};
+  assign m_line_last   = {b_last, a_last};
+  assign m_line_job    = s_cmd_job;
+  assign m_line_half   = s_cmd_half;
+
+endmodule
