@@ -1,1 +1,3 @@
+tmx_compress.v
+tmx_lane.v
 tmx_array.v

@@ -1,1 +1,2 @@
+tmx_unpack_line.v
 tmx_unpack.v

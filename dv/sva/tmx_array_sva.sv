@@ -1,0 +1,168 @@
+// Assertions bound to tmx_array and tmx_lane
+module tmx_array_sva (
+    clk,
+    rst_n,
+    flush,
+    lane_en,
+    s_dec_valid,
+    s_dec_rows,
+    s_dec_cols,
+    s_dec_tag,
+    m_gs_valid,
+    m_gs_tag,
+    m_gs_data,
+    skip_valid,
+    skip_count
+);
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+
+  `include "tmx_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire [NLANE-1:0] lane_en;
+  input wire s_dec_valid;
+  input wire [LANES*DROW_W-1:0] s_dec_rows;
+  input wire [LANES*DROW_W-1:0] s_dec_cols;
+  input wire [TAG_W-1:0] s_dec_tag;
+  input wire m_gs_valid;
+  input wire [TAG_W-1:0] m_gs_tag;
+  input wire [NLANE*GS_LANE_W-1:0] m_gs_data;
+  input wire skip_valid;
+  input wire [7:0] skip_count;
+
+  // Expected step pipeline, cleared by reset and flush like the design
+  reg [ARRAY_LAT-1:0] valid_shadow;
+  reg [TAG_W-1:0] tag_shadow[0:ARRAY_LAT-1];
+  reg [NLANE-1:0] zero_shadow[0:ARRAY_LAT-1];
+  reg [NLANE-1:0] busy_shadow[0:ARRAY_LAT-1];
+  wire [NLANE-1:0] zero_now;
+  wire [NLANE-1:0] busy_now;
+  integer k;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_shadow <= {ARRAY_LAT{1'b0}};
+    end else begin
+      valid_shadow <= {valid_shadow[ARRAY_LAT-2:0], s_dec_valid};
+    end
+    tag_shadow[0]  <= s_dec_tag;
+    zero_shadow[0] <= zero_now;
+    busy_shadow[0] <= busy_now;
+    for (k = 1; k < ARRAY_LAT; k = k + 1) begin
+      tag_shadow[k]  <= tag_shadow[k-1];
+      zero_shadow[k] <= zero_shadow[k-1];
+      busy_shadow[k] <= busy_shadow[k-1];
+    end
+  end
+
+  a_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) m_gs_valid == valid_shadow[ARRAY_LAT-1]);
+
+  a_tag_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_gs_valid |-> m_gs_tag == tag_shadow[ARRAY_LAT-1]);
+
+  a_tag_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_gs_valid |-> !$isunknown(m_gs_tag));
+
+  a_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_gs_valid |-> !$isunknown(m_gs_data));
+
+  a_skip_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid |-> skip_count != 8'd0 && 32'(skip_count) <= NLANE);
+
+  genvar i, j;
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_row
+      for (j = 0; j < LANES; j = j + 1) begin : g_col
+        localparam integer LANE = i * LANES + j;
+        wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+:DEC_GRP_W];
+        wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+:DEC_GRP_W];
+        wire in_mask = s_dec_tag[T_ROWM+i] && s_dec_tag[T_COLM+j];
+        wire [GS_W-1:0] slot0 = m_gs_data[GS_LANE_W*LANE+:GS_W];
+        wire [GS_W-1:0] slot1 = m_gs_data[GS_LANE_W*LANE+GS_W+:GS_W];
+        wire stage_busy;
+
+        // Zero groups without specials or NaN scales, and masked lanes
+        assign zero_now[LANE] = !in_mask ||
+            (((a_group[DG_ZERO] && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_group[DG_SPC])) &&
+             a_group[DG_SCALE+:E8M0_W] != E8M0_NAN && b_group[DG_SCALE+:E8M0_W] != E8M0_NAN);
+        assign busy_now[LANE] = s_dec_valid && in_mask;
+
+        a_zero_lane_delivers_zero :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_gs_valid && zero_shadow[ARRAY_LAT-1][LANE] |-> slot0 == {GS_W{1'b0}});
+
+        a_slot1_unused :
+        assert property (@(posedge clk) disable iff (!rst_n) m_gs_valid |-> slot1 == {GS_W{1'b0}});
+
+        // The lane clock must run while the lane has a step in flight
+        assign stage_busy = busy_now[LANE] ||
+            (valid_shadow[0] && busy_shadow[0][LANE]) ||
+            (valid_shadow[1] && busy_shadow[1][LANE]) ||
+            (valid_shadow[2] && busy_shadow[2][LANE]);
+
+        a_lane_clock_enabled :
+        assert property (@(posedge clk) disable iff (!rst_n) stage_busy |-> lane_en[LANE]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+// Operand isolation inside a lane, on the lane's own gated clock
+module tmx_lane_sva #(
+    parameter integer MULTS  = 32,
+    parameter integer SLOT_W = 8
+) (
+    input wire clk,
+    input wire a_load,
+    input wire b_load,
+    input wire [MULTS*SLOT_W-1:0] a_reg,
+    input wire [MULTS*SLOT_W-1:0] b_reg,
+    input wire [MULTS-1:0] kill_reg
+);
+
+  a_a_held :
+  assert property (@(posedge clk) !a_load |=> $stable(a_reg));
+
+  a_b_held :
+  assert property (@(posedge clk) !b_load |=> $stable(b_reg) && $stable(kill_reg));
+
+endmodule
+
+bind tmx_array tmx_array_sva #(
+    .LANES (LANES),
+    .SPM_KB(SPM_KB)
+) u_array_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .lane_en    (lane_en),
+    .s_dec_valid(s_dec_valid),
+    .s_dec_rows (s_dec_rows),
+    .s_dec_cols (s_dec_cols),
+    .s_dec_tag  (s_dec_tag),
+    .m_gs_valid (m_gs_valid),
+    .m_gs_tag   (m_gs_tag),
+    .m_gs_data  (m_gs_data),
+    .skip_valid (skip_valid),
+    .skip_count (skip_count)
+);
+
+bind tmx_lane tmx_lane_sva #(
+    .MULTS (MULTS),
+    .SLOT_W(DEC_SLOT_W)
+) u_lane_sva (
+    .clk     (clk),
+    .a_load  (a_load),
+    .b_load  (b_load),
+    .a_reg   (a_reg),
+    .b_reg   (b_reg),
+    .kill_reg(kill_reg)
+);

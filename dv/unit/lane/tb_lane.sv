@@ -1,0 +1,724 @@
+// Lane unit testbench: tmx_unpack and tmx_array driven together from the
+// scratchpad side, and single lanes of three sizes, all checked against plain
+// integer dot products.
+module tb_lane;
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+
+  `include "tmx_defs.vh"
+
+  localparam integer WATCHDOG = 400000;
+  localparam integer SWEEP = 16;
+  localparam integer TERMS = 32;
+
+  reg clk;
+  reg rst_n;
+  reg flush;
+  reg test_en;
+  reg line_valid;
+  reg line_aload;
+  reg [LANES*LINE_W-1:0] line_a;
+  reg [LANES*LINE_W-1:0] line_b;
+  reg [TAG_W-1:0] line_tag;
+  reg [NLANE-1:0] lane_en;
+
+  wire dec_valid;
+  wire dec_aload;
+  wire [LANES*DROW_W-1:0] dec_rows;
+  wire [LANES*DROW_W-1:0] dec_cols;
+  wire [TAG_W-1:0] dec_tag;
+  wire gs_valid;
+  wire [TAG_W-1:0] gs_tag;
+  wire [NLANE*GS_LANE_W-1:0] gs_data;
+  wire skip_valid;
+  wire [7:0] skip_count;
+
+  tmx_unpack #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_unpack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .s_line_valid(line_valid),
+      .s_line_aload(line_aload),
+      .s_line_a    (line_a),
+      .s_line_b    (line_b),
+      .s_line_tag  (line_tag),
+      .m_dec_valid (dec_valid),
+      .m_dec_aload (dec_aload),
+      .m_dec_rows  (dec_rows),
+      .m_dec_cols  (dec_cols),
+      .m_dec_tag   (dec_tag)
+  );
+
+  tmx_array #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_array (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .test_en    (test_en),
+      .lane_en    (lane_en),
+      .s_dec_valid(dec_valid),
+      .s_dec_aload(dec_aload),
+      .s_dec_rows (dec_rows),
+      .s_dec_cols (dec_cols),
+      .s_dec_tag  (dec_tag),
+      .m_gs_valid (gs_valid),
+      .m_gs_tag   (gs_tag),
+      .m_gs_data  (gs_data),
+      .skip_valid (skip_valid),
+      .skip_count (skip_count)
+  );
+
+  initial begin
+    clk = 0;
+    forever #1 clk = ~clk;
+  end
+
+  // Clock enables as the power controller gives them: on while a step for the
+  // lane is at the array input or inside the lane
+  reg [NLANE-1:0] busy_hist[ARRAY_LAT-1];
+  reg enable_all;
+  wire [NLANE-1:0] busy_now;
+
+  genvar gi, gj;
+  generate
+    for (gi = 0; gi < LANES; gi = gi + 1) begin : g_busy_row
+      for (gj = 0; gj < LANES; gj = gj + 1) begin : g_busy_col
+        assign busy_now[gi*LANES+gj] = dec_valid && dec_tag[T_ROWM+gi] && dec_tag[T_COLM+gj];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    busy_hist[0] <= busy_now;
+    for (int s = 1; s < ARRAY_LAT - 1; s++) busy_hist[s] <= busy_hist[s-1];
+  end
+
+  always @* begin
+    lane_en = busy_now;
+    for (int s = 0; s < ARRAY_LAT - 1; s++) lane_en = lane_en | busy_hist[s];
+    if (enable_all) lane_en = {NLANE{1'b1}};
+  end
+
+  // Toggle counts of every lane's registers while its watch bit is set
+  reg [NLANE-1:0] watch;
+  longint toggles[NLANE];
+  longint toggles_start[NLANE];
+
+  generate
+    for (gi = 0; gi < LANES; gi = gi + 1) begin : g_mon_row
+      for (gj = 0; gj < LANES; gj = gj + 1) begin : g_mon_col
+        localparam integer L = gi * LANES + gj;
+        wire [2*DEC_SLOTS*DEC_SLOT_W+DEC_SLOTS+1:0] operands = {
+          u_array.g_row[gi].g_col[gj].u_lane.a_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.b_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.kill_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.signed_a_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.signed_b_reg
+        };
+        wire [11*LANE_SUM_W-1:0] pipeline = {
+          u_array.g_row[gi].g_col[gj].u_lane.mid_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.tree_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.sum_reg
+        };
+        reg [2*DEC_SLOTS*DEC_SLOT_W+DEC_SLOTS+1:0] operands_last;
+        reg [11*LANE_SUM_W-1:0] pipeline_last;
+
+        always @(negedge clk) begin
+          if (watch[L]) begin
+            toggles[L] += $countones(operands ^ operands_last);
+            toggles[L] += $countones(pipeline ^ pipeline_last);
+          end
+          operands_last <= operands;
+          pipeline_last <= pipeline;
+        end
+      end
+    end
+  endgenerate
+
+  // One step as the scratchpad presents it
+  class lane_step;
+    bit aload;
+    bit [7:0] a[LANES][TERMS];
+    bit [7:0] b[LANES][TERMS];
+    bit [TAG_W-1:0] tag;
+  endclass
+
+  // Expected outputs of one step
+  class lane_expect;
+    bit [TAG_W-1:0] tag;
+    bit [NLANE*GS_LANE_W-1:0] data;
+    int skips;
+  endclass
+
+  // Reference model: the current sweep's A rows and plain signed dot products
+  class lane_model;
+    bit [7:0] a_rows[LANES][TERMS];
+
+    function lane_expect apply(lane_step step);
+      lane_expect e = new;
+      e.tag   = step.tag;
+      e.data  = '0;
+      e.skips = 0;
+      if (step.aload) a_rows = step.a;
+      for (int i = 0; i < LANES; i++) begin
+        for (int j = 0; j < LANES; j++) begin
+          longint sum = 0;
+          bit a_zero = 1;
+          bit b_zero = 1;
+          if (!(step.tag[T_ROWM+i] && step.tag[T_COLM+j])) continue;
+          for (int t = 0; t < TERMS; t++) begin
+            sum += longint'($signed(a_rows[i][t])) * longint'($signed(step.b[j][t]));
+            if (a_rows[i][t] != 0) a_zero = 0;
+            if (step.b[j][t] != 0) b_zero = 0;
+          end
+          if (a_zero || b_zero) e.skips++;
+          e.data[GS_LANE_W*(i*LANES+j)+GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
+        end
+      end
+      return e;
+    endfunction
+  endclass
+
+  lane_model model;
+  lane_expect expect_q[$];
+  int skip_q[$];
+  int errors;
+  int checked;
+  int sb_errors = 0;
+  int sb_checked = 0;
+  int sb_errors_start;
+  int sb_checked_start;
+  int passed;
+  int failed;
+  longint cycle = 0;
+  bit release_with_step;
+
+  // Byte choices
+  localparam integer FILL_DENSE = 0;
+  localparam integer FILL_SPARSE = 1;
+  localparam integer FILL_EXTREME = 2;
+  localparam integer FILL_MIN = 3;
+  localparam integer FILL_ZERO = 4;
+
+  function automatic bit [7:0] fill_byte(int fill);
+    case (fill)
+      FILL_DENSE: return 8'($urandom);
+      FILL_SPARSE: return ($urandom_range(99) < 60) ? 8'h00 : 8'($urandom);
+      FILL_EXTREME: begin
+        case ($urandom_range(
+            4
+        ))
+          0: return 8'h80;
+          1: return 8'h7F;
+          2: return 8'hFF;
+          3: return 8'h01;
+          default: return 8'h00;
+        endcase
+      end
+      FILL_MIN: return 8'h80;
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  // Sweep shape for the generator
+  int a_fill;
+  int b_fill;
+  int bubble_pct;
+  int zero_a_rows_pct;
+  int zero_b_cols_pct;
+  bit random_masks;
+  bit [LANES-1:0] fixed_row_mask;
+  bit [LANES-1:0] fixed_col_mask;
+  bit [LANES-1:0] zero_a_rows;
+  bit hold_b_large;
+
+  task automatic drive_idle();
+    line_valid = 0;
+    line_aload = 1'($urandom);
+    line_tag   = TAG_W'({$urandom, $urandom, $urandom});
+    for (int w = 0; w < LANES * LINE_W / 32; w++) begin
+      line_a[32*w+:32] = $urandom;
+      line_b[32*w+:32] = $urandom;
+    end
+  endtask
+
+  task automatic bubbles(int n);
+    for (int c = 0; c < n; c++) begin
+      @(negedge clk);
+      drive_idle();
+    end
+  endtask
+
+  task automatic drive_step(lane_step step);
+    lane_expect e;
+    @(negedge clk);
+    if (release_with_step) begin
+      rst_n = 1;
+      release_with_step = 0;
+      expect_q.delete();
+      skip_q.delete();
+    end
+    e = model.apply(step);
+    expect_q.push_back(e);
+    if (e.skips != 0) skip_q.push_back(e.skips);
+    line_valid = 1;
+    line_aload = step.aload;
+    line_tag   = step.tag;
+    for (int i = 0; i < LANES; i++) begin
+      for (int t = 0; t < TERMS; t++) begin
+        // A lines are only read on A-load steps, so anything else must be ignored
+        line_a[LINE_W*i+8*t+:8] = step.aload ? step.a[i][t] : 8'($urandom);
+        line_b[LINE_W*i+8*t+:8] = step.b[i][t];
+      end
+    end
+  endtask
+
+  // One tj sweep of SWEEP steps with the current shape
+  task automatic sweep();
+    lane_step step;
+    bit [LANES-1:0] row_mask = random_masks ? LANES'($urandom) : fixed_row_mask;
+    bit [7:0] a_keep[LANES][TERMS];
+    bit [7:0] b_last[LANES][TERMS];
+    bit [TAG_W-1:0] tag_bits = TAG_W'({$urandom, $urandom, $urandom});
+    for (int i = 0; i < LANES; i++) begin
+      bit zero_row = zero_a_rows[i] || ($urandom_range(99) < zero_a_rows_pct);
+      for (int t = 0; t < TERMS; t++) a_keep[i][t] = zero_row ? 8'h00 : fill_byte(a_fill);
+    end
+    for (int n = 0; n < SWEEP; n++) begin
+      step = new;
+      step.aload = (n == 0);
+      step.a = a_keep;
+      step.tag = tag_bits;
+      step.tag[T_TJ+:SUB_W] = SUB_W'(n);
+      step.tag[T_FMT_A+:FMT_W] = FMT_INT8;
+      step.tag[T_FMT_B+:FMT_W] = FMT_INT8;
+      step.tag[T_ROWM+:LANES] = row_mask;
+      step.tag[T_COLM+:LANES] = random_masks ? LANES'($urandom) : fixed_col_mask;
+      for (int j = 0; j < LANES; j++) begin
+        bit zero_col = $urandom_range(99) < zero_b_cols_pct;
+        for (int t = 0; t < TERMS; t++) begin
+          if (zero_col) step.b[j][t] = 8'h00;
+          else if (hold_b_large && n[0]) step.b[j][t] = (b_last[j][t] != 0 && t[0]) ? 8'h00 : 8'h80;
+          else if (hold_b_large) step.b[j][t] = 8'h80;
+          else step.b[j][t] = fill_byte(b_fill);
+        end
+      end
+      b_last = step.b;
+      if (bubble_pct != 0) begin
+        while ($urandom_range(99) < bubble_pct) bubbles(1);
+      end
+      drive_step(step);
+    end
+  endtask
+
+  task automatic shape_default();
+    a_fill = FILL_DENSE;
+    b_fill = FILL_DENSE;
+    bubble_pct = 0;
+    zero_a_rows_pct = 0;
+    zero_b_cols_pct = 0;
+    random_masks = 0;
+    fixed_row_mask = '1;
+    fixed_col_mask = '1;
+    zero_a_rows = '0;
+    hold_b_large = 0;
+    enable_all = 0;
+  endtask
+
+  // Wait for every expected output, then score the test
+  task automatic finish_test(string name);
+    int wait_cycles = 0;
+    bubbles(1);
+    while ((expect_q.size() != 0 || skip_q.size() != 0) && wait_cycles < 64) begin
+      bubbles(1);
+      wait_cycles++;
+    end
+    if (expect_q.size() != 0 || skip_q.size() != 0) begin
+      $display("%s: %0d step results and %0d skip counts never arrived", name, expect_q.size(),
+               skip_q.size());
+      errors++;
+    end
+    expect_q.delete();
+    skip_q.delete();
+    errors += sb_errors - sb_errors_start;
+    checked += sb_checked - sb_checked_start;
+    if (errors == 0 && checked != 0) begin
+      passed++;
+      $display("PASS %s (%0d results checked)", name, checked);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors, %0d results checked)", name, errors, checked);
+    end
+    start_test();
+  endtask
+
+  task automatic start_test();
+    errors = 0;
+    checked = 0;
+    sb_errors_start = sb_errors;
+    sb_checked_start = sb_checked;
+  endtask
+
+  // Scoreboard
+  always @(negedge clk) begin
+    if (rst_n && gs_valid) begin
+      if (expect_q.size() == 0) begin
+        sb_errors++;
+        $display("cycle %0d: group sums with no step outstanding", cycle);
+      end else begin
+        automatic lane_expect e = expect_q.pop_front();
+        sb_checked++;
+        if (gs_tag !== e.tag) begin
+          sb_errors++;
+          if (sb_errors <= 10) $display("cycle %0d: tag %h, want %h", cycle, gs_tag, e.tag);
+        end
+        for (int l = 0; l < NLANE; l++) begin
+          if (gs_data[GS_LANE_W*l+:GS_LANE_W] !== e.data[GS_LANE_W*l+:GS_LANE_W]) begin
+            sb_errors++;
+            if (sb_errors <= 10)
+              $display(
+                  "cycle %0d: lane (%0d,%0d) mant %h, want %h (raw %h)",
+                  cycle,
+                  l / LANES,
+                  l % LANES,
+                  gs_data[GS_LANE_W*l+GS_MANT+:GS_MANT_W],
+                  e.data[GS_LANE_W*l+GS_MANT+:GS_MANT_W],
+                  gs_data[GS_LANE_W*l+:GS_LANE_W]
+              );
+          end
+        end
+      end
+    end
+    if (rst_n && skip_valid) begin
+      if (skip_q.size() == 0) begin
+        sb_errors++;
+        $display("cycle %0d: skip count %0d with none expected", cycle, skip_count);
+      end else begin
+        automatic int want = skip_q.pop_front();
+        if (int'(skip_count) != want) begin
+          sb_errors++;
+          $display("cycle %0d: skip count %0d, want %0d", cycle, skip_count, want);
+        end
+      end
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG)) begin
+      $display("watchdog: no finish after %0d cycles", WATCHDOG);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Single lanes
+  reg solo_start;
+  wire solo_done[3];
+  int solo_errors[3];
+  int solo_checked[3];
+
+  tb_solo_lane #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (DEC_SLOTS)
+  ) u_solo_32 (
+      .clk    (clk),
+      .start  (solo_start),
+      .steps  (2000),
+      .done   (solo_done[0]),
+      .errors (solo_errors[0]),
+      .checked(solo_checked[0])
+  );
+
+  tb_solo_lane #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (4)
+  ) u_solo_4 (
+      .clk    (clk),
+      .start  (solo_start),
+      .steps  (2000),
+      .done   (solo_done[1]),
+      .errors (solo_errors[1]),
+      .checked(solo_checked[1])
+  );
+
+  tb_solo_lane #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (2)
+  ) u_solo_2 (
+      .clk    (clk),
+      .start  (solo_start),
+      .steps  (2000),
+      .done   (solo_done[2]),
+      .errors (solo_errors[2]),
+      .checked(solo_checked[2])
+  );
+
+  // Test plan. Every action is one entry, so each task has a single call
+  // site in the executor below.
+  typedef enum int {
+    DO_DEFAULTS,
+    DO_A_FILL,
+    DO_B_FILL,
+    DO_BUBBLE_PCT,
+    DO_ZERO_ROWS_PCT,
+    DO_ZERO_COLS_PCT,
+    DO_RANDOM_MASKS,
+    DO_ROW_MASK,
+    DO_COL_MASK,
+    DO_ZERO_A_ROWS,
+    DO_HOLD_B_LARGE,
+    DO_ENABLE_ALL,
+    DO_SWEEPS,
+    DO_BUBBLES,
+    DO_WATCH,
+    DO_CHECK_STILL,
+    DO_CHECK_SKIP,
+    DO_FLUSH,
+    DO_RESET,
+    DO_SINGLE_LANES,
+    DO_FINISH
+  } action_e;
+
+  typedef struct {
+    action_e action;
+    int arg;
+    string name;
+  } plan_entry_t;
+
+  plan_entry_t plan[$];
+
+  function automatic void add(action_e action, int arg = 0, string name = "");
+    plan_entry_t entry;
+    entry.action = action;
+    entry.arg = arg;
+    entry.name = name;
+    plan.push_back(entry);
+  endfunction
+
+  localparam integer ALL = (1 << LANES) - 1;
+  localparam integer WATCH_MASKED = 1;
+  localparam integer WATCH_ROWS01 = 2;
+
+  function automatic void build_plan();
+    // Dense random, back to back
+    add(DO_DEFAULTS);
+    add(DO_SWEEPS, 4);
+    add(DO_FINISH, 0, "dense_random");
+
+    // Sparse zeros in both operands, then zero B terms that keep a large
+    // old operand next to large A terms
+    add(DO_DEFAULTS);
+    add(DO_A_FILL, FILL_SPARSE);
+    add(DO_B_FILL, FILL_SPARSE);
+    add(DO_SWEEPS, 4);
+    add(DO_A_FILL, FILL_EXTREME);
+    add(DO_HOLD_B_LARGE, 1);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "sparse_zero_terms");
+
+    // All-zero groups, on the first and last lane rows and at random
+    add(DO_DEFAULTS);
+    add(DO_ZERO_A_ROWS, 1 | (1 << (LANES - 1)));
+    add(DO_SWEEPS, 1);
+    add(DO_ZERO_A_ROWS, 0);
+    add(DO_ZERO_ROWS_PCT, 30);
+    add(DO_ZERO_COLS_PCT, 30);
+    add(DO_SWEEPS, 4);
+    add(DO_FINISH, 0, "zero_groups");
+
+    // Extreme values, starting with -128 * -128 on every term
+    add(DO_DEFAULTS);
+    add(DO_A_FILL, FILL_MIN);
+    add(DO_B_FILL, FILL_MIN);
+    add(DO_SWEEPS, 1);
+    add(DO_A_FILL, FILL_EXTREME);
+    add(DO_B_FILL, FILL_EXTREME);
+    add(DO_SWEEPS, 3);
+    add(DO_FINISH, 0, "extreme_values");
+
+    // Masked lanes deliver zero and keep still
+    add(DO_DEFAULTS);
+    add(DO_SWEEPS, 2);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_ROW_MASK, ALL & ~(1 << (LANES - 1)));
+    add(DO_COL_MASK, ALL & ~1);
+    add(DO_WATCH, WATCH_MASKED);
+    add(DO_SWEEPS, 3);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_CHECK_STILL);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_SWEEPS, 4);
+    add(DO_FINISH, 0, "masked_lanes");
+
+    // Bubbles between steps, with exact and with free-running lane enables
+    add(DO_DEFAULTS);
+    add(DO_A_FILL, FILL_SPARSE);
+    add(DO_BUBBLE_PCT, 50);
+    add(DO_ZERO_COLS_PCT, 10);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_SWEEPS, 4);
+    add(DO_ENABLE_ALL, 1);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "bubbles");
+
+    // A zero A group on lane row 0 while B loads every step. The lanes of
+    // row 0 must not move at all, and row 1 shows that the count works.
+    add(DO_DEFAULTS);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_ZERO_A_ROWS, 1);
+    add(DO_WATCH, WATCH_ROWS01);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLE_PCT, 40);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_CHECK_SKIP);
+    add(DO_ZERO_A_ROWS, 0);
+    add(DO_BUBBLE_PCT, 0);
+    add(DO_SWEEPS, 1);
+    add(DO_FINISH, 0, "skip_isolation");
+
+    // Flush and reset in mid-traffic, each followed by a step in the first
+    // cycle after it
+    add(DO_DEFAULTS);
+    add(DO_BUBBLE_PCT, 20);
+    add(DO_SWEEPS, 2);
+    add(DO_FLUSH);
+    add(DO_SWEEPS, 1);
+    add(DO_RESET);
+    add(DO_BUBBLE_PCT, 0);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_ZERO_COLS_PCT, 20);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "flush_and_reset");
+
+    // Single lanes of 32, 4 and 2 multipliers
+    add(DO_SINGLE_LANES);
+    add(DO_FINISH, 0, "single_lane");
+  endfunction
+
+  task automatic check_still();
+    longint moved = 0;
+    for (int l = 0; l < NLANE; l++) if (watch[l]) moved += toggles[l] - toggles_start[l];
+    if (moved != 0) begin
+      errors++;
+      $display("masked lanes toggled %0d register bits", moved);
+    end
+  endtask
+
+  task automatic check_skip();
+    longint skipped_toggles = 0;
+    longint busy_toggles = 0;
+    for (int l = 0; l < LANES; l++) skipped_toggles += toggles[l] - toggles_start[l];
+    for (int l = LANES; l < 2 * LANES; l++) busy_toggles += toggles[l] - toggles_start[l];
+    $display("skipped row toggles %0d, busy row toggles %0d", skipped_toggles, busy_toggles);
+    if (skipped_toggles != 0 || busy_toggles == 0) begin
+      errors++;
+      $display("skipped lanes must not toggle while a busy row does");
+    end
+  endtask
+
+  task automatic set_watch(int preset);
+    toggles_start = toggles;
+    for (int l = 0; l < NLANE; l++) begin
+      case (preset)
+        WATCH_MASKED: watch[l] = (l / LANES == LANES - 1) || (l % LANES == 0);
+        WATCH_ROWS01: watch[l] = l < 2 * LANES;
+        default: watch[l] = 1'b0;
+      endcase
+    end
+  endtask
+
+  task automatic single_lanes();
+    solo_start = 1;
+    wait (solo_done[0] && solo_done[1] && solo_done[2]);
+    checked = 0;
+    for (int s = 0; s < 3; s++) begin
+      errors += solo_errors[s];
+      checked += solo_checked[s];
+      if (solo_checked[s] < 1000) begin
+        errors++;
+        $display("single lane %0d checked only %0d steps", s, solo_checked[s]);
+      end
+    end
+  endtask
+
+  initial begin
+    model = new;
+    passed = 0;
+    failed = 0;
+    watch = '0;
+    solo_start = 0;
+    release_with_step = 0;
+    rst_n = 0;
+    flush = 0;
+    test_en = 0;
+    shape_default();
+    drive_idle();
+    bubbles(4);
+    rst_n = 1;
+    start_test();
+    build_plan();
+
+    foreach (plan[p]) begin
+      case (plan[p].action)
+        DO_DEFAULTS: shape_default();
+        DO_A_FILL: a_fill = plan[p].arg;
+        DO_B_FILL: b_fill = plan[p].arg;
+        DO_BUBBLE_PCT: bubble_pct = plan[p].arg;
+        DO_ZERO_ROWS_PCT: zero_a_rows_pct = plan[p].arg;
+        DO_ZERO_COLS_PCT: zero_b_cols_pct = plan[p].arg;
+        DO_RANDOM_MASKS: random_masks = plan[p].arg != 0;
+        DO_ROW_MASK: fixed_row_mask = LANES'(plan[p].arg);
+        DO_COL_MASK: fixed_col_mask = LANES'(plan[p].arg);
+        DO_ZERO_A_ROWS: zero_a_rows = LANES'(plan[p].arg);
+        DO_HOLD_B_LARGE: hold_b_large = plan[p].arg != 0;
+        DO_ENABLE_ALL: enable_all = plan[p].arg != 0;
+        DO_SWEEPS: repeat (plan[p].arg) sweep();
+        DO_BUBBLES: bubbles(plan[p].arg);
+        DO_WATCH: set_watch(plan[p].arg);
+        DO_CHECK_STILL: begin
+          check_still();
+          set_watch(0);
+        end
+        DO_CHECK_SKIP: begin
+          check_skip();
+          set_watch(0);
+        end
+        DO_FLUSH: begin
+          @(negedge clk);
+          flush = 1;
+          drive_idle();
+          @(negedge clk);
+          flush = 0;
+          expect_q.delete();
+          skip_q.delete();
+        end
+        DO_RESET: begin
+          @(negedge clk);
+          rst_n = 0;
+          drive_idle();
+          release_with_step = 1;
+        end
+        DO_SINGLE_LANES: single_lanes();
+        default: finish_test(plan[p].name);
+      endcase
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "lane tests failed");
+    $finish;
+  end
+
+endmodule
