@@ -108,10 +108,12 @@ module tmx_seq_sva #(
   logic [1:0] a_sent_sh;
   logic [1:0] b_sent_sh;
   logic [1:0] b_done_sh;
-  logic [GROUP_W-1:0] a_groups_sh[2];
+  logic [1:0][GROUP_W-1:0] a_groups_sh;
   logic [1:0] prm_busy_sh;
   logic [1:0] prm_done_sh;
   logic [1:0] prm_needed_sh;
+  logic [1:0] prm_sent_sh;
+  logic [1:0] blk_end_sh;
   logic [SUB-1:0] drain_busy_sh;
 
   always_ff @(posedge clk) begin
@@ -124,6 +126,8 @@ module tmx_seq_sva #(
       prm_busy_sh <= '0;
       prm_done_sh <= '0;
       prm_needed_sh <= '0;
+      prm_sent_sh <= '0;
+      blk_end_sh <= '0;
       drain_busy_sh <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
@@ -140,12 +144,17 @@ module tmx_seq_sva #(
         end
 
         if (m_blk_valid && m_blk_par == h[0]) begin
-          prm_busy_sh[h]   <= 1'b1;
-          prm_done_sh[h]   <= 1'b0;
+          prm_busy_sh[h] <= 1'b1;
+          prm_done_sh[h] <= 1'b0;
           prm_needed_sh[h] <= m_blk_info[PJ_FMT_D+:FMT_W] != OUT_INT32;
+          prm_sent_sh[h] <= 1'b0;
+          blk_end_sh[h] <= 1'b0;
         end else begin
           if (s_prm_free_valid && s_prm_free_par == h[0]) prm_busy_sh[h] <= 1'b0;
           if (s_ld_pdone_valid && s_ld_pdone_par == h[0]) prm_done_sh[h] <= 1'b1;
+          if (ld_take && ld_param && ld_half == h[0]) prm_sent_sh[h] <= 1'b1;
+          if (m_step_valid && m_step_tag[T_ROWEND] && m_step_tag[T_BLKEND] && step_par == h[0])
+            blk_end_sh[h] <= 1'b1;
         end
       end
       drain_busy_sh <= (drain_busy_sh & ~s_drain_free) |
@@ -178,7 +187,7 @@ module tmx_seq_sva #(
 
   // Accumulator spacing
   logic [MIN_GAP-1:1] hist_valid;
-  logic [2*SUB_W-1:0] hist_entry [MIN_GAP];
+  logic [MIN_GAP-1:1][2*SUB_W-1:0] hist_entry;
 
   always_ff @(posedge clk) begin
     if (!live) begin
@@ -212,9 +221,41 @@ module tmx_seq_sva #(
 
   a_param_load_owned :
   assert property (@(posedge clk) !live || !ld_param ||
-                   (prm_busy_sh[ld_half] && !prm_done_sh[ld_half]));
+                   (prm_busy_sh[ld_half] && !prm_sent_sh[ld_half]));
 
-  // What the neighbours must respect
+  // What the neighbours must respect, assumed in a formal run
+`ifdef FORMAL
+  logic formal_started = 1'b0;
+  always_ff @(posedge clk) formal_started <= 1'b1;
+
+  m_reset_first :
+  assume property (@(posedge clk) formal_started || !rst_n);
+
+  c_final_step :
+  cover property (@(posedge clk) live && m_step_valid && step_final);
+
+  c_both_halves_released :
+  cover property (@(posedge clk) live && release_valid && release_half && !a_sent_sh[0]);
+
+  c_load_while_computing :
+  cover property (@(posedge clk) live && ld_take && ld_tile_a && m_step_valid &&
+                  (ld_half != m_step_half));
+
+  m_bdone_expected :
+  assume property (@(posedge clk) !live || !s_ld_bdone_valid || b_sent_sh[s_ld_bdone_half]);
+
+  m_agrp_expected :
+  assume property (@(posedge clk) !live || !s_ld_agrp_valid || a_sent_sh[s_ld_agrp_half]);
+
+  m_pdone_expected :
+  assume property (@(posedge clk) !live || !s_ld_pdone_valid || prm_sent_sh[s_ld_pdone_par]);
+
+  m_prm_free_expected :
+  assume property (@(posedge clk) !live || !s_prm_free_valid || (prm_busy_sh[s_prm_free_par] && blk_end_sh[s_prm_free_par]));
+
+  m_drain_free_expected :
+  assume property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+`else
   a_bdone_expected :
   assert property (@(posedge clk) !live || !s_ld_bdone_valid || b_sent_sh[s_ld_bdone_half]);
 
@@ -222,11 +263,17 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !s_ld_agrp_valid || a_sent_sh[s_ld_agrp_half]);
 
   a_pdone_expected :
-  assert property (@(posedge clk) !live || !s_ld_pdone_valid || prm_busy_sh[s_ld_pdone_par]);
+  assert property (@(posedge clk) !live || !s_ld_pdone_valid || prm_sent_sh[s_ld_pdone_par]);
+
+  a_prm_free_expected :
+  assert property (@(posedge clk) !live || !s_prm_free_valid || (prm_busy_sh[s_prm_free_par] && blk_end_sh[s_prm_free_par]));
 
   a_drain_free_expected :
   assert property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+`endif
 
+  // The remaining checks use sequence operators that the formal front end does not take
+`ifndef FORMAL
   // Step shape
   a_step_shape :
   assert property (@(posedge clk) disable iff (!live)
@@ -317,6 +364,8 @@ module tmx_seq_sva #(
       (m_done_job == order_job[order_rd[$clog2(
       ORDER_DEPTH
   )-1:0]]));
+
+`endif
 
 endmodule
 

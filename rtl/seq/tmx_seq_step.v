@@ -47,6 +47,8 @@ module tmx_seq_step #(
   localparam integer MIN_GAP = 8;
   localparam integer GAP_W = $clog2(MIN_GAP);
   localparam integer GROUP_W = SUB_W + 1;
+  localparam integer GAP_LAST = MIN_GAP - 1;
+  localparam [SUB_W-1:0] GAP_LIMIT = GAP_LAST[SUB_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -151,8 +153,6 @@ module tmx_seq_step #(
   wire issue = active && load_ok && prm_ok && gap_ok && drain_ok;
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
-  localparam integer GAP_LAST = MIN_GAP - 1;
-  localparam [SUB_W-1:0] GAP_LIMIT = GAP_LAST[SUB_W-1:0];
   wire short_sweep = cur_tj_last < GAP_LIMIT;
   wire [GAP_W-1:0] gap_fill = short_sweep ? GAP_LIMIT[GAP_W-1:0] - cur_tj_last[GAP_W-1:0] :
       {GAP_W{1'b0}};
