@@ -23,10 +23,12 @@ lint-verilator:
 	  $(VERILATOR) --lint-only $(VFLAGS_COMMON) -F rtl/tmx_$$b.f || exit 1; \
 	done
 
+# slang: the shared header constants are unused in most modules; Verilator
+# still reports a module's own unused parameters
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "slang $$b"; \
-	  $(SLANG) --top tmx_top -Irtl/include -F rtl/tmx_$$b.f -Weverything --quiet || exit 1; \
+	  $(SLANG) --top tmx_top -Irtl/include -F rtl/tmx_$$b.f -Weverything -Wno-unused-parameter --quiet || exit 1; \
 	done
 
 # Yosys elaboration checks

@@ -1,5 +1,7 @@
 // Shared widths, encodings and bus layouts. Included inside every module body
 // after the LANES and SPM_KB parameters, so the derived sizes follow the build.
+// Each module uses only some of them, so unused-parameter lint is off here.
+/* verilator lint_off UNUSEDPARAM */
 
 // Block and chunk geometry
 localparam integer BLK = (SPM_KB < 32) ? 32 : SPM_KB;  // block edge in elements
@@ -257,3 +259,4 @@ localparam integer STALL_BANK = 0;  // DMA line waited on a compute read
 localparam integer STALL_LOAD = 1;  // compute waited on a load semaphore
 localparam integer STALL_DRAIN = 2;  // final step waited on a drain slot
 localparam integer STALL_STORE = 3;  // post output waited on the write path
+/* verilator lint_on UNUSEDPARAM */
