@@ -48,6 +48,7 @@ class tmx_axi_mem;
   int b_valid_pct = 80;
   bit throttle = 1'b0;
   bit reorder = 1'b1;
+  bit interleave = 1'b1;
   int long_latency_pct = 3;
 
   // Injected errors by line, with the response to give
@@ -63,6 +64,11 @@ class tmx_axi_mem;
   // All-low strobe beats are legal only in a drain
   bit drain_expected = 1'b0;
   int empty_beats;
+
+  // Address ranges that no read may touch, with a label each
+  addr_t watch_low[$];
+  addr_t watch_high[$];
+  string watch_label[$];
 
   // Bytes written since the last clear, to catch a second write
   bit once_check = 1'b1;
@@ -169,6 +175,7 @@ class tmx_axi_mem;
     r_valid_pct = 100;
     b_valid_pct = 100;
     reorder = 1'b0;
+    interleave = 1'b0;
     long_latency_pct = 0;
   endfunction
 
@@ -182,6 +189,7 @@ class tmx_axi_mem;
     r_valid_pct = 100;
     b_valid_pct = 100;
     reorder = 1'b0;
+    interleave = 1'b0;
     long_latency_pct = 0;
   endfunction
 
@@ -190,6 +198,7 @@ class tmx_axi_mem;
     write_latency_fixed = -1;
     throttle = (style % 3 == 2);
     reorder = 1'b1;
+    interleave = (style % 2 == 0);
     ar_ready_pct = 40 + $urandom_range(60);
     aw_ready_pct = 40 + $urandom_range(60);
     w_ready_pct = 40 + $urandom_range(60);
@@ -348,6 +357,11 @@ class tmx_axi_mem;
     int others = 0;
     check_address("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
                   vif.arprot);
+    foreach (watch_low[i]) begin
+      addr_t last = vif.araddr + addr_t'(64 * (int'(vif.arlen) + 1)) - 1;
+      if (vif.araddr <= watch_high[i] && last >= watch_low[i])
+        fail($sformatf("read %h len %0d touches %s", vif.araddr, vif.arlen, watch_label[i]));
+    end
     burst.id = vif.arid;
     burst.address = vif.araddr;
     burst.len = int'(vif.arlen);
@@ -444,9 +458,10 @@ class tmx_axi_mem;
     next_wready = chance(w_ready_pct);
     if (throttle && ((now + 1) % 4 == 3)) next_wready = 1'b0;
 
-    // Read data: hold a beat until taken, else pick the next one
+    // Read data: hold a beat until taken, else pick the next one. Beats of
+    // different IDs may interleave, each ID stays in order.
     if (!next_rvalid) begin
-      if (current_read == null) begin
+      if (current_read == null || (interleave && chance(25))) begin
         int candidates[$];
         bit [15:0] seen = '0;
         foreach (reads[i]) begin
@@ -491,6 +506,18 @@ class tmx_axi_mem;
       next_bid = current_resp.id;
       next_bresp = current_resp.resp;
     end
+  endfunction
+
+  function void watch(addr_t low, longint unsigned bytes, string label);
+    watch_low.push_back(low);
+    watch_high.push_back(low + addr_t'(bytes) - 1);
+    watch_label.push_back(label);
+  endfunction
+
+  function void unwatch();
+    watch_low.delete();
+    watch_high.delete();
+    watch_label.delete();
   endfunction
 
   function int reads_in_flight();

@@ -140,9 +140,20 @@ class tmx_env;
   endtask
 
   // Reset of the block and of the fabric around it
-  task automatic reset(int length = 8);
+  task automatic reset(int length = 8, bit probe = 1'b0);
     ctl.rst_n = 1'b0;
+    // Register requests held through reset must not be taken
+    if (probe) begin
+      axil.vif.awvalid = 1'b1;
+      axil.vif.awaddr = REG_RING_TAIL;
+      axil.vif.wvalid = 1'b1;
+      axil.vif.wdata = 32'h1;
+      axil.vif.wstrb = 4'hF;
+      axil.vif.arvalid = 1'b1;
+      axil.vif.araddr = REG_ID;
+    end
     cycles(length);
+    if (probe) axil.idle();
     ctl.rst_n = 1'b1;
     ctl.resets++;
     ring_size = 0;
@@ -208,6 +219,7 @@ class tmx_env;
     job.a_stride = job.k + job.a_pad;
     bytes = longint'(job.m - 1) * job.a_stride + job.k;
     job.a_address = allocate(bytes, job.a_offset);
+    job.a_bytes = bytes;
     region = new[bytes];
     foreach (region[i]) region[i] = $urandom_range(255);
     for (int unsigned row = 0; row < job.m; row++) begin
@@ -241,6 +253,7 @@ class tmx_env;
       end
     endcase
     job.b_address = allocate(bytes, job.b_offset);
+    job.b_bytes = bytes;
     region = new[bytes];
     foreach (region[i]) region[i] = $urandom_range(255);
     for (int unsigned col = 0; col < job.n; col++) begin
@@ -297,6 +310,13 @@ class tmx_env;
     for (int w = 0; w < 16; w++) for (int b = 0; b < 4; b++) bytes[4*w+b] = word[w][8*b+:8];
     poke(ring_base + addr_t'(DESC_BYTES * index), bytes);
     job.ring_index = index;
+  endfunction
+
+  // Operand and parameter reads of this job are not allowed
+  function void forbid_reads(tmx_gemm_job job, string label);
+    axi.watch(job.a_address, job.a_bytes, {label, " A"});
+    axi.watch(job.b_address, job.b_bytes, {label, " B"});
+    axi.watch(job.p_address, longint'(job.n) * PARAM_BYTES, {label, " parameters"});
   endfunction
 
   function tmx_gemm_job new_job();

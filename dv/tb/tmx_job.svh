@@ -71,6 +71,8 @@ class tmx_gemm_job;
   longint unsigned b_blk_stride;
   longint unsigned b_chunk_stride;
   longint unsigned d_stride;
+  longint unsigned a_bytes;
+  longint unsigned b_bytes;
   int unsigned ring_index;
 
   // Per-column parameters
@@ -148,6 +150,7 @@ class tmx_gemm_job;
   endfunction
 
   function void make_params();
+    int typical = $clog2(int'($sqrt(real'(k)) * 55.0) + 1);
     bias = new[n];
     mult = new[n];
     shift = new[n];
@@ -158,6 +161,15 @@ class tmx_gemm_job;
         2: bias[col] = 0;
         default: bias[col] = int'($urandom_range(200000)) - 100000;
       endcase
+      // A power-of-two multiplier lands some results exactly on a rounding tie
+      if ($urandom_range(9) < 4) begin
+        int power = $urandom_range(16);
+        int extra = typical + $urandom_range(4) - 3;
+        if (extra < 1) extra = 1;
+        mult[col] = ($urandom_range(3) == 0) ? -(1 << power) : (1 << power);
+        shift[col] = power + extra;
+        continue;
+      end
       case ($urandom_range(9))
         0: mult[col] = $urandom();
         1: mult[col] = 32'h8000_0000;

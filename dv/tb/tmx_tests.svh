@@ -346,6 +346,8 @@ class tmx_tests;
       jobs[2].irq = 1'b1;
       env.submit(jobs, 1'b0);
       bad_index = bad.ring_index;
+      env.forbid_reads(bad, "rejected job");
+      env.forbid_reads(jobs[2], "job after a rejected one");
       // A d_stride below N*esize is a shape error
       if (kind == 7) begin
         env.poke_word(env.ring_base + addr_t'(DESC_BYTES * bad_index + 40), 32'(bad.n - 1));
@@ -362,6 +364,7 @@ class tmx_tests;
         good.push_back(shaped(7, 5, 50, OUT_INT8, INIT_BIAS, ACT_CLAMP));
         env.place(good[0]);
         env.write_descriptor(good[0], bad_index);
+        env.axi.unwatch();
         env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
         env.run_and_check($sformatf("reject %0d restart", kind));
       end
@@ -450,6 +453,15 @@ class tmx_tests;
     jobs.push_back(job);
     foreach (jobs[i]) jobs[i].irq = 1'b0;
     batch("zero edges", jobs);
+    begin
+      bit [31:0] skipped;
+      bit [31:0] busy;
+      env.axil.read(REG_CNT_ZERO_SKIP, skipped);
+      env.axil.read(REG_CNT_BUSY, busy);
+      if (skipped == 0) tmx_report::error("CNT_ZERO_SKIP stayed 0 over jobs with all-zero groups");
+      if (busy == 0) tmx_report::error("CNT_BUSY stayed 0 over three jobs");
+      tmx_report::info($sformatf("zero edges: CNT_ZERO_SKIP %0d, CNT_BUSY %0d", skipped, busy));
+    end
   endtask
 
   // Two single-chunk blocks with their own bias and requantization parameters
@@ -465,7 +477,7 @@ class tmx_tests;
         // Second block columns get a distinct parameter set
         for (int col = env.blk; col < 2 * env.blk; col++) begin
           job.bias[col] = job.bias[col] ^ 32'h0000_5A5A;
-          job.shift[col] = (job.shift[col] + 5) % 64;
+          job.mult[col] = -job.mult[col];
         end
         job.irq = 1'b0;
         jobs.push_back(job);
@@ -572,16 +584,39 @@ class tmx_tests;
     memory_mode_from_plusargs();
     env.axi.drain_expected = 1'b1;
     start(8);
-    for (int round = 0; round < 2; round++) begin
+    // Rounds: read SLVERR on A, read DECERR on B, write SLVERR and write DECERR on D
+    for (int round = 0; round < 4; round++) begin
+      int code;
+      tmx_desc desc;
       jobs.delete();
       job = shaped(2 * env.blk, env.blk + 5, 2 * env.chunk_bytes + 20, OUT_INT32, INIT_BIAS);
       job.irq = 1'b1;
       jobs.push_back(job);
       env.submit(jobs, 1'b0);
-      // A row in the middle of the first block, in the second chunk
-      target = job.a_address + addr_t'(longint'(env.blk / 2 + 1) * job.a_stride + env.chunk_bytes + 40);
-      if (round == 1) target = env.model.b_address(env.model.decode(env.ring_base + addr_t'(DESC_BYTES * job.ring_index), job.ring_index), env.blk / 2, env.chunk_bytes + 3);
-      env.axi.read_errors[target[39:6]] = (round == 0) ? 2'b10 : 2'b11;
+      desc = env.model.decode(env.ring_base + addr_t'(DESC_BYTES * job.ring_index), job.ring_index);
+      case (round)
+        0: begin
+          // A row in the middle of the first block, in the second chunk
+          target = job.a_address + addr_t'(longint'(env.blk / 2 + 1) * job.a_stride + env.chunk_bytes + 40);
+          env.axi.read_errors[target[39:6]] = 2'b10;
+          code = ERR_RD_SLVERR;
+        end
+        1: begin
+          target = env.model.b_address(desc, env.blk / 2, env.chunk_bytes + 3);
+          env.axi.read_errors[target[39:6]] = 2'b11;
+          code = ERR_RD_DECERR;
+        end
+        2: begin
+          target = job.d_address + addr_t'(longint'(env.blk / 2) * job.d_stride + 8);
+          env.axi.write_errors[target[39:6]] = 2'b10;
+          code = ERR_WR_SLVERR;
+        end
+        default: begin
+          target = job.d_address + addr_t'(longint'(env.blk + 3) * job.d_stride + 4 * env.blk);
+          env.axi.write_errors[target[39:6]] = 2'b11;
+          code = ERR_WR_DECERR;
+        end
+      endcase
       env.axi.error_bursts.delete();
       env.doorbell();
       env.wait_irq(200000, seen);
@@ -592,10 +627,12 @@ class tmx_tests;
       env.axil.read(REG_ERR_ADDR_LO, low);
       env.axil.read(REG_ERR_ADDR_HI, high);
       if (!env.error_address_known({high[7:0], low}))
-        tmx_report::error($sformatf("slverr: ERR_ADDR %h is not in a failed burst", {high[7:0], low}));
-      settle_halt($sformatf("slverr %0d", round), (round == 0) ? ERR_RD_SLVERR : ERR_RD_DECERR);
+        tmx_report::error($sformatf("slverr %0d: ERR_ADDR %h is not the address of a failed burst",
+                                    round, {high[7:0], low}));
+      settle_halt($sformatf("slverr %0d", round), code);
       env.axil.expect_reg(REG_RING_HEAD, job.ring_index, 32'hFFFF, "slverr head at the failing job");
       env.axi.read_errors.delete();
+      env.axi.write_errors.delete();
       env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
       env.run_and_check($sformatf("slverr %0d restart", round));
     end
@@ -673,7 +710,7 @@ class tmx_tests;
       env.settle_interrupted(hardware_head[15:0]);
       if (hardware_head[15:0] != jobs[0].ring_index)
         tmx_report::info($sformatf("reset round %0d: head %0d before reset", round, hardware_head));
-      env.reset(3 + $urandom_range(20));
+      env.reset(3 + $urandom_range(20), 1'b1);
       env.axil.expect_reg(REG_STATUS, 0, '1, "STATUS after reset");
       env.axil.expect_reg(REG_RING_HEAD, 0, '1, "RING_HEAD after reset");
       env.axil.expect_reg(REG_RING_TAIL, 0, '1, "RING_TAIL after reset");
