@@ -33,7 +33,13 @@ module tmx_dma_rd_sva #(
     input wire [2:0] info_room,
     input wire s_ld_valid,
     input wire s_ld_ready,
-    input wire [LCMD_W-1:0] s_ld_cmd
+    input wire [LCMD_W-1:0] s_ld_cmd,
+    input wire stop_valid,
+    input wire [3:0] stop_job,
+    input wire [3:0] oldest_job,
+    input wire [3:0] burst_job_a,
+    input wire [3:0] burst_job_b,
+    input wire [3:0] burst_job_p
 );
 
   localparam integer P_BEATS = 8;
@@ -131,6 +137,21 @@ module tmx_dma_rd_sva #(
                    (ld_rows == 9'd1) && (ld_bytes >= 12'd1) && (ld_bytes <= 16 * BLK))
   else $error("parameter load larger than one block");
 
+  // No new address for a stopped job
+  wire [3:0] stop_age = stop_job - oldest_job;
+  wire [3:0] age_a = burst_job_a - oldest_job;
+  wire [3:0] age_b = burst_job_b - oldest_job;
+  wire [3:0] age_p = burst_job_p - oldest_job;
+  a_stopped_a :
+  assert property (burst_grant[0] |-> !(stop_valid && (age_a >= stop_age)))
+  else $error("A read issued for a stopped job");
+  a_stopped_b :
+  assert property (burst_grant[1] |-> !(stop_valid && (age_b >= stop_age)))
+  else $error("B read issued for a stopped job");
+  a_stopped_p :
+  assert property (burst_grant[2] |-> !(stop_valid && (age_p >= stop_age)))
+  else $error("parameter read issued for a stopped job");
+
   a_ld_reset :
   assert property (@(posedge clk) !rst_n |-> !s_ld_ready)
   else $error("load queue open during reset");
@@ -223,7 +244,13 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
     .info_room    (info_room),
     .s_ld_valid   (s_ld_valid),
     .s_ld_ready   (s_ld_ready),
-    .s_ld_cmd     (s_ld_cmd)
+    .s_ld_cmd     (s_ld_cmd),
+    .stop_valid   (stop_valid),
+    .stop_job     (stop_job),
+    .oldest_job   (oldest_job),
+    .burst_job_a  (burst_job[0]),
+    .burst_job_b  (burst_job[1]),
+    .burst_job_p  (burst_job[2])
 );
 
 bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (

@@ -86,6 +86,18 @@ module tmx_dma_rd_align #(
   localparam [OFF_W-1:0] LINE_STEP = 16'd32;
   localparam [OFF_W-1:0] BEAT_STEP = 16'd64;
 
+  // Cursor steps
+  localparam [2:0] START_HOLD = 3'd0;
+  localparam [2:0] START_LINE = 3'd1;
+  localparam [2:0] START_BEAT = 3'd2;
+  localparam [2:0] START_NEXT1 = 3'd3;
+  localparam [2:0] START_NEXT1_LINE = 3'd4;
+  localparam [2:0] START_NEXT2 = 3'd5;
+  localparam [1:0] NEXT_HOLD = 2'd0;
+  localparam [1:0] NEXT_NEXT2 = 2'd1;
+  localparam [1:0] NEXT_STRIDE = 2'd2;
+  localparam [1:0] NEXT_STRIDE2 = 2'd3;
+
   reg started_reg;
   reg [AXI_DW-1:0] win0_reg;
   reg [AXI_DW-1:0] win1_reg;
@@ -139,60 +151,92 @@ module tmx_dma_rd_align #(
   // Cursor after this cycle's lines
   reg [ROW_W-1:0] row_next;
   reg [IDX_W-1:0] line_next;
-  reg [OFF_W-1:0] start_next;
-  reg [OFF_W-1:0] next1_next;
-  reg [OFF_W-1:0] next2_next;
+  reg [2:0] start_sel;
+  reg [1:0] next1_sel;
+  reg [1:0] next2_sel;
   reg new_row;
   reg cmd_done;
 
   always @* begin
-    row_next   = row_reg;
-    line_next  = line_reg;
-    start_next = start_reg;
-    next1_next = next1_reg;
-    next2_next = next2_reg;
-    new_row    = 1'b0;
-    cmd_done   = 1'b0;
+    row_next  = row_reg;
+    line_next = line_reg;
+    start_sel = START_HOLD;
+    next1_sel = NEXT_HOLD;
+    next2_sel = NEXT_NEXT2;
+    new_row   = 1'b0;
+    cmd_done  = 1'b0;
     if (emit_a) begin
       if (emit_b && b_cross) begin
         if (s_cmd_lines_m1 != 7'd0) begin
-          row_next   = row_plus1;
-          line_next  = 7'd1;
-          start_next = next1_reg + LINE_STEP;
-          next1_next = next2_reg;
-          next2_next = next2_reg + s_cmd_stride;
+          row_next  = row_plus1;
+          line_next = 7'd1;
+          start_sel = START_NEXT1_LINE;
+          next1_sel = NEXT_NEXT2;
+          next2_sel = NEXT_STRIDE;
         end else if (row_plus1 != s_cmd_rows_m1) begin
-          row_next   = row_plus2;
-          line_next  = 7'd0;
-          start_next = next2_reg;
-          next1_next = next2_reg + s_cmd_stride;
-          next2_next = next2_reg + stride2;
+          row_next  = row_plus2;
+          line_next = 7'd0;
+          start_sel = START_NEXT2;
+          next1_sel = NEXT_STRIDE;
+          next2_sel = NEXT_STRIDE2;
         end else begin
           cmd_done = 1'b1;
         end
       end else if (emit_b ? !b_rowend : !a_rowend) begin
-        line_next  = emit_b ? line_plus2 : line_plus1;
-        start_next = start_reg + (emit_b ? BEAT_STEP : LINE_STEP);
+        line_next = emit_b ? line_plus2 : line_plus1;
+        start_sel = emit_b ? START_BEAT : START_LINE;
       end else if (!last_row) begin
-        row_next   = row_plus1;
-        line_next  = 7'd0;
-        start_next = s_cmd_span ? next1_reg : {10'd0, next1_reg[5:0]};
-        next1_next = next2_reg;
-        next2_next = next2_reg + s_cmd_stride;
-        new_row    = 1'b1;
+        row_next  = row_plus1;
+        line_next = 7'd0;
+        start_sel = START_NEXT1;
+        next1_sel = NEXT_NEXT2;
+        next2_sel = NEXT_STRIDE;
+        new_row   = 1'b1;
       end else begin
         cmd_done = 1'b1;
       end
     end
   end
 
+  // Cursor candidates and their values one beat on, computed in parallel so
+  // that the line decision only drives multiplexers. The row starts share
+  // one table, where next1 holds with code 0 and next2 with code 1.
+  wire [OFF_W-1:0] start_cand[0:5];
+  wire [OFF_W-1:0] next_cand[0:3];
+  wire [OFF_W-1:0] start_shift[0:5];
+  wire [OFF_W-1:0] next_shift[0:3];
+  wire [5:0] start_far;
+
+  assign start_cand[START_HOLD] = start_reg;
+  assign start_cand[START_LINE] = start_reg + LINE_STEP;
+  assign start_cand[START_BEAT] = start_reg + BEAT_STEP;
+  assign start_cand[START_NEXT1] = s_cmd_span ? next1_reg : {10'd0, next1_reg[5:0]};
+  assign start_cand[START_NEXT1_LINE] = next1_reg + LINE_STEP;
+  assign start_cand[START_NEXT2] = next2_reg;
+  assign next_cand[NEXT_HOLD] = next1_reg;
+  assign next_cand[NEXT_NEXT2] = next2_reg;
+  assign next_cand[NEXT_STRIDE] = next2_reg + s_cmd_stride;
+  assign next_cand[NEXT_STRIDE2] = next2_reg + stride2;
+
+  genvar c;
+  generate
+    for (c = 0; c < 6; c = c + 1) begin : g_start
+      assign start_shift[c] = start_cand[c] - BEAT_STEP;
+      assign start_far[c]   = (start_cand[c][OFF_W-1:6] != 10'd0);
+    end
+    for (c = 0; c < 4; c = c + 1) begin : g_next
+      assign next_shift[c] = next_cand[c] - BEAT_STEP;
+    end
+  endgenerate
+
   // Window bookkeeping. A new group starts at every row when rows are read
   // one by one, and at the command end otherwise.
   wire group_end = cmd_done || (new_row && !s_cmd_span);
-  wire drop = !group_end && win0_valid_reg && (start_next[OFF_W-1:6] != 10'd0);
+  wire drop = !group_end && win0_valid_reg && start_far[start_sel];
+  wire shift_rows = drop && s_cmd_span;
   wire v0_after = !group_end && (drop ? win1_valid_reg : win0_valid_reg);
   wire v1_after = !group_end && !drop && win1_valid_reg;
-  wire [12:0] row_span = {7'd0, start_next[5:0]} + {1'b0, s_cmd_bytes};
+  wire [12:0] row_span = {7'd0, next1_reg[5:0]} + {1'b0, s_cmd_bytes};
   wire [6:0] row_beats = row_span[12:6] + {6'd0, row_span[5:0] != 6'd0};
   wire [CNT_W-1:0] beats_after = group_end ? {9'd0, row_beats} : beats_reg;
   wire [CNT_W-1:0] pulled_after = group_end ? {CNT_W{1'b0}} : pulled_reg;
@@ -236,9 +280,9 @@ module tmx_dma_rd_align #(
       end
       row_reg        <= row_next;
       line_reg       <= line_next;
-      start_reg      <= drop ? start_next - BEAT_STEP : start_next;
-      next1_reg      <= (drop && s_cmd_span) ? next1_next - BEAT_STEP : next1_next;
-      next2_reg      <= (drop && s_cmd_span) ? next2_next - BEAT_STEP : next2_next;
+      start_reg      <= drop ? start_shift[start_sel] : start_cand[start_sel];
+      next1_reg      <= shift_rows ? next_shift[next1_sel] : next_cand[next1_sel];
+      next2_reg      <= shift_rows ? next_shift[next2_sel] : next_cand[next2_sel];
       beats_reg      <= beats_after;
       pulled_reg     <= pull ? pulled_after + 1'b1 : pulled_after;
       win0_valid_reg <= v0_after || (pull && !v0_after);

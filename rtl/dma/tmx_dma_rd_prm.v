@@ -55,10 +55,13 @@ module tmx_dma_rd_prm #(
   reg second_reg;
   reg done_reg;
   reg done_par_reg;
+  reg [JOB_W-1:0] done_job_reg;
 
   wire [JOB_W-1:0] age = s_data[E_JOB+:JOB_W] - oldest_job;
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
   wire killed = stop_valid && (age >= stop_age);
+  wire [JOB_W-1:0] done_age = done_job_reg - oldest_job;
+  wire done_killed = stop_valid && (done_age >= stop_age);
   wire [5:0] nbytes = s_data[E_BYTES+:6];
   wire has_second = (nbytes > 6'd16);
   wire [6:0] slice = s_data[E_SLICE+:7];
@@ -78,6 +81,7 @@ module tmx_dma_rd_prm #(
       m_ld_pdone_par   <= 1'b0;
       done_reg         <= 1'b0;
       done_par_reg     <= 1'b0;
+      done_job_reg     <= {JOB_W{1'b0}};
     end else begin
       m_prm_valid <= emit;
       if (emit) begin
@@ -88,7 +92,8 @@ module tmx_dma_rd_prm #(
       end
       done_reg         <= emit && line_done && s_data[E_LAST];
       done_par_reg     <= s_data[E_HALF];
-      m_ld_pdone_valid <= done_reg;
+      done_job_reg     <= s_data[E_JOB+:JOB_W];
+      m_ld_pdone_valid <= done_reg && !done_killed;
       m_ld_pdone_par   <= done_par_reg;
     end
   end
