@@ -279,7 +279,7 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) disable iff (!live)
       m_step_valid |-> (m_step_aload == (step_tj == '0)) && !m_step_tag[T_KHALF] &&
       (m_step_tag[T_ROWM+:LANES] != '0) && (m_step_tag[T_COLM+:LANES] != '0) &&
-      (!m_step_tag[T_ROWEND] || step_final));
+      (!m_step_tag[T_ROWEND] || step_final) && (!m_step_tag[T_BLKEND] || m_step_tag[T_ROWEND]));
 
   // A lines are read on the first step of a sweep and reused by the rest of it
   logic [SLICE_W-1:0] sweep_k;

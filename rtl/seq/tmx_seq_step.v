@@ -225,7 +225,7 @@ module tmx_seq_step #(
     tag[T_INITSEL+:2] = init_reg[half_reg];
     tag[T_FINAL] = last_update;
     tag[T_ROWEND] = last_update && tj_end;
-    tag[T_BLKEND] = ti_end;
+    tag[T_BLKEND] = last_update && tj_end && ti_end;
     tag[T_PAR] = cur_par;
     tag[T_JOB+:JOB_W] = job_reg[half_reg];
   end
