@@ -185,7 +185,7 @@ module tmx_acc (
     for (pair = 0; pair < NLANE / 2; pair = pair + 1) begin : g_pair
       wire [127:0] rdata;
       for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire read = arrive && !init_in && entry_in[0] == half &&
+        wire read = arrive && !init_in && !hit_in && entry_in[0] == half &&
             (active_in[2*pair] || active_in[2*pair+1]);
         wire write = write_valid && !write_final && write_entry[0] == half &&
             (active_write[2*pair] || active_write[2*pair+1]);

@@ -30,7 +30,9 @@ TESTS := \
 	layout:random:5:24:50 \
 	layout:random:6:24:20 \
 	layout:reset:7:18:60 \
-	ship:reset:8:9:80
+	ship:reset:8:9:80 \
+	layout:queue:9:60:60 \
+	ship:queue:9:60:70
 
 .PHONY: run build
 .NOTPARALLEL:

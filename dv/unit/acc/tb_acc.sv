@@ -125,12 +125,16 @@ module tb_acc;
   int free_checks;
   int bypass_cases;
   int bypass_hits;
+  int queue_meets;
   int stall_cycles;
   bit abort_traffic;
   bit verbose;
+  bit resume_pending;
+  int resumes;
+  longint resume_cycle;
 
   block_t blocks[$];
-  bit params_ready[int];
+  bit params_ready[];
   bit parity_free[2];
   bit [SUB-1:0] slot_busy;
   longint last_issue[SUB*SUB];
@@ -165,6 +169,7 @@ module tb_acc;
       b.clamp_hi = t;
     end
     b.bubble_pct = $urandom_range(0, 3) * 5;
+    b.in_range   = ($urandom_range(0, 3) == 0);
     case (test_name)
       "full": begin
         b.rows = BLK;
@@ -174,6 +179,23 @@ module tb_acc;
         b.fmt_d = (index >= 3) ? OUT_INT8 : OUT_INT32;
         b.two = 1'b0;
         b.bubble_pct = 0;
+      end
+      "reset": begin
+        // Blocks that need no parameters put a step in the first cycle after
+        // each reset or flush
+        if (index == n_blocks / 3 || index == 2 * (n_blocks / 3)) begin
+          b.init  = INIT_ZERO;
+          b.fmt_d = OUT_INT32;
+        end
+      end
+      "queue": begin
+        // Wide and narrow single-pass blocks in turn, so that rows complete
+        // while the previous row is still being drained
+        b.slices = $urandom_range(1, 2);
+        b.cols = index[0] ? $urandom_range(1, 2 * LANES) : $urandom_range(BLK - 2 * LANES, BLK);
+        b.rows = $urandom_range(1, LANES);
+        b.bubble_pct = 0;
+        if (!index[0]) b.fmt_d = OUT_INT32;
       end
       "narrow": begin
         b.cols = $urandom_range(1, 8 * LANES);
@@ -269,8 +291,8 @@ module tb_acc;
       for (int j = 0; j < cols_here; j++) begin
         int l = i * LANES + j;
         int idx = (ti * LANES + i) * BLK + tj * LANES + j;
-        int unsigned g0 = random_sum();
-        int unsigned g1 = random_sum();
+        int unsigned g0 = random_sum(b.in_range);
+        int unsigned g1 = random_sum(b.in_range);
         data[(l*GS_SLOTS)*GS_W+:GS_W] = {{GS_SPC_W{1'b0}}, {GS_EXP_W{1'b0}}, {4{g0[31]}}, g0};
         if (b.two)
           data[(l*GS_SLOTS+1)*GS_W+:GS_W] = {{GS_SPC_W{1'b0}}, {GS_EXP_W{1'b0}}, {4{g1[31]}}, g1};
@@ -285,6 +307,11 @@ module tb_acc;
     last_issue[entry] = cycle;
     last_was_final[entry] = final_;
     if (final_) slot_busy[tj] = 1'b1;
+    if (resume_pending) begin
+      resume_pending = 1'b0;
+      resumes++;
+      if (cycle != resume_cycle) fail("first step did not follow the reset at once");
+    end
 
     if (verbose)
       $display(
@@ -307,7 +334,8 @@ module tb_acc;
   // Walk of one block: chunks, sub-tile rows, slices, sub-tile columns
   task automatic run_block(block_t b);
     int chunks = b.chunks();
-    while (!params_ready.exists(b.index) && !abort_traffic) idle_cycle();
+    int index = b.index;
+    wait (params_ready[index] || abort_traffic);
     for (int c = 0; c < chunks; c++) begin
       int chunk_len = (c == chunks - 1) ? b.slices - c * b.chunk_slices : b.chunk_slices;
       for (int ti = 0; ti < b.sub_rows(LANES); ti++) begin
@@ -408,6 +436,8 @@ module tb_acc;
       rst_n = 1'b1;
     end
     forget_traffic();
+    resume_pending = 1'b1;
+    resume_cycle   = cycle;
     $display("cycle %0d: %s in mid-traffic", cycle, use_flush ? "flush" : "reset");
   endtask
 
@@ -421,6 +451,7 @@ module tb_acc;
     if (rst_n) begin
       slot_busy = slot_busy & ~drain_free;
       if (u_acc.hit_in) bypass_hits++;
+      if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
       if (out_valid && !out_ready) stall_cycles++;
       if (drn_valid && drn_ready) check_segment();
       if (out_valid && out_ready) check_beat();
@@ -505,14 +536,22 @@ module tb_acc;
 
   task automatic finish_test();
     bit pass = (errors == 0) && (seg_checks > 0) && (beat_checks > 0) && (free_checks > 0);
+    if (test_name == "reset" && resumes != 2) begin
+      $display("ERROR: %0d of 2 restarts checked", resumes);
+      pass = 0;
+    end
+    if (test_name == "queue" && queue_meets == 0) begin
+      $display("ERROR: no row completed in the cycle the previous row left the queue");
+      pass = 0;
+    end
     if (test_name == "narrow" && bypass_cases == 0) begin
       $display("ERROR: no update met a write of the same entry");
       pass = 0;
     end
-    $display(
-        "%s: %0d segments, %0d beats, %0d releases checked, %0d bypass cases (%0d hits), %0d stall cycles, %0d errors",
-        test_name, seg_checks, beat_checks, free_checks, bypass_cases, bypass_hits, stall_cycles,
-        errors);
+    $display("%s: %0d segments, %0d beats, %0d releases checked, %0d errors", test_name,
+             seg_checks, beat_checks, free_checks, errors);
+    $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d stall cycles", test_name,
+             bypass_cases, bypass_hits, queue_meets, stall_cycles);
     $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
     $finish;
   endtask
@@ -526,6 +565,7 @@ module tb_acc;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
 
     model = new[BLK * BLK];
+    params_ready = new[n_blocks];
     for (int n = 0; n < n_blocks; n++) blocks.push_back(make_block(n));
     forget_traffic();
     cycle = 0;

@@ -27,6 +27,7 @@ package tb_acc_pkg;
     int unsigned mult[];
     int shift[];
     int bubble_pct;
+    bit in_range;
 
     function new(int index, int blk);
       this.index = index;
@@ -48,9 +49,17 @@ package tb_acc_pkg;
       return (slices + chunk_slices - 1) / chunk_slices;
     endfunction
 
-    // Random parameters with the edges that requantization cares about
+    // Random parameters with the edges that requantization cares about. In-range
+    // blocks keep results inside the INT8 range so that ties and the
+    // activation bounds decide the output.
     function void fill_params();
       foreach (bias[c]) begin
+        if (in_range) begin
+          bias[c]  = $urandom_range(0, 64) - 32;
+          mult[c]  = ($urandom_range(0, 3) == 0) ? -$urandom_range(1, 3) : $urandom_range(1, 3);
+          shift[c] = $urandom_range(0, 3);
+          continue;
+        end
         bias[c] = $urandom();
         case ($urandom_range(
             0, 9
@@ -75,7 +84,8 @@ package tb_acc_pkg;
   endclass
 
   // Random group sum, mostly full range so that wrap-around is exercised
-  function automatic int unsigned random_sum();
+  function automatic int unsigned random_sum(bit in_range);
+    if (in_range) return $urandom_range(0, 40) - 20;
     case ($urandom_range(
         0, 19
     ))
