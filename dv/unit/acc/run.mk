@@ -15,8 +15,10 @@ SOURCES := \
 	$(ROOT)/dv/unit/acc/tb_acc_pkg.sv \
 	$(ROOT)/dv/unit/acc/tb_acc.sv
 
+# The bench is small at run time, so the C++ is built with light optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j 0
+	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j 0 \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
 layout_PARAMS := -GLANES=2 -GSPM_KB=16
@@ -24,15 +26,18 @@ layout_PARAMS := -GLANES=2 -GSPM_KB=16
 # build:test:seed:blocks:ready
 TESTS := \
 	ship:full:1:4:100 \
-	ship:narrow:2:6:100 \
-	ship:random:3:6:60 \
-	layout:narrow:4:12:100 \
-	layout:random:5:24:50 \
-	layout:random:6:24:20 \
+	ship:narrow:2:12:100 \
+	ship:random:3:24:60 \
+	ship:random:13:24:30 \
+	ship:reset:8:18:80 \
+	ship:queue:9:60:70 \
+	layout:narrow:4:24:100 \
+	layout:random:5:60:50 \
+	layout:random:6:60:20 \
+	layout:random:14:60:90 \
 	layout:reset:7:18:60 \
-	ship:reset:8:9:80 \
-	layout:queue:9:60:60 \
-	ship:queue:9:60:70
+	layout:reset:15:30:40 \
+	layout:queue:9:60:60
 
 .PHONY: run build
 .NOTPARALLEL:
