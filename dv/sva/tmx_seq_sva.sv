@@ -42,7 +42,12 @@ module tmx_seq_sva #(
     stall_drain,
     seq_idle,
     release_valid,
-    release_half
+    release_half,
+    half_free_reg,
+    b_done_reg,
+    a_groups,
+    prm_busy_reg,
+    prm_done_reg
 );
 
   `include "tmx_defs.vh"
@@ -89,6 +94,11 @@ module tmx_seq_sva #(
   input logic seq_idle;
   input logic release_valid;
   input logic release_half;
+  input logic [1:0] half_free_reg;
+  input logic [1:0] b_done_reg;
+  input logic [2*GROUP_W-1:0] a_groups;
+  input logic [1:0] prm_busy_reg;
+  input logic [1:0] prm_done_reg;
 
   wire live = rst_n && !flush;
 
@@ -184,6 +194,26 @@ module tmx_seq_sva #(
   a_release_with_step :
   assert property (@(posedge clk) !live || !release_valid ||
                    (m_step_valid && (m_step_half == release_half) && b_sent_sh[release_half]));
+
+  // The semaphore and ownership registers agree with the port events. These
+  // also serve as the strengthening invariants of an induction proof.
+  a_b_done_matches :
+  assert property (@(posedge clk) !live || (b_done_reg == b_done_sh));
+
+  a_groups_match :
+  assert property (@(posedge clk) !live || (a_groups == {a_groups_sh[1], a_groups_sh[0]}));
+
+  a_sent_half_owned :
+  assert property (@(posedge clk) !live || ((a_sent_sh & half_free_reg) == 2'b00));
+
+  a_load_half_owned :
+  assert property (@(posedge clk) !live || !(ld_tile_a || ld_tile_b) || !half_free_reg[ld_half]);
+
+  a_prm_busy_matches :
+  assert property (@(posedge clk) !live || ((prm_busy_sh & ~prm_busy_reg) == 2'b00));
+
+  a_prm_done_matches :
+  assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
 
   // Accumulator spacing
   logic [MIN_GAP-1:1] hist_valid;

@@ -125,6 +125,7 @@ module tmx_seq #(
   reg [1:0] half_free_reg;
   reg [1:0] b_done_reg;
   reg [GROUP_W-1:0] a_groups_reg[0:1];
+  wire [2*GROUP_W-1:0] a_groups = {a_groups_reg[1], a_groups_reg[0]};
 
   integer h;
 
@@ -314,7 +315,7 @@ module tmx_seq #(
       .chunk_first   (chunk_first),
       .chunk_last    (chunk_last),
       .b_done        (b_done_reg),
-      .a_groups      ({a_groups_reg[1], a_groups_reg[0]}),
+      .a_groups      (a_groups),
       .prm_done      (prm_done_reg),
       .s_drain_free  (s_drain_free),
       .m_step_valid  (m_step_valid),
