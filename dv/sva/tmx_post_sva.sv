@@ -83,9 +83,8 @@ module tmx_post_sva (
   else $error("tmx_post: parameters loaded into parity %0d while in use", s_prm_par);
 
   a_blk_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      s_blk_valid |-> !(s_drn_valid && s_drn_par == s_blk_par))
-  else $error("tmx_post: block information of parity %0d replaced under a segment", s_blk_par);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) s_blk_valid |-> !busy_reg[s_blk_par])
+  else $error("tmx_post: block information of parity %0d replaced while in use", s_blk_par);
 
 endmodule
 
