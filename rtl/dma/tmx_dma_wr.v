@@ -268,22 +268,17 @@ module tmx_dma_wr #(
   wire                 aw_load = alive_reg && burst_valid && !burst_drop &&
                                  (!aw_valid_reg || m_axi_awready) && aw_room;
 
-  // A dropped burst never got an address, so its beats leave the buffer
-  // unsent once every earlier burst has had its data.
-  reg [3:0] discard_beat_reg;
-  wire discard = burst_valid && burst_drop && !aw_valid_reg && !data_owed && beat_valid;
-  wire discard_done = discard && (discard_beat_reg == burst_head[B_LEN+:4]);
-
-  assign burst_pop = aw_load || discard_done;
+  // A burst of a stopped job that never got its address is not sent. It and
+  // its beats wait for the flush, and every burst behind it is stopped too.
+  assign burst_pop = aw_load;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      aw_valid_reg     <= 1'b0;
-      aw_addr_reg      <= {BEAT_AW{1'b0}};
-      aw_len_reg       <= 4'd0;
-      aw_job_reg       <= {JOB_W{1'b0}};
-      aw_last_reg      <= 1'b0;
-      discard_beat_reg <= 4'd0;
+      aw_valid_reg <= 1'b0;
+      aw_addr_reg  <= {BEAT_AW{1'b0}};
+      aw_len_reg   <= 4'd0;
+      aw_job_reg   <= {JOB_W{1'b0}};
+      aw_last_reg  <= 1'b0;
     end else begin
       if (aw_load) begin
         aw_valid_reg <= 1'b1;
@@ -293,11 +288,6 @@ module tmx_dma_wr #(
         aw_last_reg  <= burst_head[B_LAST];
       end else if (aw_take) begin
         aw_valid_reg <= 1'b0;
-      end
-      if (discard_done) begin
-        discard_beat_reg <= 4'd0;
-      end else if (discard) begin
-        discard_beat_reg <= discard_beat_reg + 4'd1;
       end
     end
   end
@@ -324,7 +314,7 @@ module tmx_dma_wr #(
   wire w_load = data_owed && beat_valid && (!w_valid_reg || m_axi_wready);
   wire w_load_last = (w_beat_reg == slot_len_reg[data_slot]);
 
-  assign beat_pop = w_load || discard;
+  assign beat_pop = w_load;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -70,8 +70,7 @@ module tmx_dma_wr_pack #(
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ROW = 3'd1;
   localparam [2:0] ST_ROWEND = 3'd2;
-  localparam [2:0] ST_CLOSE = 3'd3;
-  localparam [2:0] ST_DROP = 3'd4;
+  localparam [2:0] ST_DROP = 3'd3;
 
   reg  [        2:0] state_reg;
   reg  [  JOB_W-1:0] job_reg;
@@ -176,8 +175,6 @@ module tmx_dma_wr_pack #(
         emit = acc_open;
         close_req = !follows;
       end
-    end else if ((state_reg == ST_CLOSE) && pend_free) begin
-      close_req = 1'b1;
     end
   end
 
@@ -255,12 +252,12 @@ module tmx_dma_wr_pack #(
         end
       end
 
-      // Drained job: hand the open burst over for discard, then eat its rows
+      // Stopped job: leave the open burst unsent and eat the remaining rows.
+      // Its beats stay in the buffer until the flush, behind nothing that
+      // still has to go out.
       if (((state_reg == ST_ROW) || (state_reg == ST_ROWEND)) && drop) begin
-        state_reg <= ST_CLOSE;
-      end
-      if ((state_reg == ST_CLOSE) && pend_free) begin
         acc_strb_reg <= 64'd0;
+        burst_open_reg <= 1'b0;
         state_reg <= ST_DROP;
       end
       if (state_reg == ST_DROP) begin

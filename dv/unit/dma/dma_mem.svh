@@ -29,6 +29,10 @@ class dma_mem;
 
   bit [7:0] data[addr_t];
   int unsigned writes[addr_t];
+  longint written_at[addr_t];
+  addr_t aw_log[$];
+  longint aw_cycle[$];
+  bit zero_beats_ok;
 
   // Timing and backpressure
   int aw_ready_pct = 70;
@@ -41,6 +45,7 @@ class dma_mem;
   int write_latency_min = 2;
   int write_latency_max = 60;
   bit throttle = 0;
+  int b_hold = 0;
 
   // Limits of the specification
   int max_reads = 16;
@@ -182,6 +187,8 @@ class dma_mem;
       if (vif.awcache != 4'b0011 || vif.awprot != 0)
         violation($sformatf("AW cache %b prot %b", vif.awcache, vif.awprot));
       burst.resp = fault_for(burst.address, burst.len, 1);
+      aw_log.push_back(burst.address);
+      aw_cycle.push_back(cycle);
       aw_queue.push_back(burst);
       writes_open++;
       write_bursts++;
@@ -198,12 +205,15 @@ class dma_mem;
         addr_t base = burst.address + 64 * w_beat;
         if (vif.wlast != (w_beat == burst.len))
           violation($sformatf("wlast %0d on beat %0d of len %0d", vif.wlast, w_beat, burst.len));
+        if (vif.wstrb == 0 && !zero_beats_ok)
+          violation($sformatf("beat at %h with no strobes", base));
         if (burst.resp == 2'b00) begin
           for (int b = 0; b < 64; b++) begin
             if (vif.wstrb[b]) begin
               data[base+b] = vif.wdata[8*b+:8];
               if (writes.exists(base + b)) writes[base+b]++;
               else writes[base+b] = 1;
+              written_at[base+b] = cycle;
             end
           end
         end
@@ -290,7 +300,16 @@ class dma_mem;
     // Write response
     if (!(vif.bvalid && !vif.bready)) begin
       mem_burst ready_burst = (b_queue.size() != 0) ? b_queue[0] : null;
-      if (ready_burst != null && ready_burst.due <= cycle && (throttle || chance(
+      // With b_hold set, responses wait until that many are due and then
+      // come back to back
+      bit held = 0;
+      if (b_hold > 0) begin
+        int due = 0;
+        foreach (b_queue[i]) if (b_queue[i].due <= cycle) due++;
+        held = (due < b_hold) && (ready_burst != null) && (cycle - ready_burst.due < 200) &&
+               !(vif.bvalid && vif.bready);
+      end
+      if (ready_burst != null && ready_burst.due <= cycle && !held && (throttle || chance(
               b_valid_pct
           ))) begin
         vif.bvalid <= 1;

@@ -54,6 +54,9 @@ class dma_store;
   int expected_error_job = -1;
   int expected_error_code = -1;
   longint stall_cycles;
+  longint drain_cycle = -1;
+  int drop_stall;
+  int drop_stall_limit = 64;
 
   function new(virtual tb_dma_if vif, dma_mem mem, int scmd_width);
     this.vif = vif;
@@ -183,6 +186,18 @@ class dma_store;
     end
     if (vif.out_valid && !vif.out_ready) stall_cycles++;
 
+    // Rows of a stopped block whose command is in must keep flowing
+    if (vif.out_valid && !vif.out_ready && draining && data_index < cmd_index && job_stopped(
+            blocks[data_index].seq
+        )) begin
+      drop_stall++;
+      if (drop_stall == drop_stall_limit)
+        fail($sformatf(
+             "rows of stopped job %0d held for %0d cycles", blocks[data_index].job, drop_stall));
+    end else begin
+      drop_stall = 0;
+    end
+
     // Block stored
     if (vif.st_done_valid) begin
       int found = -1;
@@ -204,6 +219,12 @@ class dma_store;
       end else begin
         blocks[found].done = 1;
         dones++;
+        if (!block_written(blocks[found]))
+          fail($sformatf(
+               "m_st_done for job %0d before its block at %h was written",
+               vif.st_done_job,
+               blocks[found].address
+               ));
       end
     end
 
@@ -217,7 +238,8 @@ class dma_store;
       if (mem.write_error_addr.size() == 0 || mem.write_error_addr[0] != vif.err_addr)
         fail($sformatf("error address %h does not match the failed burst", vif.err_addr));
       if (!draining) begin
-        draining  = 1;
+        draining = 1;
+        drain_cycle = cycle;
         drain_seq = oldest_seq + ((int'(vif.err_job) - oldest_seq) & 15);
       end
     end
@@ -227,6 +249,7 @@ class dma_store;
 
   function void drive();
     bit quiet_now = vif.quiet;
+    mem.zero_beats_ok = draining;
     vif.flush <= 0;
 
     // Drain end: older jobs retired and nothing left on the bus
@@ -287,6 +310,57 @@ class dma_store;
     end
   endfunction
 
+  function bit block_written(st_block block);
+    for (int r = 0; r < block.rows; r++) begin
+      for (int b = 0; b < block.bytes; b++) begin
+        addr_t address = block.row_address(r) + addr_t'(b);
+        if (!mem.writes.exists(address)) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Beats of a block that follow each other go out as the fewest bursts of at
+  // most 16 beats that stay inside 4 KB lines
+  function void check_bursts(st_block block);
+    bit touched[bit [33:0]];
+    bit [33:0] first;
+    bit [33:0] last;
+    int expected = 0;
+    int actual = 0;
+    int run = 0;
+    for (int r = 0; r < block.rows; r++) begin
+      addr_t start = block.row_address(r);
+      addr_t stop = start + addr_t'(block.bytes) - 1;
+      for (bit [33:0] beat = start[39:6]; beat <= stop[39:6]; beat++) touched[beat] = 1;
+    end
+    void'(touched.first(first));
+    void'(touched.last(last));
+    for (bit [33:0] beat = first; beat <= last; beat++) begin
+      if (!touched.exists(beat)) begin
+        run = 0;
+      end else begin
+        if (run == 0 || run == 16 || beat[5:0] == 0) begin
+          expected++;
+          run = 0;
+        end
+        run++;
+      end
+    end
+    foreach (mem.aw_log[i])
+    if (mem.aw_log[i][39:6] >= first && mem.aw_log[i][39:6] <= last) actual++;
+    if (actual != expected)
+      fail($sformatf(
+           "block at %h (%0d rows of %0d, stride %0d) took %0d bursts, expected %0d",
+           block.address,
+           block.rows,
+           block.bytes,
+           block.stride,
+           actual,
+           expected
+           ));
+  endfunction
+
   function bit all_done();
     foreach (blocks[i]) if (!blocks[i].done && !blocks[i].stopped) return 0;
     return 1;
@@ -337,6 +411,52 @@ class dma_store;
         end
       end
     end
+    foreach (blocks[i]) if (blocks[i].done) check_bursts(blocks[i]);
+
+    // After the drain starts, only the beat already waiting on W may still
+    // carry strobes for a stopped job
+    if (drain_cycle >= 0) begin
+      bit [33:0] late_beats[$];
+      int late_bursts = 0;
+      foreach (blocks[i]) begin
+        if (blocks[i].stopped && !blocks[i].done) begin
+          for (int r = 0; r < blocks[i].rows; r++) begin
+            for (int b = 0; b < blocks[i].bytes; b++) begin
+              addr_t address = blocks[i].row_address(r) + addr_t'(b);
+              if (mem.written_at.exists(address) && mem.written_at[address] > drain_cycle + 1) begin
+                bit [33:0] beat = address[39:6];
+                if (!(beat inside {late_beats})) late_beats.push_back(beat);
+              end
+            end
+          end
+        end
+      end
+      foreach (mem.aw_log[i]) begin
+        if (mem.aw_cycle[i] > drain_cycle + 1) begin
+          foreach (blocks[k]) begin
+            if (blocks[k].stopped && !blocks[k].done &&
+                mem.aw_log[i] + 63 >= blocks[k].address &&
+                mem.aw_log[i] <= blocks[k].row_address(
+                    blocks[k].rows - 1
+                ) + blocks[k].bytes - 1) begin
+              late_bursts++;
+              break;
+            end
+          end
+        end
+      end
+      $display("drain at cycle %0d: %0d beats and %0d bursts of stopped jobs after it",
+               drain_cycle, late_beats.size(), late_bursts);
+      // Only an address already presented may still be taken
+      if (late_bursts > 1)
+        fail($sformatf("%0d bursts of stopped jobs issued after the drain began", late_bursts));
+      if (late_beats.size() > 1)
+        fail($sformatf(
+             "%0d beats of stopped jobs written with strobes after the drain began",
+             late_beats.size()
+             ));
+    end
+
     foreach (mem.writes[address]) begin
       if (!owned.exists(address)) begin
         if (checked < 8) fail($sformatf("byte at %h written outside every row", address));

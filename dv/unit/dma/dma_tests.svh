@@ -81,9 +81,27 @@ class store_tests;
     // Beat-sized rows one gap beat apart
     base = region_base();
     void'(store.add_block(first_seq + 4, base, 20, 64, 128));
+    // Contiguous beat-sized rows half a beat off the grid: the 16th beat of
+    // the burst comes with the last row and its second half ends the block
+    base = region_base() + 32;
+    void'(store.add_block(first_seq + 5, base, 16, 64, 64));
     // Rows that fill a beat exactly after an unaligned start
     base = region_base() + 32;
-    void'(store.add_block(first_seq + 4, base, 12, 96, 96));
+    void'(store.add_block(first_seq + 5, base, 12, 96, 96));
+  endfunction
+
+  // Three-row blocks, one burst per row, against a write data channel that
+  // takes few beats
+  function void stalled_jobs(int jobs, int max_bytes);
+    mem.w_ready_pct = 8;
+    mem.aw_ready_pct = 100;
+    store.out_valid_pct = 100;
+    for (int j = 0; j < jobs; j++) begin
+      for (int b = 0; b < 6; b++) begin
+        addr_t base = region_base() + $urandom_range(4095);
+        void'(store.add_block(j, base, 3, $urandom_range(max_bytes, 1), 1000));
+      end
+    end
   endfunction
 
   task wait_cycles(int count);
@@ -127,19 +145,45 @@ class store_tests;
     finish_checks("random");
   endtask
 
-  // SLVERR or DECERR on a burst in the middle of one job
-  task test_error(bit [1:0] resp);
+  // SLVERR or DECERR on a burst in the middle of one job, and an error on the
+  // next job that must not be reported. Mode 1 holds W back so that bursts
+  // of stopped jobs still owe beats when the drain starts. Modes 2 and 3 send
+  // W at full rate with a fixed response time, so responses come back to
+  // back: a second error of the same job (2), or the block's last burst OK
+  // right after the error (3).
+  task test_error(bit [1:0] resp, int mode);
     st_block victim;
+    st_block later;
     int victim_seq = 2;
-    random_jobs(0, 6);
-    foreach (store.blocks[i]) begin
-      if (store.blocks[i].seq == victim_seq && victim == null) victim = store.blocks[i];
+    if (mode == 0) begin
+      random_jobs(0, 6);
+    end else begin
+      stalled_jobs(6, mode == 1 ? 300 : 64);
+      if (mode != 1) begin
+        mem.w_ready_pct = 100;
+        mem.b_valid_pct = 100;
+        mem.write_latency_min = 40;
+        mem.write_latency_max = 40;
+        mem.b_hold = 4;
+      end
     end
-    mem.add_fault(victim.row_address(victim.rows / 2), victim.row_address(victim.rows / 2
-                  ) + addr_t'(victim.bytes) - 1, resp, 1);
+    foreach (store.blocks[i]) begin
+      if (store.blocks[i].seq == victim_seq && (victim == null || mode != 0))
+        victim = store.blocks[i];
+      if (store.blocks[i].seq == victim_seq + 1 && later == null) later = store.blocks[i];
+    end
+    if (mode == 0) begin
+      mem.add_fault(victim.row_address(victim.rows / 2), victim.row_address(victim.rows / 2
+                    ) + addr_t'(victim.bytes) - 1, resp, 1);
+    end else begin
+      mem.add_fault(victim.row_address(1), victim.row_address(1), resp, 1);
+      if (mode != 3) mem.add_fault(victim.row_address(2), victim.row_address(2), 2'b11, 1);
+    end
+    mem.add_fault(later.row_address(0), later.row_address(0), 2'b10, 1);
     store.expected_error_job  = victim_seq;
     store.expected_error_code = (resp == 2'b11) ? 7 : 6;
     wait_done("error drain");
+    if (victim.done) store.fail("the block that got the error was reported stored");
     if (store.error_reports != 1) store.fail($sformatf("%0d error reports", store.error_reports));
     if (store.flushes != 1) store.fail("no flush after the drain");
     foreach (store.blocks[i]) begin
@@ -158,10 +202,13 @@ class store_tests;
   endtask
 
   // Drain of every job in flight at a random point, as an abort
-  task test_abort();
-    random_jobs(0, 8);
+  task test_abort(bit stall_w);
+    if (stall_w) stalled_jobs(8, 300);
+    else random_jobs(0, 8);
     wait_cycles($urandom_range(3000, 300));
-    store.draining  = 1;
+    // The bench drives drain_active from the next cycle on
+    store.draining = 1;
+    store.drain_cycle = store.cycle + 1;
     store.drain_seq = store.oldest_seq;
     wait_done("abort drain");
     if (store.flushes != 1) store.fail("no flush after the abort");

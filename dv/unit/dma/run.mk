@@ -13,7 +13,8 @@ TB_DEPS := $(wildcard dv/unit/dma/*.svh)
 
 # test:seed pairs
 WR_TESTS := wr_directed:1 wr_random:1 wr_random:2 wr_random:3 wr_random:4 \
-	wr_slverr:1 wr_decerr:2 wr_abort:1 wr_abort:2 wr_reset:1 wr_rate:1
+	wr_slverr:1 wr_decerr:2 wr_slverr_wstall:1 wr_slverr_wstall:2 \
+	wr_slverr_b2b:1 wr_decerr_b2b:1 	wr_abort:1 wr_abort:2 wr_abort_wstall:1 wr_abort_wstall:2 wr_reset:1 wr_rate:1
 
 .PHONY: run build-wr
 

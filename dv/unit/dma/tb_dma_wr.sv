@@ -89,9 +89,13 @@ module tb_dma_wr;
     case (name)
       "wr_directed": tests.test_directed();
       "wr_random": tests.test_random(12);
-      "wr_slverr": tests.test_error(2'b10);
-      "wr_decerr": tests.test_error(2'b11);
-      "wr_abort": tests.test_abort();
+      "wr_slverr": tests.test_error(2'b10, 0);
+      "wr_decerr": tests.test_error(2'b11, 0);
+      "wr_slverr_wstall": tests.test_error(2'b10, 1);
+      "wr_slverr_b2b": tests.test_error(2'b10, 2);
+      "wr_decerr_b2b": tests.test_error(2'b11, 3);
+      "wr_abort": tests.test_abort(0);
+      "wr_abort_wstall": tests.test_abort(1);
       "wr_reset": tests.test_reset();
       "wr_rate": tests.test_rate(256);
       default: store.fail({"unknown test ", name});
