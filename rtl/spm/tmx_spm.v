@@ -67,6 +67,7 @@ module tmx_spm #(
   genvar g;
   genvar p;
   genvar i;
+  genvar s;
 
   // Compute reads, whole bank groups
   wire [ SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
@@ -172,22 +173,33 @@ module tmx_spm #(
     end
   end
 
+  // Pick the half, then rotate back into lane order with a log shifter:
+  // lane i takes bank (i + rotate) mod LANES
+  wire [LANES*LINE_W-1:0] rotate_a[0:LANE_W];
+  wire [LANES*LINE_W-1:0] rotate_b[0:LANE_W];
+
   generate
-    for (i = 0; i < LANES; i = i + 1) begin : g_lane
-      localparam [LANE_W-1:0] LANE = i;
+    for (i = 0; i < LANES; i = i + 1) begin : g_half
+      assign rotate_a[0][i*LINE_W+:LINE_W] = half_a_reg ? bank_rdata[2*LANES+i] : bank_rdata[i];
+      assign rotate_b[0][i*LINE_W+:LINE_W] = half_b_reg ? bank_rdata[3*LANES+i] : bank_rdata[LANES+i];
+    end
 
-      wire [LANE_W-1:0] bank_a = LANE + rotate_a_reg;
-      wire [LANE_W-1:0] bank_b = LANE + rotate_b_reg;
-      wire [SPM_BANK_W-1:0] index_a = {half_a_reg, 1'b0, bank_a};
-      wire [SPM_BANK_W-1:0] index_b = {half_b_reg, 1'b1, bank_b};
+    for (s = 0; s < LANE_W; s = s + 1) begin : g_shift
+      localparam integer SHIFT = (1 << s) * LINE_W;
+      localparam integer TOTAL = LANES * LINE_W;
 
-      assign m_line_a[i*LINE_W+:LINE_W] = bank_rdata[index_a];
-      assign m_line_b[i*LINE_W+:LINE_W] = bank_rdata[index_b];
+      assign rotate_a[s+1] = rotate_a_reg[s] ?
+          {rotate_a[s][SHIFT-1:0], rotate_a[s][TOTAL-1:SHIFT]} : rotate_a[s];
+      assign rotate_b[s+1] = rotate_b_reg[s] ?
+          {rotate_b[s][SHIFT-1:0], rotate_b[s][TOTAL-1:SHIFT]} : rotate_b[s];
     end
   endgenerate
 
+  assign m_line_a = rotate_a[LANE_W];
+  assign m_line_b = rotate_b[LANE_W];
+
   assign m_line_valid = line_valid_reg;
   assign m_line_aload = line_aload_reg;
-  assign m_line_tag   = line_tag_reg;
+  assign m_line_tag = line_tag_reg;
 
 endmodule
