@@ -18,8 +18,9 @@ class tmx_report;
 
   // Measured figure against its target, printed for the results file
   static function void figure(string name, real value, string unit, string target, bit met);
-    $display("RESULT %s = %0.2f %s (target %s) %s", name, value, unit, target,
-             met ? "MET" : "MISSED");
+    string verdict = "MET";
+    if (!met) verdict = "MISSED";
+    $display("RESULT %s = %0.2f %s (target %s) %s", name, value, unit, target, verdict);
   endfunction
 endclass
 
@@ -330,9 +331,14 @@ class tmx_env;
     return job;
   endfunction
 
+  // The solver now and then gives up on a satisfiable set, so try again
   function tmx_gemm_job random_job();
     tmx_gemm_job job = new_job();
-    if (!job.randomize()) tmx_report::error("job randomization failed");
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      if (job.randomize()) return job;
+      tmx_report::info($sformatf("job randomization attempt %0d failed", attempt));
+    end
+    tmx_report::error("job randomization failed 8 times");
     return job;
   endfunction
 

@@ -108,8 +108,14 @@ module tmx_tb_top #(
       if ((axil.awvalid || axil.wvalid || axil.arvalid) && !ctl.qactive)
         tmx_report::error("qactive low with an AXI-Lite valid");
       if (!axi.bready) tmx_report::error("m_axi_bready low outside reset");
-      rready_low = (axi.rvalid && !axi.rready) ? rready_low + 1 : 0;
-      if (rready_low == 2) tmx_report::error("m_axi_rready low for two cycles with data waiting");
+      if (axi.rvalid && !axi.rready) begin
+        rready_low++;
+      end else begin
+        if (rready_low >= 2)
+          tmx_report::error($sformatf("m_axi_rready low for %0d cycles with data waiting (rid %0d)",
+                                      rready_low, axi.rid));
+        rready_low = 0;
+      end
     end else begin
       rready_low = 0;
     end

@@ -22,7 +22,7 @@ RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/de
 
 VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j 0 -CFLAGS -O1 dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j 0 -CFLAGS -O1 $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
 
 BUILDS := layout ship
 TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
@@ -89,7 +89,7 @@ summary:
 	touch $(TB_DIR)/results.txt; \
 	cat $(TB_DIR)/results.txt; \
 	if $(PYTHON) dv/py/cover_report.py $(TB_DIR)/runs/*.cov > $(TB_DIR)/coverage.txt 2>&1; then \
-	  grep 'bins hit' $(TB_DIR)/coverage.txt; \
+	  grep ' of .* bins hit' $(TB_DIR)/coverage.txt; \
 	else \
 	  echo "FAILED: covergroup report"; cat $(TB_DIR)/coverage.txt; unexpected=$$((unexpected+1)); \
 	fi; \
