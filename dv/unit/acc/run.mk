@@ -59,7 +59,7 @@ run: build
 
 build: $(OUT)/ship/Vtb_acc $(OUT)/layout/Vtb_acc
 
-$(OUT)/%/Vtb_acc: $(SOURCES)
+$(OUT)/%/Vtb_acc: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh) $(HERE)run.mk
 	@mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) $($*_PARAMS) -Mdir $(OUT)/$* -o Vtb_acc $(SOURCES) > $(OUT)/$*/build.log 2>&1 || \
 	  { tail -30 $(OUT)/$*/build.log; exit 1; }
