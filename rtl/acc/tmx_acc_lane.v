@@ -2,7 +2,7 @@
 // bypassed write, zero or bias), adds the step's group sums on two adders in
 // series and hands the result to the write stage eight cycles after the read.
 // Each adder owns three stages so that the rounding FP adders can take their
-// place later; in INT32 the sum is formed in the first stage and carried.
+// place later. In INT32 the sum is formed in the first stage and carried.
 module tmx_acc_lane (
     input wire clk,
 
