@@ -257,6 +257,8 @@ class dma_mem;
 
     // Read data
     if (vif.rvalid && vif.rready) begin
+      if (r_current.resp != 2'b00 && r_current.beat == 0)
+        read_error_addr.push_back(r_current.address);
       if (r_current.beat == r_current.len) begin
         foreach (reads[i]) begin
           if (reads[i] == r_current) begin
@@ -264,7 +266,6 @@ class dma_mem;
             break;
           end
         end
-        if (r_current.resp != 2'b00) read_error_addr.push_back(r_current.address);
         reads_open--;
         r_current = null;
       end else begin

@@ -10,6 +10,7 @@ class st_block;
   int unsigned stride;
   bit [7:0] payload[];
   bit done;
+  longint done_cycle;
   bit stopped;
 
   function addr_t row_address(int row);
@@ -17,9 +18,12 @@ class st_block;
   endfunction
 endclass
 
+typedef class dma_load;
+
 class dma_store;
   virtual tb_dma_if vif;
   dma_mem mem;
+  dma_load load;
   int scmd_width;
 
   st_block blocks[$];
@@ -143,6 +147,10 @@ class dma_store;
           if (!blocks[i].done) open = 1;
         end
       end
+      if (load != null) begin
+        if (load.pending(oldest_seq)) open = 1;
+        foreach (load.loads[i]) if (load.loads[i].seq == oldest_seq) any = 1;
+      end
       if (open || !any || job_stopped(oldest_seq)) break;
       oldest_seq++;
     end
@@ -218,6 +226,7 @@ class dma_store;
         fail("m_st_done before the block's command was sent");
       end else begin
         blocks[found].done = 1;
+        blocks[found].done_cycle = cycle;
         dones++;
         if (!block_written(blocks[found]))
           fail($sformatf(
@@ -235,8 +244,12 @@ class dma_store;
         fail($sformatf("error for job %0d, expected job %0d", vif.err_job, expected_error_job));
       if (vif.err_code != 4'(expected_error_code))
         fail($sformatf("error code %0d, expected %0d", vif.err_code, expected_error_code));
-      if (mem.write_error_addr.size() == 0 || mem.write_error_addr[0] != vif.err_addr)
+      if (expected_error_code == 4 || expected_error_code == 5) begin
+        if (mem.read_error_addr.size() == 0 || mem.read_error_addr[0] != vif.err_addr)
+          fail($sformatf("error address %h does not match the failed read", vif.err_addr));
+      end else if (mem.write_error_addr.size() == 0 || mem.write_error_addr[0] != vif.err_addr) begin
         fail($sformatf("error address %h does not match the failed burst", vif.err_addr));
+      end
       if (!draining) begin
         draining = 1;
         drain_cycle = cycle;

@@ -117,7 +117,8 @@ class store_tests;
   // Wait for every block to finish or be dropped, then for the bus to settle
   task wait_done(string what);
     longint start = store.cycle;
-    while (!(store.all_done() && vif.quiet && !store.draining)) begin
+    while (!(store.all_done() && (store.load == null || store.load.all_done()) && vif.quiet &&
+             !store.draining)) begin
       @(posedge vif.clk);
       if (store.cycle - start > watchdog) begin
         store.fail($sformatf("%s: watchdog after %0d cycles", what, watchdog));
@@ -222,7 +223,9 @@ class store_tests;
   task test_reset();
     random_jobs(0, 6);
     wait_cycles($urandom_range(2500, 500));
+    // Agents stop sampling once they see reset, so drop their state after that
     vif.rst_n <= 0;
+    wait_cycles(1);
     store.abandon();
     wait_cycles(3);
     // Memory contents stay, so forget what the first jobs wrote

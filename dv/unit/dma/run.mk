@@ -1,35 +1,49 @@
-# DMA unit testbench: the write path alone, and the whole tmx_dma once its
-# read path is in the file list
+# DMA unit testbench: the write path alone (tb_dma_wr) and the whole tmx_dma
+# (tb_dma), each test on a fixed seed from random initial state
 BUILD ?= build
 VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma
 
 VFLAGS := --binary --timing --assert -j 4 --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Irtl/include -Idv/unit/dma
+RUN_FLAGS := +verilator+rand+reset+2
 
-WR_SRC := dv/unit/dma/tb_dma.vlt rtl/lib/tmx_fifo.v rtl/dma/tmx_dma_wr.v rtl/dma/tmx_dma_wr_pack.v \
-	dv/sva/tmx_dma_wr_sva.sv dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma_wr.sv
-TB_DEPS := $(wildcard dv/unit/dma/*.svh)
+TB_DEPS := $(wildcard dv/unit/dma/*.svh) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma.vlt
+WR_SRC := rtl/lib/tmx_fifo.v rtl/dma/tmx_dma_wr.v rtl/dma/tmx_dma_wr_pack.v dv/sva/tmx_dma_wr_sva.sv
+UNIT_SRC := $(addprefix rtl/dma/,$(shell cat rtl/dma/tmx_dma.f)) $(wildcard dv/sva/tmx_dma_*_sva.sv)
 
-# test:seed pairs
-WR_TESTS := wr_directed:1 wr_random:1 wr_random:2 wr_random:3 wr_random:4 \
-	wr_slverr:1 wr_decerr:2 wr_slverr_wstall:1 wr_slverr_wstall:2 \
-	wr_slverr_b2b:1 wr_decerr_b2b:1 	wr_abort:1 wr_abort:2 wr_abort_wstall:1 wr_abort_wstall:2 wr_reset:1 wr_rate:1
+# bench:test:seed
+TESTS := \
+	wr:wr_directed:1 wr:wr_random:1 wr:wr_random:2 wr:wr_random:3 wr:wr_random:4 \
+	wr:wr_slverr:1 wr:wr_decerr:2 wr:wr_slverr_wstall:1 wr:wr_slverr_wstall:2 \
+	wr:wr_slverr_b2b:1 wr:wr_decerr_b2b:1 wr:wr_abort:1 wr:wr_abort:2 \
+	wr:wr_abort_wstall:1 wr:wr_abort_wstall:2 wr:wr_reset:1 wr:wr_rate:1 \
+	unit:un_mixed:1 unit:un_mixed:2 unit:un_mixed:3 unit:un_span:1 \
+	unit:un_rd_slverr:1 unit:un_rd_decerr:2 unit:un_abort:1 unit:un_reset:1 \
+	unit:wr_directed:1 unit:wr_random:5 unit:wr_slverr_wstall:3 unit:wr_abort:3 unit:wr_rate:1
 
-.PHONY: run build-wr
+.PHONY: run
 
-run: $(OUT)/wr/Vtb_dma_wr
+run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb
 	@pass=0; fail=0; \
-	for t in $(WR_TESTS); do \
-	  name=$${t%%:*}; seed=$${t##*:}; \
-	  log=$(OUT)/$$name.$$seed.log; \
-	  timeout 600 $(OUT)/wr/Vtb_dma_wr +test=$$name +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    > $$log 2>&1; \
-	  if grep -q "^RESULT PASS" $$log; then pass=$$((pass+1)); echo "PASS $$name seed $$seed"; \
-	  else fail=$$((fail+1)); echo "FAIL $$name seed $$seed ($$log)"; grep -m5 "ERROR\|Assertion\|violation\|%Error" $$log; fi; \
+	for t in $(TESTS); do \
+	  bench=$${t%%:*}; rest=$${t#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
+	  log=$(OUT)/$$bench.$$name.$$seed.log; \
+	  timeout 600 $(OUT)/$$bench/Vtb +test=$$name +verilator+seed+$$seed $(RUN_FLAGS) > $$log 2>&1; \
+	  if grep -q "^RESULT PASS" $$log; then pass=$$((pass+1)); echo "PASS $$bench $$name seed $$seed"; \
+	  else fail=$$((fail+1)); echo "FAIL $$bench $$name seed $$seed ($$log)"; \
+	    grep -m5 "ERROR\|Assertion\|violation\|%Error" $$log; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
-$(OUT)/wr/Vtb_dma_wr: $(WR_SRC) $(TB_DEPS)
+$(OUT)/wr/Vtb: $(WR_SRC) $(TB_DEPS) dv/unit/dma/tb_dma_wr.sv
 	@mkdir -p $(OUT)/wr
-	$(VERILATOR) $(VFLAGS) --top-module tb_dma_wr --Mdir $(OUT)/wr -o Vtb_dma_wr $(WR_SRC) > $(OUT)/wr/build.log 2>&1 || (tail -30 $(OUT)/wr/build.log; exit 1)
+	$(VERILATOR) $(VFLAGS) --top-module tb_dma_wr --Mdir $(OUT)/wr -o Vtb dv/unit/dma/tb_dma.vlt \
+	  $(WR_SRC) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma_wr.sv > $(OUT)/wr/build.log 2>&1 \
+	  || (tail -30 $(OUT)/wr/build.log; exit 1)
+
+$(OUT)/unit/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
+	@mkdir -p $(OUT)/unit
+	$(VERILATOR) $(VFLAGS) --top-module tb_dma --Mdir $(OUT)/unit -o Vtb dv/unit/dma/tb_dma.vlt \
+	  -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma.sv \
+	  > $(OUT)/unit/build.log 2>&1 || (tail -30 $(OUT)/unit/build.log; exit 1)

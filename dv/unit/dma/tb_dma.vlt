@@ -2,4 +2,4 @@
 // Testbench code widens and narrows integers on purpose
 lint_off -rule WIDTHEXPAND -file "*dv/unit/dma/*"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/dma/*"
-lint_off -rule WIDTHEXPAND -file "*dv/sva/tmx_dma_wr_sva.sv"
+lint_off -rule WIDTHEXPAND -file "*dv/sva/tmx_dma_*_sva.sv"

@@ -1,6 +1,7 @@
 // Write-path bench: tmx_dma_wr alone on the testbench memory
 `include "dma_mem.svh"
 `include "dma_store.svh"
+`include "dma_load.svh"
 `include "dma_tests.svh"
 
 module tb_dma_wr;

@@ -1,0 +1,384 @@
+// Load side of the DMA unit testbench: tile and parameter loads, descriptor
+// reads, scratchpad write acceptance and the expected-line model.
+
+class ld_load;
+  int seq;
+  bit [3:0] job;
+  int kind;
+  bit half;
+  addr_t address;
+  int rows;
+  int bytes;
+  int unsigned stride;
+  bit written[int];
+  int groups;
+  int records;
+  bit done;
+
+  function addr_t row_address(int row);
+    return address + addr_t'(row) * stride;
+  endfunction
+
+  function int lines();
+    return (bytes + 31) / 32;
+  endfunction
+
+  function bit rows_written(int first, int last);
+    for (int r = first; r <= last; r++)
+    for (int l = 0; l < lines(); l++) if (!written.exists(r * 64 + l)) return 0;
+    return 1;
+  endfunction
+endclass
+
+class dma_load;
+  virtual tb_dma_if vif;
+  dma_mem mem;
+  dma_store store;
+  int lanes;
+  int blk_w;
+  int slice_w;
+
+  ld_load loads[$];
+  int cmd_index;
+  ld_load active[4];
+  ld_load active_param[2];
+
+  // Descriptor reads
+  addr_t dsc_queue[$];
+  addr_t dsc_sent[$];
+  int dsc_index;
+  int dsc_done;
+
+  // Knobs
+  int ld_valid_pct = 60;
+  int spw_ready_pct = 70;
+  int dsc_valid_pct = 20;
+
+  bit trace;
+  int errors;
+  int lines_seen;
+  int reports;
+  longint cycle;
+
+  function new(virtual tb_dma_if vif, dma_mem mem, dma_store store, int lanes, int blk_w,
+               int slice_w);
+    this.vif = vif;
+    this.mem = mem;
+    this.store = store;
+    this.lanes = lanes;
+    this.blk_w = blk_w;
+    this.slice_w = slice_w;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    store.errors++;
+    $display("[%0d] load: ERROR %s", cycle, text);
+  endfunction
+
+  function bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function ld_load add_load(int seq, int kind, bit half, addr_t address, int rows, int bytes,
+                            int unsigned stride);
+    ld_load load = new;
+    load.seq = seq;
+    load.job = seq[3:0];
+    load.kind = kind;
+    load.half = half;
+    load.address = address;
+    load.rows = rows;
+    load.bytes = bytes;
+    load.stride = stride;
+    loads.push_back(load);
+    if (seq >= store.next_seq) store.next_seq = seq + 1;
+    return load;
+  endfunction
+
+  function bit pending(int seq);
+    foreach (loads[i]) if (loads[i].seq == seq && !loads[i].done) return 1;
+    return 0;
+  endfunction
+
+  function bit all_done();
+    foreach (loads[i]) if (!loads[i].done && !store.job_stopped(loads[i].seq)) return 0;
+    return dsc_done == dsc_queue.size();
+  endfunction
+
+  // Expected scratchpad line: 32 bytes of the row, zeros past its end
+  function bit [255:0] expected_line(ld_load load, int row, int slice);
+    bit [255:0] line = 0;
+    for (int b = 0; b < 32; b++) begin
+      int offset = slice * 32 + b;
+      if (offset < load.bytes) line[8*b+:8] = mem.peek(load.row_address(row) + addr_t'(offset));
+    end
+    return line;
+  endfunction
+
+  function bit [127:0] expected_record(ld_load load, int column);
+    bit [127:0] record;
+    for (int b = 0; b < 16; b++) record[8*b+:8] = mem.peek(load.address + addr_t'(16 * column + b));
+    return record;
+  endfunction
+
+  // Reads may touch only the beats that hold bytes of a row, and the gap
+  // between rows of one load that are at most 64 bytes apart
+  function bit beat_allowed(addr_t beat);
+    foreach (loads[i]) begin
+      ld_load load = loads[i];
+      for (int r = 0; r < load.rows; r++) begin
+        addr_t start = load.row_address(r);
+        addr_t stop = start + addr_t'(load.bytes) - 1;
+        if (r + 1 < load.rows && load.stride - load.bytes <= 64) stop = load.row_address(r + 1);
+        if (beat + 63 >= start && beat <= stop) return 1;
+      end
+    end
+    foreach (dsc_queue[i]) if (dsc_queue[i][39:6] == beat[39:6]) return 1;
+    return 0;
+  endfunction
+
+  function bit [127:0] command(ld_load load);
+    bit [127:0] value = 0;
+    value[3:0] = load.job;
+    value[4+:3] = 3'(load.kind);
+    value[7] = load.half;
+    value[8+:40] = load.address;
+    value[48+:9] = 9'(load.rows);
+    value[57+:12] = 12'(load.bytes);
+    value[69+:32] = load.stride;
+    return value;
+  endfunction
+
+  function int target(ld_load load);
+    return (load.kind == 2) ? 4 + load.half : 2 * load.half + load.kind;
+  endfunction
+
+  function bit target_free(ld_load load);
+    if (load.kind == 2) return active_param[load.half] == null;
+    return active[target(load)] == null;
+  endfunction
+
+  function void set_active(ld_load load, ld_load value);
+    if (load.kind == 2) active_param[load.half] = value;
+    else active[target(load)] = value;
+  endfunction
+
+  function void drive_idle();
+    vif.ld_valid <= 0;
+    vif.ld_cmd <= 0;
+    vif.spw_ready <= 0;
+    vif.dsc_valid <= 0;
+    vif.dsc_addr <= 0;
+  endfunction
+
+  function void abandon();
+    foreach (loads[i]) if (!loads[i].done) loads[i].done = 1;
+    for (int t = 0; t < 4; t++) active[t] = null;
+    active_param[0] = null;
+    active_param[1] = null;
+    cmd_index = loads.size();
+  endfunction
+
+  task run();
+    drive_idle();
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      if (!vif.rst_n) begin
+        drive_idle();
+        continue;
+      end
+      sample ();
+      drive();
+    end
+  endtask
+
+  function void complete(ld_load load);
+    if (trace)
+      $display(
+          "[%0d] load job %0d kind %0d half %0d complete", cycle, load.job, load.kind, load.half
+      );
+    load.done = 1;
+    set_active(load, null);
+  endfunction
+
+  function void sample ();
+    if (vif.flush) begin
+      abandon();
+      return;
+    end
+
+    // Every read beat holds bytes of a load or of a descriptor
+    if (vif.arvalid && vif.arready) begin
+      for (int k = 0; k <= vif.arlen; k++) begin
+        addr_t beat = vif.araddr + addr_t'(64 * k);
+        if (!beat_allowed(beat)) fail($sformatf("read of beat %h holds no load byte", beat));
+      end
+    end
+
+    if (vif.ld_valid && vif.ld_ready) begin
+      if (trace)
+        $display(
+            "[%0d] load job %0d kind %0d half %0d at %h, %0d rows of %0d, stride %0d",
+            cycle,
+            loads[cmd_index].job,
+            loads[cmd_index].kind,
+            loads[cmd_index].half,
+            loads[cmd_index].address,
+            loads[cmd_index].rows,
+            loads[cmd_index].bytes,
+            loads[cmd_index].stride
+        );
+      set_active(loads[cmd_index], loads[cmd_index]);
+      cmd_index++;
+    end
+
+    // Scratchpad lines on both ports
+    for (int p = 0; p < 2; p++) begin
+      if (vif.spw_valid[p] && vif.spw_ready[p]) begin
+        int row = (vif.spw_row >> (p * blk_w)) & ((1 << blk_w) - 1);
+        int slice = (vif.spw_slice >> (p * slice_w)) & ((1 << slice_w) - 1);
+        bit [255:0] data = vif.spw_data[256*p+:256];
+        ld_load load = active[2*vif.spw_half[p]+vif.spw_opb[p]];
+        lines_seen++;
+        if (load == null) begin
+          fail($sformatf(
+               "line half %0d opb %0d row %0d slice %0d with no load",
+               vif.spw_half[p],
+               vif.spw_opb[p],
+               row,
+               slice
+               ));
+        end else if (row >= load.rows || slice >= load.lines()) begin
+          fail($sformatf(
+               "job %0d line row %0d slice %0d outside %0d rows of %0d bytes",
+               load.job,
+               row,
+               slice,
+               load.rows,
+               load.bytes
+               ));
+        end else if (load.written.exists(row * 64 + slice)) begin
+          fail($sformatf("job %0d line row %0d slice %0d written twice", load.job, row, slice));
+        end else begin
+          bit [255:0] want = expected_line(load, row, slice);
+          load.written[row*64+slice] = 1;
+          if (data != want)
+            fail($sformatf(
+                 "job %0d kind %0d row %0d slice %0d (row at %h): got %h, expected %h",
+                 load.job,
+                 load.kind,
+                 row,
+                 slice,
+                 load.row_address(
+                     row
+                 ),
+                 data,
+                 want
+                 ));
+        end
+      end
+    end
+
+    // A row groups, in order
+    if (vif.agrp_valid) begin
+      ld_load load = active[2*vif.agrp_half];
+      reports++;
+      if (load == null) begin
+        fail($sformatf("A group report for idle half %0d", vif.agrp_half));
+      end else begin
+        int first = load.groups * lanes;
+        int last = first + lanes - 1;
+        if (last >= load.rows) last = load.rows - 1;
+        if (first >= load.rows) fail($sformatf("job %0d: too many A group reports", load.job));
+        else if (!load.rows_written(first, last))
+          fail($sformatf("job %0d: A rows %0d..%0d reported before written", load.job, first, last
+               ));
+        load.groups++;
+        if (load.groups * lanes >= load.rows) complete(load);
+      end
+    end
+
+    if (vif.bdone_valid) begin
+      ld_load load = active[2*vif.bdone_half+1];
+      reports++;
+      if (load == null) fail($sformatf("B done for idle half %0d", vif.bdone_half));
+      else if (!load.rows_written(0, load.rows - 1))
+        fail($sformatf("job %0d: B reported before all lines were written", load.job));
+      else complete(load);
+    end
+
+    // Parameter records, then their done
+    if (vif.prm_valid) begin
+      ld_load load = active_param[vif.prm_par];
+      if (load == null) begin
+        fail($sformatf("parameter record for idle parity %0d", vif.prm_par));
+      end else begin
+        bit [127:0] want = expected_record(load, load.records);
+        if (int'(vif.prm_col) != load.records)
+          fail($sformatf("parameter column %0d, expected %0d", vif.prm_col, load.records));
+        if (vif.prm_data != want)
+          fail($sformatf(
+               "parameter column %0d: got %h, expected %h", vif.prm_col, vif.prm_data, want));
+        load.records++;
+      end
+    end
+    if (vif.pdone_valid) begin
+      ld_load load = active_param[vif.pdone_par];
+      reports++;
+      if (load == null) fail($sformatf("parameter done for idle parity %0d", vif.pdone_par));
+      else if (load.records != load.bytes / 16)
+        fail($sformatf("parameter done after %0d of %0d records", load.records, load.bytes / 16));
+      else complete(load);
+    end
+
+    // Descriptors, in request order
+    if (vif.dsc_valid && vif.dsc_ready) begin
+      dsc_sent.push_back(dsc_queue[dsc_index]);
+      dsc_index++;
+    end
+    if (vif.dsc_rsp_valid) begin
+      if (dsc_sent.size() == 0) begin
+        fail("descriptor response with no request");
+      end else begin
+        addr_t address = dsc_sent.pop_front();
+        bit [511:0] want;
+        for (int b = 0; b < 64; b++) want[8*b+:8] = mem.peek(address + addr_t'(b));
+        if (vif.dsc_rsp_data != want || vif.dsc_rsp_resp != 0)
+          fail($sformatf("descriptor at %h wrong (resp %0d)", address, vif.dsc_rsp_resp));
+        dsc_done++;
+      end
+    end
+  endfunction
+
+  function void drive();
+    bit [1:0] ready;
+    for (int p = 0; p < 2; p++) ready[p] = chance(spw_ready_pct);
+    vif.spw_ready <= ready;
+
+    if (!(vif.ld_valid && !vif.ld_ready)) begin
+      if (cmd_index < loads.size() && store.age(
+              loads[cmd_index].seq
+          ) < store.max_in_flight && target_free(
+              loads[cmd_index]
+          ) && chance(
+              ld_valid_pct
+          )) begin
+        vif.ld_valid <= 1;
+        vif.ld_cmd   <= command(loads[cmd_index]);
+      end else begin
+        vif.ld_valid <= 0;
+      end
+    end
+
+    if (!(vif.dsc_valid && !vif.dsc_ready)) begin
+      if (dsc_index < dsc_queue.size() && chance(dsc_valid_pct)) begin
+        vif.dsc_valid <= 1;
+        vif.dsc_addr  <= dsc_queue[dsc_index];
+      end else begin
+        vif.dsc_valid <= 0;
+      end
+    end
+  endfunction
+endclass

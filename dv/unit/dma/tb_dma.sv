@@ -1,0 +1,161 @@
+// Whole-unit bench: tmx_dma with its read and write paths
+`include "dma_mem.svh"
+`include "dma_store.svh"
+`include "dma_load.svh"
+`include "dma_tests.svh"
+`include "dma_unit_tests.svh"
+
+module tb_dma;
+  localparam integer LANES = 8;
+  localparam integer SPM_KB = 128;
+  `include "tmx_defs.vh"
+
+  logic clk = 0;
+  always #1.25 clk = ~clk;
+
+  tb_dma_if #(
+      .SCMD_W (SCMD_W),
+      .LCMD_W (LCMD_W),
+      .BLK_W  (BLK_W),
+      .SLICE_W(SLICE_W),
+      .PARAM_W(PARAM_W)
+  ) bus (
+      .clk(clk)
+  );
+
+  tmx_dma #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (bus.rst_n),
+      .flush           (bus.flush),
+      .m_axi_awvalid   (bus.awvalid),
+      .m_axi_awready   (bus.awready),
+      .m_axi_awid      (bus.awid),
+      .m_axi_awaddr    (bus.awaddr),
+      .m_axi_awlen     (bus.awlen),
+      .m_axi_awsize    (bus.awsize),
+      .m_axi_awburst   (bus.awburst),
+      .m_axi_awcache   (bus.awcache),
+      .m_axi_awprot    (bus.awprot),
+      .m_axi_wvalid    (bus.wvalid),
+      .m_axi_wready    (bus.wready),
+      .m_axi_wdata     (bus.wdata),
+      .m_axi_wstrb     (bus.wstrb),
+      .m_axi_wlast     (bus.wlast),
+      .m_axi_bvalid    (bus.bvalid),
+      .m_axi_bready    (bus.bready),
+      .m_axi_bid       (bus.bid),
+      .m_axi_bresp     (bus.bresp),
+      .m_axi_arvalid   (bus.arvalid),
+      .m_axi_arready   (bus.arready),
+      .m_axi_arid      (bus.arid),
+      .m_axi_araddr    (bus.araddr),
+      .m_axi_arlen     (bus.arlen),
+      .m_axi_arsize    (bus.arsize),
+      .m_axi_arburst   (bus.arburst),
+      .m_axi_arcache   (bus.arcache),
+      .m_axi_arprot    (bus.arprot),
+      .m_axi_rvalid    (bus.rvalid),
+      .m_axi_rready    (bus.rready),
+      .m_axi_rid       (bus.rid),
+      .m_axi_rdata     (bus.rdata),
+      .m_axi_rresp     (bus.rresp),
+      .m_axi_rlast     (bus.rlast),
+      .s_dsc_valid     (bus.dsc_valid),
+      .s_dsc_ready     (bus.dsc_ready),
+      .s_dsc_addr      (bus.dsc_addr),
+      .m_dsc_valid     (bus.dsc_rsp_valid),
+      .m_dsc_data      (bus.dsc_rsp_data),
+      .m_dsc_resp      (bus.dsc_rsp_resp),
+      .s_ld_valid      (bus.ld_valid),
+      .s_ld_ready      (bus.ld_ready),
+      .s_ld_cmd        (bus.ld_cmd),
+      .m_ld_bdone_valid(bus.bdone_valid),
+      .m_ld_bdone_half (bus.bdone_half),
+      .m_ld_agrp_valid (bus.agrp_valid),
+      .m_ld_agrp_half  (bus.agrp_half),
+      .m_ld_pdone_valid(bus.pdone_valid),
+      .m_ld_pdone_par  (bus.pdone_par),
+      .m_spw_valid     (bus.spw_valid),
+      .m_spw_ready     (bus.spw_ready),
+      .m_spw_half      (bus.spw_half),
+      .m_spw_opb       (bus.spw_opb),
+      .m_spw_row       (bus.spw_row),
+      .m_spw_slice     (bus.spw_slice),
+      .m_spw_data      (bus.spw_data),
+      .m_prm_valid     (bus.prm_valid),
+      .m_prm_par       (bus.prm_par),
+      .m_prm_col       (bus.prm_col),
+      .m_prm_data      (bus.prm_data),
+      .s_st_valid      (bus.st_valid),
+      .s_st_ready      (bus.st_ready),
+      .s_st_cmd        (bus.st_cmd),
+      .m_st_done_valid (bus.st_done_valid),
+      .m_st_done_job   (bus.st_done_job),
+      .s_out_valid     (bus.out_valid),
+      .s_out_ready     (bus.out_ready),
+      .s_out_data      (bus.out_data),
+      .s_out_bytes     (bus.out_bytes),
+      .s_out_last      (bus.out_last),
+      .m_err_valid     (bus.err_valid),
+      .m_err_code      (bus.err_code),
+      .m_err_job       (bus.err_job),
+      .m_err_addr      (bus.err_addr),
+      .drain_active    (bus.drain_active),
+      .drain_job       (bus.drain_job),
+      .oldest_job      (bus.oldest_job),
+      .quiet           (bus.quiet)
+  );
+
+  dma_mem mem;
+  dma_store store;
+  dma_load load;
+  unit_tests tests;
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "un_mixed";
+    bus.rst_n = 0;
+    mem = new(bus);
+    store = new(bus, mem, SCMD_W);
+    load = new(bus, mem, store, LANES, BLK_W, SLICE_W);
+    store.load = load;
+    load.trace = $test$plusargs("trace");
+    tests = new(bus, mem, store, load);
+    fork
+      mem.run();
+      store.run();
+      load.run();
+    join_none
+    tests.reset_dut(5);
+    case (name)
+      "wr_directed": tests.test_directed();
+      "wr_random": tests.test_random(12);
+      "wr_slverr": tests.test_error(2'b10, 0);
+      "wr_decerr": tests.test_error(2'b11, 0);
+      "wr_slverr_wstall": tests.test_error(2'b10, 1);
+      "wr_slverr_b2b": tests.test_error(2'b10, 2);
+      "wr_decerr_b2b": tests.test_error(2'b11, 3);
+      "wr_abort": tests.test_abort(0);
+      "wr_abort_wstall": tests.test_abort(1);
+      "wr_reset": tests.test_reset();
+      "wr_rate": tests.test_rate(256);
+      "un_mixed": tests.test_mixed(8);
+      "un_span": tests.test_span();
+      "un_rd_slverr": tests.test_read_error(2'b10);
+      "un_rd_decerr": tests.test_read_error(2'b11);
+      "un_abort": tests.test_unit_abort();
+      "un_reset": tests.test_unit_reset();
+      default: store.fail({"unknown test ", name});
+    endcase
+    $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",
+             name, load.loads.size(), load.lines_seen, load.reports, load.dsc_done, mem.peak_reads);
+    $display("%s: %0d blocks stored, %0d write bursts, peak %0d writes in flight, %0d stall cycles",
+             name, store.dones, mem.write_bursts, mem.peak_writes, store.stall_cycles);
+    if (store.errors == 0) $display("RESULT PASS %s", name);
+    else $display("RESULT FAIL %s (%0d errors)", name, store.errors);
+    $finish;
+  end
+endmodule
