@@ -47,7 +47,8 @@ module tmx_seq_sva #(
     b_done_reg,
     a_groups,
     prm_busy_reg,
-    prm_done_reg
+    prm_done_reg,
+    chunk_held
 );
 
   `include "tmx_defs.vh"
@@ -99,6 +100,7 @@ module tmx_seq_sva #(
   input logic [2*GROUP_W-1:0] a_groups;
   input logic [1:0] prm_busy_reg;
   input logic [1:0] prm_done_reg;
+  input logic [1:0] chunk_held;
 
   wire live = rst_n && !flush;
 
@@ -215,6 +217,27 @@ module tmx_seq_sva #(
   a_prm_done_matches :
   assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
 
+  a_held_half_owned :
+  assert property (@(posedge clk) !live || ((chunk_held & half_free_reg) == 2'b00));
+
+  a_free_half_clear :
+  assert property (@(posedge clk) !live || ((half_free_reg & (b_done_reg | b_sent_sh | a_sent_sh)) == 2'b00));
+
+  a_release_after_last :
+  assert property (@(posedge clk) !live || !release_valid ||
+                   (!chunk_held[release_half] && !half_free_reg[release_half]));
+
+  a_step_from_held :
+  assert property (@(posedge clk) !live || !m_step_valid || chunk_held[m_step_half] ||
+                   (release_valid && (release_half == m_step_half)));
+
+  a_sent_order :
+  assert property (@(posedge clk) !live || (((b_done_sh & ~b_sent_sh) | (b_sent_sh & ~a_sent_sh)) == 2'b00));
+
+  a_groups_after_a :
+  assert property (@(posedge clk) !live || (a_sent_sh[0] || (a_groups_sh[0] == '0)) &&
+                   (a_sent_sh[1] || (a_groups_sh[1] == '0)));
+
   // Accumulator spacing
   logic [MIN_GAP-1:1] hist_valid;
   logic [MIN_GAP-1:1][2*SUB_W-1:0] hist_entry;
@@ -272,13 +295,16 @@ module tmx_seq_sva #(
                   (ld_half != m_step_half));
 
   m_bdone_expected :
-  assume property (@(posedge clk) !live || !s_ld_bdone_valid || b_sent_sh[s_ld_bdone_half]);
+  assume property (@(posedge clk) !live || !s_ld_bdone_valid ||
+                   (b_sent_sh[s_ld_bdone_half] && !b_done_sh[s_ld_bdone_half]));
 
   m_agrp_expected :
-  assume property (@(posedge clk) !live || !s_ld_agrp_valid || a_sent_sh[s_ld_agrp_half]);
+  assume property (@(posedge clk) !live || !s_ld_agrp_valid ||
+                   (a_sent_sh[s_ld_agrp_half] && (int'(a_groups_sh[s_ld_agrp_half]) < SUB)));
 
   m_pdone_expected :
-  assume property (@(posedge clk) !live || !s_ld_pdone_valid || prm_sent_sh[s_ld_pdone_par]);
+  assume property (@(posedge clk) !live || !s_ld_pdone_valid ||
+                   (prm_busy_sh[s_ld_pdone_par] && prm_sent_sh[s_ld_pdone_par] && !prm_done_sh[s_ld_pdone_par]));
 
   m_prm_free_expected :
   assume property (@(posedge clk) !live || !s_prm_free_valid || (prm_busy_sh[s_prm_free_par] && blk_end_sh[s_prm_free_par]));
@@ -287,13 +313,16 @@ module tmx_seq_sva #(
   assume property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
 `else
   a_bdone_expected :
-  assert property (@(posedge clk) !live || !s_ld_bdone_valid || b_sent_sh[s_ld_bdone_half]);
+  assert property (@(posedge clk) !live || !s_ld_bdone_valid ||
+                   (b_sent_sh[s_ld_bdone_half] && !b_done_sh[s_ld_bdone_half]));
 
   a_agrp_expected :
-  assert property (@(posedge clk) !live || !s_ld_agrp_valid || a_sent_sh[s_ld_agrp_half]);
+  assert property (@(posedge clk) !live || !s_ld_agrp_valid ||
+                   (a_sent_sh[s_ld_agrp_half] && (int'(a_groups_sh[s_ld_agrp_half]) < SUB)));
 
   a_pdone_expected :
-  assert property (@(posedge clk) !live || !s_ld_pdone_valid || prm_sent_sh[s_ld_pdone_par]);
+  assert property (@(posedge clk) !live || !s_ld_pdone_valid ||
+                   (prm_busy_sh[s_ld_pdone_par] && prm_sent_sh[s_ld_pdone_par] && !prm_done_sh[s_ld_pdone_par]));
 
   a_prm_free_expected :
   assert property (@(posedge clk) !live || !s_prm_free_valid || (prm_busy_sh[s_prm_free_par] && blk_end_sh[s_prm_free_par]));

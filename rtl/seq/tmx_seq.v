@@ -103,7 +103,8 @@ module tmx_seq #(
   wire release_valid;
   wire release_half;
   wire load_idle;
-  wire step_idle;
+  wire [1:0] chunk_held;
+  wire drain_busy;
 
   wire chunk_half;
   wire [JOB_W-1:0] chunk_job;
@@ -327,10 +328,11 @@ module tmx_seq #(
       .release_half  (release_half),
       .stall_load    (stall_load),
       .stall_drain   (stall_drain),
-      .step_idle     (step_idle)
+      .chunk_held    (chunk_held),
+      .drain_busy    (drain_busy)
   );
 
-  assign seq_idle = load_idle && step_idle && (slot_valid_reg == {SLOTS{1'b0}}) &&
+  assign seq_idle = load_idle && (chunk_held == 2'b00) && !m_step_valid && !drain_busy && (slot_valid_reg == {SLOTS{1'b0}}) &&
       (half_free_reg == 2'b11) && (prm_busy_reg == 2'b00) && !done_valid_reg;
 
 endmodule

@@ -39,7 +39,8 @@ module tmx_seq_step #(
     release_half,
     stall_load,
     stall_drain,
-    step_idle
+    chunk_held,
+    drain_busy
 );
 
   `include "tmx_defs.vh"
@@ -86,7 +87,8 @@ module tmx_seq_step #(
   output wire release_half;
   output wire stall_load;
   output wire stall_drain;
-  output wire step_idle;
+  output wire [1:0] chunk_held;
+  output wire drain_busy;
 
   // Chunk descriptions, one per half
   reg [1:0] held_reg;
@@ -276,6 +278,7 @@ module tmx_seq_step #(
   assign release_half = release_half_reg;
   assign stall_load = stall_load_reg;
   assign stall_drain = stall_drain_reg;
-  assign step_idle = (held_reg == 2'b00) && !step_valid_reg && (busy_reg == {SUB{1'b0}});
+  assign chunk_held = held_reg;
+  assign drain_busy = busy_reg != {SUB{1'b0}};
 
 endmodule
