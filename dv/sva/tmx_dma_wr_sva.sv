@@ -201,3 +201,77 @@ bind tmx_dma_wr tmx_dma_wr_sva #(
     .LANES (LANES),
     .SPM_KB(SPM_KB)
 ) u_sva (.*);
+
+// Packer and burst queue invariants
+module tmx_dma_wr_pack_sva #(
+    parameter integer BEAT_AW = 34,
+    parameter integer BURST_W = 43
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire m_beat_valid,
+    input wire m_beat_ready,
+    input wire [63:0] m_beat_strb,
+    input wire m_burst_valid,
+    input wire m_burst_ready,
+    input wire [BURST_W-1:0] m_burst,
+    input wire burst_open_reg,
+    input wire [BEAT_AW-1:0] burst_addr_reg,
+    input wire [3:0] burst_len_reg,
+    input wire [BEAT_AW-1:0] acc_addr_reg
+);
+
+  wire [5:0] burst_page_beat = m_burst[5:0];
+  wire [3:0] burst_len = m_burst[BEAT_AW+:4];
+
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) m_beat_valid |-> m_beat_ready);
+
+  // An all-zero beat would be sent outside a drain
+  a_beat_strobed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) m_beat_valid |-> m_beat_strb != 0);
+
+  a_beat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_beat_valid && burst_open_reg |-> acc_addr_reg == burst_addr_reg + burst_len_reg + 1'b1);
+
+  a_burst_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_burst_valid && !m_burst_ready |=> m_burst_valid && $stable(
+      m_burst
+  ));
+
+  a_burst_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_burst_valid |-> {1'b0, burst_page_beat} + {3'b000, burst_len} <= 7'd63);
+
+endmodule
+
+// Address issue and data supply inside the write path
+module tmx_dma_wr_flow_sva #(
+    parameter integer SLOT_W = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire [SLOT_W:0] committed,
+    input wire data_owed,
+    input wire beat_valid
+);
+
+  a_committed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) committed <= 3'd4);
+
+  // Every beat of a burst is buffered before its address goes out
+  a_data_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) data_owed |-> beat_valid);
+
+endmodule
+
+bind tmx_dma_wr_pack tmx_dma_wr_pack_sva #(
+    .BEAT_AW(BEAT_AW),
+    .BURST_W(BURST_W)
+) u_pack_sva (.*);
+
+bind tmx_dma_wr tmx_dma_wr_flow_sva #(.SLOT_W(SLOT_W)) u_flow_sva (.*);
