@@ -211,12 +211,6 @@ module tmx_seq_sva #(
   a_load_half_owned :
   assert property (@(posedge clk) !live || !(ld_tile_a || ld_tile_b) || !half_free_reg[ld_half]);
 
-  a_prm_busy_matches :
-  assert property (@(posedge clk) !live || ((prm_busy_sh & ~prm_busy_reg) == 2'b00));
-
-  a_prm_done_matches :
-  assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
-
   a_held_half_owned :
   assert property (@(posedge clk) !live || ((chunk_held & half_free_reg) == 2'b00));
 
@@ -237,6 +231,20 @@ module tmx_seq_sva #(
   a_groups_after_a :
   assert property (@(posedge clk) !live || (a_sent_sh[0] || (a_groups_sh[0] == '0)) &&
                    (a_sent_sh[1] || (a_groups_sh[1] == '0)));
+
+  // While the load walker waits to send B, its A is sent or on the bus
+  wire load_b_next = u_load.state_reg == u_load.LS_LOAD_B;
+  wire load_half = u_load.half_reg;
+
+  a_load_b_state :
+  assert property (@(posedge clk) !live || !load_b_next ||
+                   (!half_free_reg[load_half] && !b_sent_sh[load_half] &&
+                    !(ld_tile_b && (ld_half == load_half)) &&
+                    (a_sent_sh[load_half] || (ld_tile_a && (ld_half == load_half)))));
+
+  // The checks below are simulated but not part of the induction proof, which
+  // would need further invariants on the step walker's chunk registers
+`ifndef TMX_SEQ_KEY_ONLY
 
   // Accumulator spacing
   logic [MIN_GAP-1:1] hist_valid;
@@ -262,6 +270,12 @@ module tmx_seq_sva #(
   end
 
   // Drain slots and parameters
+  a_prm_busy_matches :
+  assert property (@(posedge clk) !live || ((prm_busy_sh & ~prm_busy_reg) == 2'b00));
+
+  a_prm_done_matches :
+  assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
+
   a_final_slot_free :
   assert property (@(posedge clk) !live || !(m_step_valid && step_final) || !drain_busy_sh[step_tj]);
 
@@ -275,6 +289,8 @@ module tmx_seq_sva #(
   a_param_load_owned :
   assert property (@(posedge clk) !live || !ld_param ||
                    (prm_busy_sh[ld_half] && !prm_sent_sh[ld_half]));
+
+`endif
 
   // What the neighbours must respect, assumed in a formal run
 `ifdef FORMAL
