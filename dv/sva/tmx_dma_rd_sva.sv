@@ -210,6 +210,46 @@ module tmx_dma_rd_align_sva (
 
 endmodule
 
+// Report queues on the scratchpad ports
+module tmx_dma_rd_spw_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire [2:0] owed0,
+    input wire [2:0] owed1,
+    input wire [2:0] owed2,
+    input wire [2:0] owed3,
+    input wire defer,
+    input wire parked_valid_reg,
+    input wire port_flag1
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush); a_owed_room :
+  assert property ((owed0 < 3'd7) && (owed1 < 3'd7) && (owed2 < 3'd7) && (owed3 < 3'd7))
+  else $error("report queue about to overflow");
+  a_one_parked :
+  assert property (defer && port_flag1 |-> !parked_valid_reg)
+  else $error("second report parked before the first was released");
+  c_parked :
+  cover property (parked_valid_reg);
+
+endmodule
+
+bind tmx_dma_rd_spw tmx_dma_rd_spw_sva u_tmx_dma_rd_spw_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .owed0           (owed_reg[0]),
+    .owed1           (owed_reg[1]),
+    .owed2           (owed_reg[2]),
+    .owed3           (owed_reg[3]),
+    .defer           (defer),
+    .parked_valid_reg(parked_valid_reg),
+    .port_flag1      (port_flag_reg[1])
+);
+
 bind tmx_dma_rd tmx_dma_rd_sva #(
     .LANES  (LANES),
     .SPM_KB (SPM_KB),

@@ -137,6 +137,7 @@ module tmx_dma_rd #(
   localparam integer SP = 2;
   localparam integer MAX_OUTSTANDING = 16;
   localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
+  localparam [4:0] B_FIRST = 5'd12;  // read slots B may take ahead of the others
 
   // Routed command fields
   localparam integer X_JOB = 0;
@@ -149,8 +150,7 @@ module tmx_dma_rd #(
   localparam integer X_BYTES = X_TAIL + 6;
   localparam integer X_STRIDE = X_BYTES + LBYTES_W;
   localparam integer X_BEATS = X_STRIDE + 32;  // beats of a span
-  localparam integer X_ORDER = X_BEATS + 16;  // arrival order, modulo 16
-  localparam integer XCMD_W = X_ORDER + 4;
+  localparam integer XCMD_W = X_BEATS + 16;
 
   // Line entry: data, row, slice, bytes, row end, last, job, half
   localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1;
@@ -186,10 +186,7 @@ module tmx_dma_rd #(
   wire [20:0] span_len = {15'd0, ld_addr[5:0]} + span_rows + {9'd0, ld_bytes};
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
-  reg [3:0] order_reg;
-
   wire [XCMD_W-1:0] ld_ext = {
-    order_reg,
     span_beats,
     ld_stride,
     ld_bytes,
@@ -218,14 +215,8 @@ module tmx_dma_rd #(
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       ld_valid_reg <= 1'b0;
-      order_reg    <= 4'd0;
-    end else begin
-      if (s_ld_ready) begin
-        ld_valid_reg <= s_ld_valid;
-      end
-      if (route_push != {STREAMS{1'b0}}) begin
-        order_reg <= order_reg + 4'd1;
-      end
+    end else if (s_ld_ready) begin
+      ld_valid_reg <= s_ld_valid;
     end
   end
 
@@ -241,7 +232,6 @@ module tmx_dma_rd #(
   wire [AXI_AW-1:0] burst_addr[0:STREAMS-1];
   wire [3:0] burst_len[0:STREAMS-1];
   wire [JOB_W-1:0] burst_job[0:STREAMS-1];
-  wire [3:0] burst_order[0:STREAMS-1];
   wire [4:0] info_count[0:STREAMS-1];
   wire [4:0] credit[0:STREAMS-1];
   wire [STREAMS-1:0] beat_push;
@@ -345,7 +335,6 @@ module tmx_dma_rd #(
           .s_cmd_bytes  (cmd_data[X_BYTES+:LBYTES_W]),
           .s_cmd_stride (cmd_data[X_STRIDE+:32]),
           .s_cmd_beats  (cmd_data[X_BEATS+:16]),
-          .s_cmd_order  (cmd_data[X_ORDER+:4]),
           .m_start_valid(start_valid),
           .m_start_ready(start_ready),
           .credit       (credit[s]),
@@ -353,8 +342,7 @@ module tmx_dma_rd #(
           .m_burst_ready(burst_grant[s]),
           .m_burst_addr (burst_addr[s]),
           .m_burst_len  (burst_len[s]),
-          .m_burst_job  (burst_job[s]),
-          .m_burst_order(burst_order[s])
+          .m_burst_job  (burst_job[s])
       );
 
       // Commands whose bursts have started, in the order their beats return
@@ -479,11 +467,11 @@ module tmx_dma_rd #(
     end
   endgenerate
 
-  // AR arbitration. Descriptors go first. The stream of the oldest load
-  // command comes next while it holds fewer than half of the read slots,
-  // which gets the B side of a chunk in early. Otherwise the stream with the
-  // fewest beats in flight wins, so that short A bursts and long B bursts
-  // share the read bandwidth evenly.
+  // AR arbitration. Descriptors go first. B comes next while it holds fewer
+  // than 12 read slots, because compute cannot start a chunk before its B
+  // side is complete, and the three slots left keep the first A row groups
+  // coming. Otherwise the stream with the fewest beats in flight wins, so
+  // that short A bursts and long B bursts share the read bandwidth evenly.
   reg ar_valid_reg;
   reg [3:0] ar_id_reg;
   reg [AXI_AW-1:0] ar_addr_reg;
@@ -502,27 +490,13 @@ module tmx_dma_rd #(
   wire a_before_p = (inflight_reg[SA] <= inflight_reg[SP]);
   wire b_before_p = (inflight_reg[SB] <= inflight_reg[SP]);
 
-  // Arrival order, modulo 16 with at most six commands in the streams
-  wire [3:0] order_ab = burst_order[SA] - burst_order[SB];
-  wire [3:0] order_ap = burst_order[SA] - burst_order[SP];
-  wire [3:0] order_bp = burst_order[SB] - burst_order[SP];
-  wire a_oldest = ready_stream[SA] && (!ready_stream[SB] || (order_ab >= 4'd8)) &&
-      (!ready_stream[SP] || (order_ap >= 4'd8));
-  wire b_oldest = ready_stream[SB] && (!ready_stream[SA] || !(order_ab >= 4'd8)) &&
-      (!ready_stream[SP] || (order_bp >= 4'd8));
-  wire p_oldest = ready_stream[SP] && (!ready_stream[SA] || !(order_ap >= 4'd8)) &&
-      (!ready_stream[SB] || !(order_bp >= 4'd8));
-  wire [STREAMS-1:0] favored = {
-    p_oldest && (info_count[SP] < 5'd8),
-    b_oldest && (info_count[SB] < 5'd8),
-    a_oldest && (info_count[SA] < 5'd8)
-  };
+  wire b_first = ready_stream[SB] && (info_count[SB] < B_FIRST);
 
   reg [STREAMS-1:0] pick;
   always @* begin
     pick = {STREAMS{1'b0}};
-    if (favored != {STREAMS{1'b0}}) begin
-      pick = favored;
+    if (b_first) begin
+      pick[SB] = 1'b1;
     end else if (ready_stream[SA] && (!ready_stream[SB] || a_before_b) &&
         (!ready_stream[SP] || a_before_p)) begin
       pick[SA] = 1'b1;

@@ -23,7 +23,6 @@ module tmx_dma_rd_agen #(
     s_cmd_bytes,
     s_cmd_stride,
     s_cmd_beats,
-    s_cmd_order,
     m_start_valid,
     m_start_ready,
     credit,
@@ -31,8 +30,7 @@ module tmx_dma_rd_agen #(
     m_burst_ready,
     m_burst_addr,
     m_burst_len,
-    m_burst_job,
-    m_burst_order
+    m_burst_job
 );
 
   `include "tmx_defs.vh"
@@ -54,7 +52,6 @@ module tmx_dma_rd_agen #(
   input wire [LBYTES_W-1:0] s_cmd_bytes;
   input wire [31:0] s_cmd_stride;
   input wire [15:0] s_cmd_beats;
-  input wire [3:0] s_cmd_order;
 
   output wire m_start_valid;
   input wire m_start_ready;
@@ -66,7 +63,6 @@ module tmx_dma_rd_agen #(
   output wire [AXI_AW-1:0] m_burst_addr;
   output wire [3:0] m_burst_len;
   output wire [JOB_W-1:0] m_burst_job;
-  output wire [3:0] m_burst_order;
 
   localparam integer BEAT_AW = AXI_AW - 6;
   localparam [4:0] MAX_B = MAX_BEATS[4:0];
@@ -74,7 +70,6 @@ module tmx_dma_rd_agen #(
   reg                 busy_reg;
   reg                 setup_reg;
   reg  [   JOB_W-1:0] job_reg;
-  reg  [         3:0] order_reg;
   reg                 span_reg;
   reg  [         7:0] rows_left_reg;
   reg  [LBYTES_W-1:0] bytes_reg;
@@ -114,7 +109,6 @@ module tmx_dma_rd_agen #(
       busy_reg      <= 1'b0;
       setup_reg     <= 1'b0;
       job_reg       <= {JOB_W{1'b0}};
-      order_reg     <= 4'd0;
       span_reg      <= 1'b0;
       rows_left_reg <= 8'd0;
       bytes_reg     <= {LBYTES_W{1'b0}};
@@ -127,7 +121,6 @@ module tmx_dma_rd_agen #(
       busy_reg      <= 1'b1;
       setup_reg     <= 1'b1;
       job_reg       <= s_cmd_job;
-      order_reg     <= s_cmd_order;
       span_reg      <= s_cmd_span;
       rows_left_reg <= s_cmd_rows_m1;
       bytes_reg     <= s_cmd_bytes;
@@ -159,6 +152,5 @@ module tmx_dma_rd_agen #(
   assign m_burst_addr  = {cur_reg, 6'd0};
   assign m_burst_len   = beats[3:0] - 1'b1;
   assign m_burst_job   = job_reg;
-  assign m_burst_order = order_reg;
 
 endmodule

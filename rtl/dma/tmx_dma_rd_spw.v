@@ -73,12 +73,16 @@ module tmx_dma_rd_spw #(
   localparam integer E_HALF = E_JOB + JOB_W;
 
   localparam [7:0] LANE_MASK = LANES[7:0] - 8'd1;
+  localparam integer OWED_W = 3;
 
   reg  [        1:0] port_valid_reg;
   reg  [        1:0] port_opb_reg;
   reg  [        1:0] port_half_reg;
   reg  [        1:0] port_flag_reg;
-  reg  [        1:0] port_carry_reg;
+  reg                parked_valid_reg;
+  reg                parked_opb_reg;
+  reg                parked_half_reg;
+  reg  [  JOB_W-1:0] parked_job_reg;
   reg                port1_paired_reg;
   reg  [  JOB_W-1:0] port_job_reg                     [0:1];
   reg  [  BLK_W-1:0] port_row_reg                     [0:1];
@@ -190,9 +194,13 @@ module tmx_dma_rd_spw #(
   assign a_pop = pop_a;
   assign b_pop = pop_b;
 
-  // Reports. A newer line taken before its older partner hands its report over.
+  // Reports. A newer line taken before its older partner parks its report
+  // until the partner is taken.
   wire defer = accepted[1] && port1_paired_reg && port_valid_reg[0] && !accepted[0];
-  wire [1:0] report = accepted & (port_flag_reg | port_carry_reg) & {~defer, 1'b1};
+  wire [1:0] report = accepted & port_flag_reg & {~defer, 1'b1};
+  wire [JOB_W-1:0] parked_age = parked_job_reg - oldest_job;
+  wire parked_live = !(stop_valid && (parked_age >= stop_age));
+  wire unpark = parked_valid_reg && accepted[0];
   wire [JOB_W-1:0] age0 = port_job_reg[0] - oldest_job;
   wire [JOB_W-1:0] age1 = port_job_reg[1] - oldest_job;
   wire [1:0] port_live = {!(stop_valid && (age1 >= stop_age)), !(stop_valid && (age0 >= stop_age))};
@@ -200,19 +208,24 @@ module tmx_dma_rd_spw #(
 
   // Two lines taken together can end two groups, for example the last row
   // of a tile right after a full group, so reports queue up per half.
-  reg [1:0] owed_reg[0:3];
-  reg [1:0] owed_add[0:3];
+  reg [OWED_W-1:0] owed_reg[0:3];
+  reg [OWED_W-1:0] owed_add[0:3];
   integer k;
   always @* begin
     for (k = 0; k < 4; k = k + 1) begin
-      owed_add[k] = 2'd0;
+      owed_add[k] = {OWED_W{1'b0}};
     end
     for (k = 0; k < 2; k = k + 1) begin
       if (report_live[k]) begin
         owed_add[{
           port_opb_reg[k], port_half_reg[k]
-        }] = owed_add[{port_opb_reg[k], port_half_reg[k]}] + 2'd1;
+        }] = owed_add[{port_opb_reg[k], port_half_reg[k]}] + 1'b1;
       end
+    end
+    if (unpark && parked_live) begin
+      owed_add[{
+        parked_opb_reg, parked_half_reg
+      }] = owed_add[{parked_opb_reg, parked_half_reg}] + 1'b1;
     end
   end
 
@@ -227,11 +240,11 @@ module tmx_dma_rd_spw #(
     end
   endgenerate
 
-  wire take_a = (owed_reg[0] != 2'd0) || (owed_reg[1] != 2'd0);
-  wire send_a_half = (owed_reg[0] == 2'd0);
+  wire take_a = (owed_reg[0] != {OWED_W{1'b0}}) || (owed_reg[1] != {OWED_W{1'b0}});
+  wire send_a_half = (owed_reg[0] == {OWED_W{1'b0}});
   wire send_a = take_a && owed_live[{1'b0, send_a_half}];
-  wire take_b = (owed_reg[2] != 2'd0) || (owed_reg[3] != 2'd0);
-  wire send_b_half = (owed_reg[2] == 2'd0);
+  wire take_b = (owed_reg[2] != {OWED_W{1'b0}}) || (owed_reg[3] != {OWED_W{1'b0}});
+  wire send_b_half = (owed_reg[2] == {OWED_W{1'b0}});
   wire send_b = take_b && owed_live[{1'b1, send_b_half}];
 
   integer p;
@@ -241,8 +254,11 @@ module tmx_dma_rd_spw #(
       port_opb_reg     <= 2'b00;
       port_half_reg    <= 2'b00;
       port_flag_reg    <= 2'b00;
-      port_carry_reg   <= 2'b00;
       port1_paired_reg <= 1'b0;
+      parked_valid_reg <= 1'b0;
+      parked_opb_reg   <= 1'b0;
+      parked_half_reg  <= 1'b0;
+      parked_job_reg   <= {JOB_W{1'b0}};
       prio_reg         <= 1'b0;
       m_ld_agrp_valid  <= 1'b0;
       m_ld_agrp_half   <= 1'b0;
@@ -252,7 +268,7 @@ module tmx_dma_rd_spw #(
         port_job_reg[p] <= {JOB_W{1'b0}};
       end
       for (p = 0; p < 4; p = p + 1) begin
-        owed_reg[p]     <= 2'd0;
+        owed_reg[p]     <= {OWED_W{1'b0}};
         owed_job_reg[p] <= {JOB_W{1'b0}};
       end
     end else begin
@@ -262,14 +278,18 @@ module tmx_dma_rd_spw #(
           port_opb_reg[p]   <= load_src[p];
           port_half_reg[p]  <= head[load_src[p]][load_head[p]][E_HALF];
           port_flag_reg[p]  <= head_flag[load_src[p]][load_head[p]];
-          port_carry_reg[p] <= 1'b0;
           port_job_reg[p]   <= head[load_src[p]][load_head[p]][E_JOB+:JOB_W];
         end else if (accepted[p]) begin
           port_valid_reg[p] <= 1'b0;
         end
       end
-      if (defer) begin
-        port_carry_reg[0] <= port_flag_reg[1] | port_carry_reg[1];
+      if (defer && port_flag_reg[1]) begin
+        parked_valid_reg <= 1'b1;
+        parked_opb_reg   <= port_opb_reg[1];
+        parked_half_reg  <= port_half_reg[1];
+        parked_job_reg   <= port_job_reg[1];
+      end else if (unpark) begin
+        parked_valid_reg <= 1'b0;
       end
       if (load[1]) begin
         port1_paired_reg <= paired;
@@ -283,14 +303,17 @@ module tmx_dma_rd_spw #(
       end
 
       // Reports owed per operand and half, one sent per cycle each
-      owed_reg[0] <= owed_reg[0] + owed_add[0] - {1'b0, take_a & ~send_a_half};
-      owed_reg[1] <= owed_reg[1] + owed_add[1] - {1'b0, take_a & send_a_half};
-      owed_reg[2] <= owed_reg[2] + owed_add[2] - {1'b0, take_b & ~send_b_half};
-      owed_reg[3] <= owed_reg[3] + owed_add[3] - {1'b0, take_b & send_b_half};
+      owed_reg[0] <= owed_reg[0] + owed_add[0] - {{(OWED_W - 1) {1'b0}}, take_a & ~send_a_half};
+      owed_reg[1] <= owed_reg[1] + owed_add[1] - {{(OWED_W - 1) {1'b0}}, take_a & send_a_half};
+      owed_reg[2] <= owed_reg[2] + owed_add[2] - {{(OWED_W - 1) {1'b0}}, take_b & ~send_b_half};
+      owed_reg[3] <= owed_reg[3] + owed_add[3] - {{(OWED_W - 1) {1'b0}}, take_b & send_b_half};
       for (p = 0; p < 2; p = p + 1) begin
         if (report_live[p]) begin
           owed_job_reg[{port_opb_reg[p], port_half_reg[p]}] <= port_job_reg[p];
         end
+      end
+      if (unpark && parked_live) begin
+        owed_job_reg[{parked_opb_reg, parked_half_reg}] <= parked_job_reg;
       end
       m_ld_agrp_valid  <= send_a;
       m_ld_agrp_half   <= send_a_half;
