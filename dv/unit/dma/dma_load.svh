@@ -186,7 +186,13 @@ class dma_load;
       @(posedge vif.clk);
       cycle++;
       if (!vif.rst_n) begin
+        if (vif.ld_valid && vif.ld_ready) fail("load command taken in reset");
+        if (vif.dsc_valid && vif.dsc_ready) fail("descriptor request taken in reset");
         drive_idle();
+        if (cmd_index < loads.size() && target_free(loads[cmd_index])) begin
+          vif.ld_valid <= 1;
+          vif.ld_cmd   <= command(loads[cmd_index]);
+        end
         continue;
       end
       sample ();

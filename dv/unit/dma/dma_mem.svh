@@ -71,6 +71,7 @@ class dma_mem;
   mem_burst r_current;
   int writes_open;
   int reads_open;
+  int reads_open_data;
   int w_beat;
 
   function new(virtual tb_dma_if vif);
@@ -140,6 +141,7 @@ class dma_mem;
     r_current = null;
     writes_open = 0;
     reads_open = 0;
+    reads_open_data = 0;
     w_beat = 0;
   endfunction
 
@@ -250,9 +252,13 @@ class dma_mem;
       burst.due  = cycle + $urandom_range(read_latency_max, read_latency_min);
       reads.push_back(burst);
       reads_open++;
+      if (burst.id != 0) reads_open_data++;
       read_bursts++;
       if (reads_open > peak_reads) peak_reads = reads_open;
       if (reads_open > max_reads) violation($sformatf("%0d reads outstanding", reads_open));
+      // One read slot is kept for ID 0
+      if (reads_open_data > max_reads - 1)
+        violation($sformatf("%0d reads outstanding on data IDs", reads_open_data));
     end
 
     // Read data
@@ -267,6 +273,7 @@ class dma_mem;
           end
         end
         reads_open--;
+        if (r_current.id != 0) reads_open_data--;
         r_current = null;
       end else begin
         r_current.beat++;

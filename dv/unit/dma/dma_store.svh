@@ -162,7 +162,15 @@ class dma_store;
       @(posedge vif.clk);
       cycle++;
       if (!vif.rst_n) begin
+        if (vif.st_valid && vif.st_ready) fail("store command taken in reset");
+        if (vif.out_valid && vif.out_ready) fail("output beat taken in reset");
         drive_idle();
+        // Present the next command in reset so that it meets the first
+        // cycle after reset
+        if (cmd_index < blocks.size()) begin
+          vif.st_valid <= 1;
+          vif.st_cmd   <= command(blocks[cmd_index]);
+        end
         continue;
       end
       sample ();
