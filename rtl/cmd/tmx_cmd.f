@@ -1,1 +1,2 @@
 tmx_cmd.v
+tmx_cmd_decode.v

@@ -1,0 +1,397 @@
+// Descriptor ring controller. We fetch one 64-byte descriptor at a time from
+// the ring, decode it into a job for tmx_seq and keep it there until tmx_seq
+// takes it, so the next job is ready while the current one runs. Jobs are
+// numbered modulo 16, at most four are in flight and they retire in order.
+// An error, a rejected descriptor or an abort drains the later jobs, lets the
+// earlier ones retire, flushes the engine and halts the ring at the failed job.
+// A job with the fence bit is held here until every earlier job has retired.
+module tmx_cmd #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    cfg_enable,
+    cfg_ring_base,
+    cfg_ring_size,
+    cfg_tail,
+    ctl_abort,
+    ctl_restart,
+    head_wr_valid,
+    head_wr_data,
+    cfg_commit,
+    ring_head,
+    cmd_busy,
+    cmd_halted,
+    ev_done,
+    ev_error,
+    ev_abort,
+    err_code,
+    err_index,
+    err_addr,
+    m_dsc_valid,
+    m_dsc_ready,
+    m_dsc_addr,
+    s_dsc_valid,
+    s_dsc_data,
+    s_dsc_resp,
+    m_job_valid,
+    m_job_ready,
+    m_job_data,
+    s_done_valid,
+    s_done_job,
+    s_err_valid,
+    s_err_code,
+    s_err_job,
+    s_err_addr,
+    drain_active,
+    drain_job,
+    oldest_job,
+    dma_quiet,
+    flush,
+    fetch_stop,
+    cmd_idle,
+    work_pending
+);
+
+  `include "tmx_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire cfg_enable;
+  input wire [AXI_AW-1:0] cfg_ring_base;
+  input wire [RING_W-1:0] cfg_ring_size;
+  input wire [RING_W-1:0] cfg_tail;
+  input wire ctl_abort;
+  input wire ctl_restart;
+  input wire head_wr_valid;
+  input wire [RING_W-1:0] head_wr_data;
+  output wire cfg_commit;
+
+  output wire [RING_W-1:0] ring_head;
+  output wire cmd_busy;
+  output wire cmd_halted;
+  output wire ev_done;
+  output wire ev_error;
+  output wire ev_abort;
+  output wire [ERR_W-1:0] err_code;
+  output wire [RING_W-1:0] err_index;
+  output wire [AXI_AW-1:0] err_addr;
+
+  output wire m_dsc_valid;
+  input wire m_dsc_ready;
+  output wire [AXI_AW-1:0] m_dsc_addr;
+  input wire s_dsc_valid;
+  input wire [DESC_W-1:0] s_dsc_data;
+  input wire [1:0] s_dsc_resp;
+
+  output wire m_job_valid;
+  input wire m_job_ready;
+  output wire [JOBD_W-1:0] m_job_data;
+  input wire s_done_valid;
+  input wire [JOB_W-1:0] s_done_job;
+
+  input wire s_err_valid;
+  input wire [ERR_W-1:0] s_err_code;
+  input wire [JOB_W-1:0] s_err_job;
+  input wire [AXI_AW-1:0] s_err_addr;
+  output wire drain_active;
+  output wire [JOB_W-1:0] drain_job;
+  output wire [JOB_W-1:0] oldest_job;
+  input wire dma_quiet;
+  output wire flush;
+
+  input wire fetch_stop;
+  output wire cmd_idle;
+  output wire work_pending;
+
+  localparam integer JOBS = 1 << JOB_W;
+  localparam integer COUNT_W = 3;
+  localparam [COUNT_W-1:0] MAX_IN_FLIGHT = 3'd4;
+  localparam integer DSC_SHIFT = 6;  // 64-byte descriptors
+
+  // Ring pointers
+  reg  [ RING_W-1:0] head_reg;
+  reg  [ RING_W-1:0] fetch_ptr_reg;
+
+  // Jobs in flight, oldest first
+  reg  [  JOB_W-1:0] oldest_reg;
+  reg  [COUNT_W-1:0] count_reg;
+  reg  [   JOBS-1:0] done_reg;
+  reg  [   JOBS-1:0] irq_flag_reg;
+
+  // Descriptor fetch
+  reg                req_valid_reg;
+  reg                rsp_wait_reg;
+  reg  [ AXI_AW-1:0] dsc_addr_reg;
+  reg  [  JOB_W-1:0] fetch_job_reg;
+
+  // Decoded job waiting for tmx_seq
+  reg                job_valid_reg;
+  reg                job_fence_reg;
+  reg  [ JOBD_W-1:0] job_data_reg;
+
+  // Drain and halt
+  reg                halted_reg;
+  reg                draining_reg;
+  reg                drain_abort_reg;
+  reg  [  JOB_W-1:0] drain_job_reg;
+  reg  [  ERR_W-1:0] drain_code_reg;
+  reg  [ AXI_AW-1:0] drain_addr_reg;
+
+  // Events and syndrome
+  reg                flush_reg;
+  reg                ev_done_reg;
+  reg                ev_error_reg;
+  reg                ev_abort_reg;
+  reg  [  ERR_W-1:0] err_code_reg;
+  reg  [ RING_W-1:0] err_index_reg;
+  reg  [ AXI_AW-1:0] err_addr_reg;
+
+  // Decode
+  wire [ JOBD_W-1:0] decoded_job;
+  wire [  ERR_W-1:0] reject_code;
+  wire               decoded_irq;
+  wire               decoded_fence;
+
+  tmx_cmd_decode #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_decode (
+      .desc       (s_dsc_data),
+      .job        (fetch_job_reg),
+      .job_data   (decoded_job),
+      .reject_code(reject_code),
+      .irq_flag   (decoded_irq),
+      .fence_flag (decoded_fence)
+  );
+
+  // Ring index steps
+  wire [RING_W:0] head_plus = {1'b0, head_reg} + 1'b1;
+  wire [RING_W:0] fetch_plus = {1'b0, fetch_ptr_reg} + 1'b1;
+  wire [RING_W-1:0] head_step =
+      (head_plus >= {1'b0, cfg_ring_size}) ? {RING_W{1'b0}} : head_plus[RING_W-1:0];
+  wire [RING_W-1:0] fetch_step =
+      (fetch_plus >= {1'b0, cfg_ring_size}) ? {RING_W{1'b0}} : fetch_plus[RING_W-1:0];
+
+  // Ages count from the oldest job, so they order job numbers across the wrap
+  wire [JOB_W-1:0] done_age = s_done_job - oldest_reg;
+  wire [JOB_W-1:0] err_age = s_err_job - oldest_reg;
+  wire [JOB_W-1:0] drain_age = drain_job_reg - oldest_reg;
+  wire [JOB_W-1:0] count_job = {{(JOB_W - COUNT_W) {1'b0}}, count_reg};
+
+  // Retire
+  wire done_in_window = s_done_valid && (done_age < count_job);
+  wire [JOBS-1:0] done_now = done_reg | (done_in_window ? (1 << s_done_job) : {JOBS{1'b0}});
+  wire oldest_blocked = draining_reg && (drain_age == {JOB_W{1'b0}});
+  wire retire = (count_reg != {COUNT_W{1'b0}}) && done_now[oldest_reg] && !oldest_blocked;
+  wire [JOB_W-1:0] oldest_after = retire ? oldest_reg + 1'b1 : oldest_reg;
+
+  // Drain completion
+  wire fetch_busy = req_valid_reg || rsp_wait_reg;
+  wire older_retired = (count_reg == {COUNT_W{1'b0}}) || oldest_blocked;
+  wire drain_done = draining_reg && older_retired && !fetch_busy && dma_quiet;
+
+  // Error intake, oldest failure wins and an abort drains everything
+  wire err_in_window = s_err_valid && (err_age < count_job) && !(retire && err_age == 0);
+  wire err_older = !draining_reg || (err_age < drain_age);
+  wire abort_draining = draining_reg && drain_abort_reg;
+  wire take_dma_err = err_in_window && err_older && !abort_draining && !ctl_abort && !drain_done;
+
+  wire rsp_take = s_dsc_valid && rsp_wait_reg;
+  wire rsp_error = s_dsc_resp[1];
+  wire [ERR_W-1:0] rsp_code =
+      rsp_error ? ((s_dsc_resp == AXI_RESP_DECERR) ? ERR_RD_DECERR : ERR_RD_SLVERR) : reject_code;
+  wire drain_start = ctl_abort || take_dma_err;
+  wire rsp_keep = rsp_take && !draining_reg && !drain_start;
+  wire rsp_fail = rsp_keep && (rsp_error || reject_code != ERR_NONE);
+  wire rsp_job = rsp_keep && !rsp_fail;
+
+  // Fetch launch
+  wire fetch_open = cfg_enable && !halted_reg && !draining_reg && !fetch_stop &&
+      (cfg_ring_size != {RING_W{1'b0}}) && (fetch_ptr_reg != cfg_tail);
+  wire launch = fetch_open && (count_reg < MAX_IN_FLIGHT) && !fetch_busy && !job_valid_reg &&
+      !drain_start;
+  wire [AXI_AW-1:0] launch_addr =
+      cfg_ring_base + {{(AXI_AW - RING_W - DSC_SHIFT) {1'b0}}, fetch_ptr_reg, {DSC_SHIFT{1'b0}}};
+
+  wire head_write = head_wr_valid && (count_reg == {COUNT_W{1'b0}}) && !draining_reg &&
+      (halted_reg || !cfg_enable);
+  wire restart = ctl_restart && !ctl_abort && !draining_reg;
+
+  // An abort reports the descriptor address of the oldest job
+  wire [AXI_AW-1:0] head_addr =
+      cfg_ring_base + {{(AXI_AW - RING_W - DSC_SHIFT) {1'b0}}, head_reg, {DSC_SHIFT{1'b0}}};
+
+  // Ring and job window
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg      <= {RING_W{1'b0}};
+      fetch_ptr_reg <= {RING_W{1'b0}};
+      oldest_reg    <= {JOB_W{1'b0}};
+      count_reg     <= {COUNT_W{1'b0}};
+      done_reg      <= {JOBS{1'b0}};
+      halted_reg    <= 1'b0;
+    end else begin
+      oldest_reg <= oldest_after;
+      if (drain_done) begin
+        count_reg     <= {COUNT_W{1'b0}};
+        done_reg      <= {JOBS{1'b0}};
+        fetch_ptr_reg <= head_reg;
+        halted_reg    <= 1'b1;
+      end else begin
+        count_reg <= count_reg + {{(COUNT_W - 1) {1'b0}}, launch} -
+            {{(COUNT_W - 1) {1'b0}}, retire};
+        done_reg <= done_now & ~(retire ? (1 << oldest_reg) : {JOBS{1'b0}});
+        if (launch) begin
+          fetch_ptr_reg <= fetch_step;
+        end else if (head_write) begin
+          fetch_ptr_reg <= head_wr_data;
+        end
+        if (restart) begin
+          halted_reg <= 1'b0;
+        end
+      end
+      if (retire) begin
+        head_reg <= head_step;
+      end else if (head_write) begin
+        head_reg <= head_wr_data;
+      end
+    end
+  end
+
+  // Descriptor fetch
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_reg <= 1'b0;
+      rsp_wait_reg  <= 1'b0;
+    end else begin
+      if (launch) begin
+        req_valid_reg <= 1'b1;
+      end else if (m_dsc_ready) begin
+        req_valid_reg <= 1'b0;
+      end
+      if (req_valid_reg && m_dsc_ready) begin
+        rsp_wait_reg <= 1'b1;
+      end else if (s_dsc_valid) begin
+        rsp_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (launch) begin
+      dsc_addr_reg  <= launch_addr;
+      fetch_job_reg <= oldest_reg + count_job;
+    end
+    if (rsp_job) begin
+      irq_flag_reg[fetch_job_reg] <= decoded_irq;
+    end
+  end
+
+  // Decoded job, held back while it carries a fence and an older job is in
+  // flight. Once it is the oldest it stays so until tmx_seq has taken it.
+  wire job_is_oldest = (job_data_reg[J_JOB+:JOB_W] == oldest_reg);
+  wire job_offered = job_valid_reg && (!job_fence_reg || job_is_oldest);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_reg <= 1'b0;
+    end else if (drain_done) begin
+      job_valid_reg <= 1'b0;
+    end else if (rsp_job) begin
+      job_valid_reg <= 1'b1;
+    end else if (job_offered && m_job_ready) begin
+      job_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_job) begin
+      job_data_reg  <= decoded_job;
+      job_fence_reg <= decoded_fence;
+    end
+  end
+
+  // Drain
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      draining_reg    <= 1'b0;
+      drain_abort_reg <= 1'b0;
+      drain_job_reg   <= {JOB_W{1'b0}};
+      drain_code_reg  <= ERR_NONE;
+      drain_addr_reg  <= {AXI_AW{1'b0}};
+    end else begin
+      if (drain_done) begin
+        draining_reg <= 1'b0;
+      end
+      if (ctl_abort) begin
+        draining_reg    <= 1'b1;
+        drain_abort_reg <= 1'b1;
+        drain_job_reg   <= drain_done ? oldest_reg : oldest_after;
+        drain_code_reg  <= ERR_ABORT;
+      end else if (take_dma_err) begin
+        draining_reg    <= 1'b1;
+        drain_abort_reg <= 1'b0;
+        drain_job_reg   <= s_err_job;
+        drain_code_reg  <= s_err_code;
+        drain_addr_reg  <= s_err_addr;
+      end else if (rsp_fail) begin
+        draining_reg    <= 1'b1;
+        drain_abort_reg <= 1'b0;
+        drain_job_reg   <= fetch_job_reg;
+        drain_code_reg  <= rsp_code;
+        drain_addr_reg  <= dsc_addr_reg;
+      end
+    end
+  end
+
+  // Events and syndrome
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_reg     <= 1'b0;
+      ev_done_reg   <= 1'b0;
+      ev_error_reg  <= 1'b0;
+      ev_abort_reg  <= 1'b0;
+      err_code_reg  <= ERR_NONE;
+      err_index_reg <= {RING_W{1'b0}};
+      err_addr_reg  <= {AXI_AW{1'b0}};
+    end else begin
+      flush_reg    <= drain_done;
+      ev_done_reg  <= retire && irq_flag_reg[oldest_reg];
+      ev_error_reg <= drain_done && !drain_abort_reg;
+      ev_abort_reg <= drain_done && drain_abort_reg;
+      if (drain_done) begin
+        err_code_reg  <= drain_code_reg;
+        err_index_reg <= head_reg;
+        err_addr_reg  <= drain_abort_reg ? head_addr : drain_addr_reg;
+      end
+    end
+  end
+
+  assign ring_head    = head_reg;
+  assign cmd_busy     = (count_reg != {COUNT_W{1'b0}}) || draining_reg;
+  assign cmd_halted   = halted_reg;
+  assign cmd_idle     = !cmd_busy;
+  assign work_pending = (count_reg != {COUNT_W{1'b0}}) || (head_reg != cfg_tail);
+  assign cfg_commit   = cmd_idle && !launch;
+
+  assign ev_done      = ev_done_reg;
+  assign ev_error     = ev_error_reg;
+  assign ev_abort     = ev_abort_reg;
+  assign err_code     = err_code_reg;
+  assign err_index    = err_index_reg;
+  assign err_addr     = err_addr_reg;
+
+  assign m_dsc_valid  = req_valid_reg;
+  assign m_dsc_addr   = dsc_addr_reg;
+  assign m_job_valid  = job_offered;
+  assign m_job_data   = job_data_reg;
+
+  assign drain_active = draining_reg;
+  assign drain_job    = drain_job_reg;
+  assign oldest_job   = oldest_reg;
+  assign flush        = flush_reg;
+
+endmodule

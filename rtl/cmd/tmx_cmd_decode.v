@@ -1,0 +1,91 @@
+// GEMM descriptor decode and support check
+module tmx_cmd_decode #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    desc,
+    job,
+    job_data,
+    reject_code,
+    irq_flag,
+    fence_flag
+);
+
+  `include "tmx_defs.vh"
+
+  input wire [DESC_W-1:0] desc;
+  input wire [JOB_W-1:0] job;
+  output wire [JOBD_W-1:0] job_data;
+  output wire [ERR_W-1:0] reject_code;
+  output wire irq_flag;
+  output wire fence_flag;
+
+  // Fields
+  wire [3:0] opcode = desc[D_OPCODE+:4];
+  wire [FMT_W-1:0] fmt_a = desc[D_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] fmt_b = desc[D_FMT_B+:FMT_W];
+  wire [FMT_W-1:0] fmt_d = desc[D_FMT_D+:FMT_W];
+  wire [ACC_W-1:0] acc = desc[D_ACC+:ACC_W];
+  wire [1:0] init = desc[D_INIT+:2];
+  wire [2:0] act = desc[D_ACT+:3];
+  wire [DIM_W-1:0] dim_m = desc[D_M+:DIM_W];
+  wire [DIM_W-1:0] dim_n = desc[D_N+:DIM_W];
+  wire [KDIM_W-1:0] dim_k = desc[D_K+:KDIM_W];
+  wire [31:0] d_stride = desc[D_D_STRIDE+:32];
+  wire b_kn = desc[D_BKN];
+
+  // Support check
+  wire out_int8 = (fmt_d == OUT_INT8);
+  wire out_built = (fmt_d == OUT_INT32) || out_int8;
+  wire init_built = (init == INIT_ZERO) || (init == INIT_BIAS);
+  wire act_built = (act == ACT_NONE) || (act == ACT_RELU) || (act == ACT_CLAMP);
+  wire operands_built = (fmt_a == FMT_INT8) && (fmt_b == FMT_INT8) && (acc == ACC_INT32);
+  wire [DIM_W+1:0] d_row_bytes = out_int8 ? {2'b00, dim_n} : {dim_n, 2'b00};
+
+  wire bad_opcode = (opcode != OP_GEMM);
+  wire bad_format = !(operands_built && out_built && init_built && act_built) || b_kn;
+  wire bad_shape = (dim_m == {DIM_W{1'b0}}) || (dim_n == {DIM_W{1'b0}}) ||
+      (dim_k == {KDIM_W{1'b0}}) || (d_stride < {{(32 - DIM_W - 2) {1'b0}}, d_row_bytes});
+
+  assign reject_code = bad_opcode ? ERR_OPCODE : bad_format ? ERR_FORMAT : bad_shape ? ERR_SHAPE :
+      ERR_NONE;
+  assign irq_flag = desc[D_IRQ];
+  assign fence_flag = desc[D_FENCE];
+
+  // Job bus
+  assign job_data[J_JOB+:JOB_W] = job;
+  assign job_data[J_OPCODE+:4] = opcode;
+  assign job_data[J_FMT_A+:FMT_W] = fmt_a;
+  assign job_data[J_FMT_B+:FMT_W] = fmt_b;
+  assign job_data[J_FMT_D+:FMT_W] = fmt_d;
+  assign job_data[J_ACC+:ACC_W] = acc;
+  assign job_data[J_INIT+:2] = init;
+  assign job_data[J_ACT+:3] = act;
+  assign job_data[J_BKN] = b_kn;
+  assign job_data[J_M+:DIM_W] = dim_m;
+  assign job_data[J_N+:DIM_W] = dim_n;
+  assign job_data[J_K+:KDIM_W] = dim_k;
+  assign job_data[J_A_ADDR+:AXI_AW] = {desc[D_A_HI+:8], desc[D_A_LO+:32]};
+  assign job_data[J_B_ADDR+:AXI_AW] = {desc[D_B_HI+:8], desc[D_B_LO+:32]};
+  assign job_data[J_D_ADDR+:AXI_AW] = {desc[D_D_HI+:8], desc[D_D_LO+:32]};
+  assign job_data[J_P_ADDR+:AXI_AW] = {desc[D_P_HI+:8], desc[D_P_LO+:32]};
+  assign job_data[J_A_STRIDE+:32] = desc[D_A_STRIDE+:32];
+  assign job_data[J_B_STRIDE+:32] = desc[D_B_STRIDE+:32];
+  assign job_data[J_D_STRIDE+:32] = d_stride;
+  assign job_data[J_B_BLKSTR+:32] = desc[D_B_BLKSTR+:32];
+  assign job_data[J_B_CHKSTR+:32] = desc[D_B_CHKSTR+:32];
+  assign job_data[J_CLAMP_LO+:8] = desc[D_CLAMP_LO+:8];
+  assign job_data[J_CLAMP_HI+:8] = desc[D_CLAMP_HI+:8];
+
+  // Batch and prior C are not built, and the rest is reserved
+  wire unused_fields = ^{
+    desc[7:4],
+    desc[31:30],
+    desc[D_BATCH+:8],
+    desc[D_C_LO+:32],
+    desc[D_C_STRIDE+:32],
+    desc[D_C_HI+:8],
+    desc[DESC_W-1:D_CLAMP_HI+8]
+  };
+
+endmodule
