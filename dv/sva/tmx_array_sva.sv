@@ -117,22 +117,21 @@ endmodule
 
 // Operand isolation inside a lane, on the lane's own gated clock
 module tmx_lane_sva #(
-    parameter integer MULTS  = 32,
-    parameter integer SLOT_W = 8
+    parameter integer A_W = 8,
+    parameter integer B_W = 8
 ) (
     input wire clk,
     input wire a_load,
     input wire b_load,
-    input wire [MULTS*SLOT_W-1:0] a_reg,
-    input wire [MULTS*SLOT_W-1:0] b_reg,
-    input wire [MULTS-1:0] kill_reg
+    input wire [A_W-1:0] a_state,
+    input wire [B_W-1:0] b_state
 );
 
   a_a_held :
-  assert property (@(posedge clk) !a_load |=> $stable(a_reg));
+  assert property (@(posedge clk) !a_load |=> $stable(a_state));
 
   a_b_held :
-  assert property (@(posedge clk) !b_load |=> $stable(b_reg) && $stable(kill_reg));
+  assert property (@(posedge clk) !b_load |=> $stable(b_state));
 
 endmodule
 
@@ -156,13 +155,12 @@ bind tmx_array tmx_array_sva #(
 );
 
 bind tmx_lane tmx_lane_sva #(
-    .MULTS (MULTS),
-    .SLOT_W(DEC_SLOT_W)
+    .A_W(MULTS * (DEC_SLOT_W + DEC_TERM_W) + E8M0_W + 1),
+    .B_W(MULTS * (DEC_SLOT_W + DEC_TERM_W) + E8M0_W + 2)
 ) u_lane_sva (
-    .clk     (clk),
-    .a_load  (a_load),
-    .b_load  (b_load),
-    .a_reg   (a_reg),
-    .b_reg   (b_reg),
-    .kill_reg(kill_reg)
+    .clk    (clk),
+    .a_load (a_load),
+    .b_load (b_load),
+    .a_state({a_reg, a_terms_reg, a_scale_reg, signed_a_reg}),
+    .b_state({b_reg, b_terms_reg, b_scale_reg, signed_b_reg, float_reg})
 );

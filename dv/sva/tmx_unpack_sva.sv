@@ -34,8 +34,8 @@ module tmx_unpack_sva (
 
   wire [LANES-1:0] row_mask = m_dec_tag[T_ROWM+:LANES];
   wire [LANES-1:0] col_mask = m_dec_tag[T_COLM+:LANES];
-  wire int8_a = (m_dec_tag[T_FMT_A+:FMT_W] == FMT_INT8);
   wire int8_b = (m_dec_tag[T_FMT_B+:FMT_W] == FMT_INT8);
+  wire fp8_b = (m_dec_tag[T_FMT_B+:FMT_W] == FMT_E4M3) || (m_dec_tag[T_FMT_B+:FMT_W] == FMT_E5M2);
 
   // Step control
   a_valid_follows :
@@ -79,7 +79,9 @@ module tmx_unpack_sva (
       wire [DEC_GRP_TERMS-1:0] col_zero;
       wire [DEC_GRP_TERMS-1:0] row_slot_clear;
       wire [DEC_GRP_TERMS-1:0] line_byte_zero;
+      wire [DEC_GRP_TERMS-1:0] line_fp8_zero;
       reg [DEC_GRP_TERMS-1:0] col_byte_zero;
+      reg [DEC_GRP_TERMS-1:0] col_fp8_zero;
 
       for (t = 0; t < DEC_GRP_TERMS; t = t + 1) begin : g_term
         assign row_zero[t] = row[DR_TERM+DEC_TERM_W*t+DT_ZERO];
@@ -88,10 +90,13 @@ module tmx_unpack_sva (
             (row[DR_SLOT+DEC_SLOT_W*t+:DEC_SLOT_W] == {DEC_SLOT_W{1'b0}});
         assign line_byte_zero[t] =
             (s_line_b[LINE_W*i+DEC_SLOT_W*t+:DEC_SLOT_W] == {DEC_SLOT_W{1'b0}});
+        assign line_fp8_zero[t] =
+            (s_line_b[LINE_W*i+DEC_SLOT_W*t+:DEC_SLOT_W-1] == {(DEC_SLOT_W - 1) {1'b0}});
       end
 
       always @(posedge clk) begin
         col_byte_zero <= line_byte_zero;
+        col_fp8_zero  <= line_fp8_zero;
       end
 
       a_rows_known :
@@ -109,7 +114,7 @@ module tmx_unpack_sva (
       // Zero A terms are loaded as zero, not held
       a_row_zero_loaded :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_dec_aload && row_mask[i] && int8_a |-> &row_slot_clear);
+          m_dec_aload && row_mask[i] |-> &row_slot_clear);
 
       a_row_group_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,6 +127,11 @@ module tmx_unpack_sva (
       a_col_zero_flags :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_dec_valid && col_mask[i] && int8_b |-> col_zero == col_byte_zero);
+
+      // Both signs of an FP8 zero are zero
+      a_col_fp8_zero_flags :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] && fp8_b |-> col_zero == col_fp8_zero);
     end
   endgenerate
 

@@ -1,3 +1,4 @@
 tmx_compress.v
+tmx_max.v
 tmx_lane.v
 tmx_array.v

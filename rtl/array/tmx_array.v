@@ -47,7 +47,7 @@ module tmx_array (
   output wire [COUNT_W-1:0] skip_count;
 
   // Step pipeline beside the lanes. Stage k holds the step that lane stage k
-  // works on: operands (0), tree (1), adder (2) and group sum (3).
+  // works on: operands (0), products (1), aligned rows (2) and group sum (3).
   reg [ARRAY_LAT-1:0] valid_reg;
   reg [TAG_W-1:0] tag_reg[0:ARRAY_LAT-1];
   reg [NLANE-1:0] live_reg[0:ARRAY_LAT-1];
@@ -65,8 +65,15 @@ module tmx_array (
 
   wire [LANES-1:0] row_mask = s_dec_tag[T_ROWM+:LANES];
   wire [LANES-1:0] col_mask = s_dec_tag[T_COLM+:LANES];
-  wire signed_a = (s_dec_tag[T_FMT_A+:FMT_W] == FMT_INT8);
-  wire signed_b = (s_dec_tag[T_FMT_B+:FMT_W] == FMT_INT8);
+  wire [FMT_W-1:0] fmt_a = s_dec_tag[T_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] fmt_b = s_dec_tag[T_FMT_B+:FMT_W];
+  wire signed_a = (fmt_a == FMT_INT8);
+  wire signed_b = (fmt_b == FMT_INT8);
+  wire float_a = (fmt_a == FMT_E4M3) || (fmt_a == FMT_E5M2) || (fmt_a == FMT_MXE4M3) ||
+      (fmt_a == FMT_MXE5M2);
+  wire float_b = (fmt_b == FMT_E4M3) || (fmt_b == FMT_E5M2) || (fmt_b == FMT_MXE4M3) ||
+      (fmt_b == FMT_MXE5M2);
+  wire float_step = float_a && float_b;
 
   wire [NLANE-1:0] live;
   wire [NLANE-1:0] skip;
@@ -87,17 +94,11 @@ module tmx_array (
             (b_group[DG_ZERO] && !a_group[DG_SPC]);
         wire active = s_dec_valid && row_mask[i] && col_mask[j];
         wire lane_clk;
-        wire [DEC_SLOTS-1:0] kill;
         wire [GS_LANE_W-1:0] lane_gs;
 
         assign skip[LANE]   = active && zero_group && !scale_nan;
         assign live[LANE]   = active && !(zero_group && !scale_nan);
         assign a_load[LANE] = live[LANE] && (s_dec_aload || a_pend_reg[LANE]);
-
-        for (k = 0; k < DEC_SLOTS; k = k + 1) begin : g_kill
-          assign kill[k] = s_dec_rows[DROW_W*i+DR_TERM+DEC_TERM_W*k+DT_ZERO] ||
-              s_dec_cols[DROW_W*j+DR_TERM+DEC_TERM_W*k+DT_ZERO];
-        end
 
         tmx_cg u_cg (
             .clk    (clk),
@@ -115,13 +116,17 @@ module tmx_array (
             .a_load    (a_load[LANE]),
             .b_load    (live[LANE]),
             .mult_load (valid_reg[0] && live_reg[0][LANE]),
-            .tree_load (valid_reg[1] && live_reg[1][LANE]),
+            .align_load(valid_reg[1] && live_reg[1][LANE]),
             .sum_load  (valid_reg[2] && live_reg[2][LANE]),
+            .s_float   (float_step),
             .s_signed_a(signed_a),
             .s_signed_b(signed_b),
             .s_a       (s_dec_rows[DROW_W*i+DR_SLOT+:DEC_SLOTS*DEC_SLOT_W]),
             .s_b       (s_dec_cols[DROW_W*j+DR_SLOT+:DEC_SLOTS*DEC_SLOT_W]),
-            .s_kill    (kill),
+            .s_a_terms (s_dec_rows[DROW_W*i+DR_TERM+:DEC_SLOTS*DEC_TERM_W]),
+            .s_b_terms (s_dec_cols[DROW_W*j+DR_TERM+:DEC_SLOTS*DEC_TERM_W]),
+            .s_a_scale (a_group[DG_SCALE+:E8M0_W]),
+            .s_b_scale (b_group[DG_SCALE+:E8M0_W]),
             .m_gs      (lane_gs)
         );
 

@@ -3,8 +3,9 @@
 // A decoded row holds one 32-byte line of A (or of B, as a column) in three
 // parts: the multiplier operand slots, the per-term flags and the per-group
 // flags. Slot s carries byte s of the line. INT8 slots are two's complement.
-// For FP8 a slot will carry the significand with its explicit leading one, for
-// FP4 the two 2-bit significands of bytes s in its two nibbles, and a 16-bit
+// FP8 slots carry the significand with its leading one at bit 3 (1.mmm for
+// E4M3, 1.mm0 for E5M2, subnormals normalized) and zeros above. FP4 will put
+// the two significands of byte s in the two nibbles of slot s, and a 16-bit
 // term t will own the quad of slots 4t to 4t+3.
 localparam integer DEC_SLOTS = 32;  // multipliers per lane
 localparam integer DEC_SLOT_W = 8;  // multiplier operand bits
@@ -20,9 +21,10 @@ localparam integer DR_TERM = DR_SLOT + DEC_SLOTS * DEC_SLOT_W;  // term t at DR_
 localparam integer DR_GRP = DR_TERM + DEC_TERMS * DEC_TERM_W;  // group g at DR_GRP + DEC_GRP_W * g
 localparam integer DROW_W = DR_GRP + DEC_GRP * DEC_GRP_W;
 
-// Term fields. The exponent is unbiased two's complement (0 for INT8). A term
-// with the zero flag set contributes nothing, whatever its slot, sign and
-// exponent hold, and terms a format does not use are flagged zero.
+// Term fields. The exponent is unbiased two's complement. INT8 terms carry
+// exponent 0 and sign 0, their sign being in the slot. A term with the zero
+// flag set contributes nothing, whatever its slot, sign and exponent hold,
+// and terms a format does not use are flagged zero.
 localparam integer DT_EXP = 0;
 localparam integer DEC_EXP_W = 9;
 localparam integer DT_SIGN = DT_EXP + DEC_EXP_W;
@@ -46,7 +48,11 @@ localparam integer LANE_SUM_W = 24;
 
 // Group sums leave the array with lane l = i * LANES + j, slot s at
 // m_gs_data[(l * GS_SLOTS + s) * GS_W +: GS_W]. A lane masked off by the step
-// tag, or skipped, delivers an exact zero in both slots.
+// tag, or skipped, delivers an exact zero in both slots. An INT8 sum has
+// exponent 0. A finite FP8 sum has exponent E - 14 plus both E8M0 scales less
+// 127 each, where E is the largest product exponent among terms with no zero
+// operand, and a group without such a term gives mantissa and exponent 0. A
+// special sum has mantissa and exponent 0.
 localparam integer GS_LANE_W = GS_SLOTS * GS_W;
 
 // Cycles from an array input step to its group sums. A lane's clock must be

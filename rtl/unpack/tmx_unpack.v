@@ -44,6 +44,8 @@ module tmx_unpack (
 
   wire [LANES-1:0] row_mask = s_line_tag[T_ROWM+:LANES];
   wire [LANES-1:0] col_mask = s_line_tag[T_COLM+:LANES];
+  wire [FMT_W-1:0] fmt_a = s_line_tag[T_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] fmt_b = s_line_tag[T_FMT_B+:FMT_W];
 
   // Step control
   always @(posedge clk) begin
@@ -79,6 +81,7 @@ module tmx_unpack (
           .LANES (LANES),
           .SPM_KB(SPM_KB)
       ) u_line (
+          .fmt (fmt_a),
           .line(s_line_a[LINE_W*i+:LINE_W]),
           .row (row_next)
       );
@@ -103,6 +106,7 @@ module tmx_unpack (
           .LANES (LANES),
           .SPM_KB(SPM_KB)
       ) u_line (
+          .fmt (fmt_b),
           .line(s_line_b[LINE_W*j+:LINE_W]),
           .row (col_next)
       );

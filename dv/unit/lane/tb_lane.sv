@@ -114,20 +114,26 @@ module tb_lane;
     for (gi = 0; gi < LANES; gi = gi + 1) begin : g_mon_row
       for (gj = 0; gj < LANES; gj = gj + 1) begin : g_mon_col
         localparam integer L = gi * LANES + gj;
-        wire [2*DEC_SLOTS*DEC_SLOT_W+DEC_SLOTS+1:0] operands = {
+        localparam integer OPERANDS_W = 2 * DEC_SLOTS * (DEC_SLOT_W + DEC_TERM_W) + 3;
+        localparam integer PIPELINE_W = DEC_SLOTS * (2 * DEC_SLOT_W + DEC_EXP_W + 4) + 9 * LANE_SUM_W;
+        wire [OPERANDS_W-1:0] operands = {
           u_array.g_row[gi].g_col[gj].u_lane.a_reg,
           u_array.g_row[gi].g_col[gj].u_lane.b_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.kill_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.a_terms_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.b_terms_reg,
           u_array.g_row[gi].g_col[gj].u_lane.signed_a_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.signed_b_reg
+          u_array.g_row[gi].g_col[gj].u_lane.signed_b_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.float_reg
         };
-        wire [11*LANE_SUM_W-1:0] pipeline = {
+        wire [PIPELINE_W-1:0] pipeline = {
+          u_array.g_row[gi].g_col[gj].u_lane.prod_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.prod_sign_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.prod_exp_reg,
           u_array.g_row[gi].g_col[gj].u_lane.mid_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.tree_reg,
           u_array.g_row[gi].g_col[gj].u_lane.sum_reg
         };
-        reg [2*DEC_SLOTS*DEC_SLOT_W+DEC_SLOTS+1:0] operands_last;
-        reg [11*LANE_SUM_W-1:0] pipeline_last;
+        reg [OPERANDS_W-1:0] operands_last;
+        reg [PIPELINE_W-1:0] pipeline_last;
 
         always @(negedge clk) begin
           if (watch[L]) begin
@@ -156,29 +162,138 @@ module tb_lane;
     int skips;
   endclass
 
-  // Reference model: the current sweep's A rows and plain signed dot products
+  // One FP8 operand read straight from the format definition: the value is
+  // sig * 2^scale, and log2 is the exponent of its leading one
+  typedef struct {
+    bit sign;
+    bit zero;
+    bit infinite;
+    bit nan;
+    longint sig;
+    int scale;
+    int log2;
+  } fp8_t;
+
+  function automatic fp8_t fp8_read(bit [7:0] value, bit e5m2);
+    fp8_t   x;
+    int     e;
+    longint m;
+    x.sign = value[7];
+    x.zero = value[6:0] == 0;
+    if (e5m2) begin
+      e = int'(value[6:2]);
+      m = longint'(value[1:0]);
+      x.infinite = (e == 31) && (m == 0);
+      x.nan = (e == 31) && (m != 0);
+      x.sig = (e == 0) ? m : 4 + m;
+      x.scale = (e == 0) ? -14 - 2 : e - 15 - 2;
+    end else begin
+      e = int'(value[6:3]);
+      m = longint'(value[2:0]);
+      x.infinite = 0;
+      x.nan = value[6:0] == 7'h7F;
+      x.sig = (e == 0) ? m : 8 + m;
+      x.scale = (e == 0) ? -6 - 3 : e - 7 - 3;
+    end
+    x.log2 = x.scale;
+    for (longint v = x.sig; v > 1; v = v >> 1) x.log2++;
+    return x;
+  endfunction
+
+  function automatic bit is_fp8(bit [FMT_W-1:0] fmt);
+    return fmt == FMT_E4M3 || fmt == FMT_E5M2;
+  endfunction
+
+  // Reference model: the current sweep's A rows, plain signed dot products
+  // for INT8, and for FP8 the group sum of the numerical specification (exact
+  // products truncated to the 16-bit window whose top bit weighs 2^(E+1))
   class lane_model;
     bit [7:0] a_rows[LANES][TERMS];
 
+    function bit [GS_W-1:0] group_sum(bit [7:0] a[TERMS], bit [7:0] b[TERMS], bit [FMT_W-1:0] fmt_a,
+                                      bit [FMT_W-1:0] fmt_b);
+      bit [GS_W-1:0] gs = '0;
+      longint sum = 0;
+      if (!is_fp8(fmt_a)) begin
+        for (int t = 0; t < TERMS; t++) sum += longint'($signed(a[t])) * longint'($signed(b[t]));
+        gs[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
+      end else begin
+        fp8_t x[TERMS];
+        fp8_t y[TERMS];
+        bit nan = 0;
+        bit pos_inf = 0;
+        bit neg_inf = 0;
+        bit live = 0;
+        int top = 0;
+        int low;
+        for (int t = 0; t < TERMS; t++) begin
+          x[t] = fp8_read(a[t], fmt_a == FMT_E5M2);
+          y[t] = fp8_read(b[t], fmt_b == FMT_E5M2);
+          if (x[t].nan || y[t].nan || (x[t].infinite && y[t].zero) || (x[t].zero && y[t].infinite))
+            nan = 1;
+          else if (x[t].infinite || y[t].infinite) begin
+            if (x[t].sign ^ y[t].sign) neg_inf = 1;
+            else pos_inf = 1;
+          end
+          if (!x[t].zero && !y[t].zero) begin
+            if (!live || x[t].log2 + y[t].log2 > top) top = x[t].log2 + y[t].log2;
+            live = 1;
+          end
+        end
+        if (nan || (pos_inf && neg_inf)) gs[GS_SPC+:GS_SPC_W] = SPC_NAN;
+        else if (pos_inf) gs[GS_SPC+:GS_SPC_W] = SPC_PINF;
+        else if (neg_inf) gs[GS_SPC+:GS_SPC_W] = SPC_NINF;
+        else if (live) begin
+          low = top - 14;
+          for (int t = 0; t < TERMS; t++) begin
+            longint magnitude;
+            int shift;
+            if (x[t].zero || y[t].zero) continue;
+            shift = x[t].scale + y[t].scale - low;
+            magnitude = x[t].sig * y[t].sig;
+            magnitude = (shift >= 0) ? magnitude << shift : magnitude >> -shift;
+            sum += (x[t].sign ^ y[t].sign) ? -magnitude : magnitude;
+          end
+          gs[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
+          gs[GS_EXP+:GS_EXP_W]   = GS_EXP_W'(low);
+        end
+      end
+      return gs;
+    endfunction
+
+    // All-zero group, and a group holding an infinity or NaN
+    function void group_flags(bit [7:0] v[TERMS], bit [FMT_W-1:0] fmt, output bit zero,
+                              output bit special);
+      zero = 1;
+      special = 0;
+      for (int t = 0; t < TERMS; t++) begin
+        if (is_fp8(fmt)) begin
+          fp8_t x = fp8_read(v[t], fmt == FMT_E5M2);
+          if (!x.zero) zero = 0;
+          if (x.infinite || x.nan) special = 1;
+        end else if (v[t] != 0) zero = 0;
+      end
+    endfunction
+
     function lane_expect apply(lane_step step);
       lane_expect e = new;
+      bit [FMT_W-1:0] fmt_a = step.tag[T_FMT_A+:FMT_W];
+      bit [FMT_W-1:0] fmt_b = step.tag[T_FMT_B+:FMT_W];
       e.tag   = step.tag;
       e.data  = '0;
       e.skips = 0;
       if (step.aload) a_rows = step.a;
       for (int i = 0; i < LANES; i++) begin
         for (int j = 0; j < LANES; j++) begin
-          longint sum = 0;
-          bit a_zero = 1;
-          bit b_zero = 1;
+          bit a_zero;
+          bit a_special;
+          bit b_zero;
+          bit b_special;
           if (!(step.tag[T_ROWM+i] && step.tag[T_COLM+j])) continue;
-          for (int t = 0; t < TERMS; t++) begin
-            sum += longint'($signed(a_rows[i][t])) * longint'($signed(step.b[j][t]));
-            if (a_rows[i][t] != 0) a_zero = 0;
-            if (step.b[j][t] != 0) b_zero = 0;
-          end
-          if (a_zero || b_zero) e.skips++;
-          e.data[GS_LANE_W*(i*LANES+j)+GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
+          group_flags(a_rows[i], fmt_a, a_zero, a_special);
+          group_flags(step.b[j], fmt_b, b_zero, b_special);
+          if ((a_zero && !b_special) || (b_zero && !a_special)) e.skips++;
+          e.data[GS_LANE_W*(i*LANES+j)+:GS_W] = group_sum(a_rows[i], step.b[j], fmt_a, fmt_b);
         end
       end
       return e;
@@ -192,6 +307,10 @@ module tb_lane;
   int checked;
   int sb_errors = 0;
   int sb_checked = 0;
+  int sb_special = 0;
+  int sb_nonzero = 0;
+  int sb_special_start;
+  int sb_nonzero_start;
   int sb_errors_start;
   int sb_checked_start;
   int passed;
@@ -205,24 +324,84 @@ module tb_lane;
   localparam integer FILL_EXTREME = 2;
   localparam integer FILL_MIN = 3;
   localparam integer FILL_ZERO = 4;
+  localparam integer FILL_WIDE = 5;
+  localparam integer FILL_SPECIAL = 6;
+  localparam integer FILL_LARGE = 7;
+  localparam integer FILL_TINY = 8;
 
-  function automatic bit [7:0] fill_byte(int fill);
+  function automatic bit fp8_finite(bit [7:0] v, bit e5m2);
+    return e5m2 ? v[6:2] != 5'h1F : v[6:0] != 7'h7F;
+  endfunction
+
+  // FP8 zeros come with either sign
+  function automatic bit [7:0] zero_byte(bit [FMT_W-1:0] fmt);
+    return is_fp8(fmt) ? {1'($urandom), 7'h00} : 8'h00;
+  endfunction
+
+  function automatic bit [7:0] finite_byte(bit [FMT_W-1:0] fmt);
+    bit [7:0] v = 8'($urandom);
+    if (is_fp8(fmt)) while (!fp8_finite(v, fmt == FMT_E5M2)) v = 8'($urandom);
+    return v;
+  endfunction
+
+  function automatic bit [7:0] large_byte(bit [FMT_W-1:0] fmt);
+    if (fmt == FMT_E5M2) return {1'($urandom), 5'($urandom_range(30, 25)), 2'($urandom)};
+    if (fmt == FMT_E4M3) return {1'($urandom), 4'($urandom_range(15, 12)), 3'($urandom_range(6))};
+    return 8'($urandom);
+  endfunction
+
+  function automatic bit [7:0] tiny_byte(bit [FMT_W-1:0] fmt);
+    if (fmt == FMT_E5M2) return {1'($urandom), 5'h00, 2'($urandom_range(3, 1))};
+    if (fmt == FMT_E4M3) return {1'($urandom), 4'h0, 3'($urandom_range(7, 1))};
+    return 8'($urandom_range(3, 1));
+  endfunction
+
+  // Infinity (most of the time) or NaN, E4M3 having only NaN
+  function automatic bit [7:0] special_byte(bit [FMT_W-1:0] fmt);
+    if (fmt == FMT_E5M2) begin
+      if ($urandom_range(4) != 0) return {1'($urandom), 7'h7C};
+      return {1'($urandom), 5'h1F, 2'($urandom_range(3, 1))};
+    end
+    return {1'($urandom), 7'h7F};
+  endfunction
+
+  // Puts one or two infinities or NaNs into a row, with probability pct
+  function automatic void add_specials(ref bit [7:0] v[TERMS], input bit [FMT_W-1:0] fmt,
+                                       input int pct);
+    if ($urandom_range(99) >= pct) return;
+    v[$urandom_range(TERMS-1)] = special_byte(fmt);
+    if ($urandom_range(1) == 0) v[$urandom_range(TERMS-1)] = special_byte(fmt);
+  endfunction
+
+  function automatic bit [7:0] fill_byte(int fill, bit [FMT_W-1:0] fmt);
+    bit fp = is_fp8(fmt);
+    bit e5m2 = fmt == FMT_E5M2;
     case (fill)
-      FILL_DENSE: return 8'($urandom);
-      FILL_SPARSE: return ($urandom_range(99) < 60) ? 8'h00 : 8'($urandom);
+      FILL_DENSE: return finite_byte(fmt);
+      FILL_SPARSE: return ($urandom_range(99) < 60) ? zero_byte(fmt) : finite_byte(fmt);
       FILL_EXTREME: begin
         case ($urandom_range(
             4
         ))
-          0: return 8'h80;
-          1: return 8'h7F;
-          2: return 8'hFF;
-          3: return 8'h01;
-          default: return 8'h00;
+          0: return fp ? (e5m2 ? 8'hFB : 8'hFE) : 8'h80;
+          1: return fp ? (e5m2 ? 8'h7B : 8'h7E) : 8'h7F;
+          2: return fp ? {1'($urandom), 7'h01} : 8'hFF;
+          3: return fp ? (e5m2 ? 8'h3C : 8'h38) : 8'h01;
+          default: return zero_byte(fmt);
         endcase
       end
-      FILL_MIN: return 8'h80;
-      default: return 8'h00;
+      FILL_MIN: return fp ? (e5m2 ? 8'hFB : 8'hFE) : 8'h80;
+      FILL_WIDE: return ($urandom_range(1) == 0) ? large_byte(fmt) : tiny_byte(fmt);
+      FILL_SPECIAL: begin
+        if ($urandom_range(149) == 0) begin
+          if (e5m2) return {1'($urandom), 5'h1F, 2'($urandom)};
+          return {1'($urandom), 7'h7F};
+        end
+        return ($urandom_range(3) == 0) ? zero_byte(fmt) : finite_byte(fmt);
+      end
+      FILL_LARGE: return large_byte(fmt);
+      FILL_TINY: return tiny_byte(fmt);
+      default: return zero_byte(fmt);
     endcase
   endfunction
 
@@ -237,6 +416,9 @@ module tb_lane;
   bit [LANES-1:0] fixed_col_mask;
   bit [LANES-1:0] zero_a_rows;
   bit hold_b_large;
+  bit fp8_mode;
+  bit cancel_pairs;
+  int special_pct;
 
   task automatic drive_idle();
     line_valid = 0;
@@ -279,16 +461,31 @@ module tb_lane;
     end
   endtask
 
-  // One tj sweep of SWEEP steps with the current shape
+  // One tj sweep of SWEEP steps with the current shape. In FP8 each operand
+  // takes E4M3 or E5M2 at random for the sweep. With cancel_pairs, terms 0
+  // and 1 of every lane are large and cancel exactly, and the other terms,
+  // mostly truncated in part, decide the sign.
   task automatic sweep();
     lane_step step;
     bit [LANES-1:0] row_mask = random_masks ? LANES'($urandom) : fixed_row_mask;
     bit [7:0] a_keep[LANES][TERMS];
     bit [7:0] b_last[LANES][TERMS];
     bit [TAG_W-1:0] tag_bits = TAG_W'({$urandom, $urandom, $urandom});
+    bit [FMT_W-1:0] fmt_a = FMT_INT8;
+    bit [FMT_W-1:0] fmt_b = FMT_INT8;
+    if (fp8_mode) begin
+      fmt_a = ($urandom_range(1) == 0) ? FMT_E4M3 : FMT_E5M2;
+      fmt_b = ($urandom_range(1) == 0) ? FMT_E4M3 : FMT_E5M2;
+    end
     for (int i = 0; i < LANES; i++) begin
       bit zero_row = zero_a_rows[i] || ($urandom_range(99) < zero_a_rows_pct);
-      for (int t = 0; t < TERMS; t++) a_keep[i][t] = zero_row ? 8'h00 : fill_byte(a_fill);
+      for (int t = 0; t < TERMS; t++) begin
+        if (zero_row) a_keep[i][t] = zero_byte(fmt_a);
+        else if (cancel_pairs && t < 2) a_keep[i][t] = (t == 0) ? large_byte(fmt_a) : a_keep[i][0];
+        else if (cancel_pairs) a_keep[i][t] = finite_byte(fmt_a);
+        else a_keep[i][t] = fill_byte(a_fill, fmt_a);
+      end
+      if (fp8_mode && !zero_row) add_specials(a_keep[i], fmt_a, special_pct);
     end
     for (int n = 0; n < SWEEP; n++) begin
       step = new;
@@ -296,18 +493,22 @@ module tb_lane;
       step.a = a_keep;
       step.tag = tag_bits;
       step.tag[T_TJ+:SUB_W] = SUB_W'(n);
-      step.tag[T_FMT_A+:FMT_W] = FMT_INT8;
-      step.tag[T_FMT_B+:FMT_W] = FMT_INT8;
+      step.tag[T_FMT_A+:FMT_W] = fmt_a;
+      step.tag[T_FMT_B+:FMT_W] = fmt_b;
       step.tag[T_ROWM+:LANES] = row_mask;
       step.tag[T_COLM+:LANES] = random_masks ? LANES'($urandom) : fixed_col_mask;
       for (int j = 0; j < LANES; j++) begin
         bit zero_col = $urandom_range(99) < zero_b_cols_pct;
         for (int t = 0; t < TERMS; t++) begin
-          if (zero_col) step.b[j][t] = 8'h00;
+          if (zero_col) step.b[j][t] = zero_byte(fmt_b);
           else if (hold_b_large && n[0]) step.b[j][t] = (b_last[j][t] != 0 && t[0]) ? 8'h00 : 8'h80;
           else if (hold_b_large) step.b[j][t] = 8'h80;
-          else step.b[j][t] = fill_byte(b_fill);
+          else if (cancel_pairs && t == 0) step.b[j][t] = large_byte(fmt_b);
+          else if (cancel_pairs && t == 1) step.b[j][t] = step.b[j][0] ^ 8'h80;
+          else if (cancel_pairs) step.b[j][t] = finite_byte(fmt_b);
+          else step.b[j][t] = fill_byte(b_fill, fmt_b);
         end
+        if (fp8_mode && !zero_col) add_specials(step.b[j], fmt_b, special_pct);
       end
       b_last = step.b;
       if (bubble_pct != 0) begin
@@ -328,6 +529,9 @@ module tb_lane;
     fixed_col_mask = '1;
     zero_a_rows = '0;
     hold_b_large = 0;
+    fp8_mode = 0;
+    cancel_pairs = 0;
+    special_pct = 0;
     enable_all = 0;
   endtask
 
@@ -350,7 +554,8 @@ module tb_lane;
     checked += sb_checked - sb_checked_start;
     if (errors == 0 && checked != 0) begin
       passed++;
-      $display("PASS %s (%0d results checked)", name, checked);
+      $display("PASS %s (%0d results checked, %0d lane sums non-zero, %0d special)", name, checked,
+               sb_nonzero - sb_nonzero_start, sb_special - sb_special_start);
     end else begin
       failed++;
       $display("FAIL %s (%0d errors, %0d results checked)", name, errors, checked);
@@ -363,6 +568,8 @@ module tb_lane;
     checked = 0;
     sb_errors_start = sb_errors;
     sb_checked_start = sb_checked;
+    sb_special_start = sb_special;
+    sb_nonzero_start = sb_nonzero;
   endtask
 
   // Scoreboard
@@ -377,6 +584,10 @@ module tb_lane;
         if (gs_tag !== e.tag) begin
           sb_errors++;
           if (sb_errors <= 10) $display("cycle %0d: tag %h, want %h", cycle, gs_tag, e.tag);
+        end
+        for (int l = 0; l < NLANE; l++) begin
+          if (e.data[GS_LANE_W*l+GS_SPC+:GS_SPC_W] != SPC_FINITE) sb_special++;
+          else if (e.data[GS_LANE_W*l+GS_MANT+:GS_MANT_W] != 0) sb_nonzero++;
         end
         for (int l = 0; l < NLANE; l++) begin
           if (gs_data[GS_LANE_W*l+:GS_LANE_W] !== e.data[GS_LANE_W*l+:GS_LANE_W]) begin
@@ -479,6 +690,11 @@ module tb_lane;
     DO_ZERO_A_ROWS,
     DO_HOLD_B_LARGE,
     DO_ENABLE_ALL,
+    DO_FP8,
+    DO_CANCEL,
+    DO_TOGGLE_MARK,
+    DO_TOGGLE_RATIO,
+    DO_SPECIAL_PCT,
     DO_SWEEPS,
     DO_BUBBLES,
     DO_WATCH,
@@ -509,6 +725,8 @@ module tb_lane;
   localparam integer ALL = (1 << LANES) - 1;
   localparam integer WATCH_MASKED = 1;
   localparam integer WATCH_ROWS01 = 2;
+  localparam integer WATCH_ALL = 3;
+  longint dense_toggles;
 
   function automatic void build_plan();
     // Dense random, back to back
@@ -603,6 +821,87 @@ module tb_lane;
     add(DO_SWEEPS, 2);
     add(DO_FINISH, 0, "flush_and_reset");
 
+    // Zero skipping: half of the A groups zero against a dense run of the
+    // same length, every lane watched
+    add(DO_DEFAULTS);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_WATCH, WATCH_ALL);
+    add(DO_SWEEPS, 4);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_TOGGLE_MARK);
+    add(DO_ZERO_A_ROWS, 32'h5555_5555 & ALL);
+    add(DO_SWEEPS, 4);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_TOGGLE_RATIO);
+    add(DO_FINISH, 0, "zero_skip_toggles");
+
+    // FP8, E4M3 and E5M2 in any pairing: dense finite values
+    add(DO_DEFAULTS);
+    add(DO_FP8, 1);
+    add(DO_SWEEPS, 6);
+    add(DO_FINISH, 0, "fp8_dense");
+
+    // FP8 subnormals grouped with large operands, and the extremes
+    add(DO_DEFAULTS);
+    add(DO_FP8, 1);
+    add(DO_A_FILL, FILL_WIDE);
+    add(DO_B_FILL, FILL_WIDE);
+    add(DO_SWEEPS, 4);
+    add(DO_A_FILL, FILL_EXTREME);
+    add(DO_B_FILL, FILL_EXTREME);
+    add(DO_SWEEPS, 2);
+    add(DO_A_FILL, FILL_MIN);
+    add(DO_B_FILL, FILL_MIN);
+    add(DO_SWEEPS, 1);
+    add(DO_A_FILL, FILL_LARGE);
+    add(DO_B_FILL, FILL_TINY);
+    add(DO_SWEEPS, 1);
+    add(DO_FINISH, 0, "fp8_wide_range");
+
+    // Near-total cancellation, where truncated bits decide the sign
+    add(DO_DEFAULTS);
+    add(DO_FP8, 1);
+    add(DO_CANCEL, 1);
+    add(DO_SWEEPS, 4);
+    add(DO_FINISH, 0, "fp8_cancellation");
+
+    // Sparse zeros and all-zero groups, with masks and bubbles
+    add(DO_DEFAULTS);
+    add(DO_FP8, 1);
+    add(DO_A_FILL, FILL_SPARSE);
+    add(DO_B_FILL, FILL_SPARSE);
+    add(DO_ZERO_ROWS_PCT, 30);
+    add(DO_ZERO_COLS_PCT, 30);
+    add(DO_SWEEPS, 3);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_BUBBLE_PCT, 30);
+    add(DO_SWEEPS, 3);
+    add(DO_FINISH, 0, "fp8_sparse_zero_groups");
+
+    // Infinities, NaNs and zeros side by side, including infinity times zero
+    // and zero groups facing special groups, which must not skip
+    add(DO_DEFAULTS);
+    add(DO_FP8, 1);
+    add(DO_A_FILL, FILL_SPECIAL);
+    add(DO_B_FILL, FILL_SPECIAL);
+    add(DO_SPECIAL_PCT, 30);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_ZERO_COLS_PCT, 20);
+    add(DO_SWEEPS, 12);
+    add(DO_FINISH, 0, "fp8_specials");
+
+    // INT8 and FP8 sweeps back to back with no gap
+    add(DO_DEFAULTS);
+    add(DO_SWEEPS, 1);
+    add(DO_FP8, 1);
+    add(DO_SWEEPS, 1);
+    add(DO_FP8, 0);
+    add(DO_SWEEPS, 1);
+    add(DO_FP8, 1);
+    add(DO_SWEEPS, 1);
+    add(DO_FINISH, 0, "format_switch");
+
     // Single lanes of 32, 4 and 2 multipliers
     add(DO_SINGLE_LANES);
     add(DO_FINISH, 0, "single_lane");
@@ -629,12 +928,27 @@ module tb_lane;
     end
   endtask
 
+  // Lane register toggles with half of the A groups zero, against the same
+  // number of dense steps just before
+  task automatic toggle_ratio();
+    longint half_toggles = 0;
+    for (int l = 0; l < NLANE; l++) half_toggles += toggles[l] - toggles_start[l];
+    set_watch(0);
+    $display("lane register toggles: dense %0d, half of A groups zero %0d (%0d%%)", dense_toggles,
+             half_toggles, (dense_toggles == 0) ? 0 : half_toggles * 100 / dense_toggles);
+    if (dense_toggles == 0 || half_toggles * 100 > dense_toggles * 60) begin
+      errors++;
+      $display("zero skipping must keep lane register toggles within 60%% of the dense run");
+    end
+  endtask
+
   task automatic set_watch(int preset);
     toggles_start = toggles;
     for (int l = 0; l < NLANE; l++) begin
       case (preset)
         WATCH_MASKED: watch[l] = (l / LANES == LANES - 1) || (l % LANES == 0);
         WATCH_ROWS01: watch[l] = l < 2 * LANES;
+        WATCH_ALL: watch[l] = 1'b1;
         default: watch[l] = 1'b0;
       endcase
     end
@@ -685,6 +999,15 @@ module tb_lane;
         DO_ZERO_A_ROWS: zero_a_rows = LANES'(plan[p].arg);
         DO_HOLD_B_LARGE: hold_b_large = plan[p].arg != 0;
         DO_ENABLE_ALL: enable_all = plan[p].arg != 0;
+        DO_FP8: fp8_mode = plan[p].arg != 0;
+        DO_CANCEL: cancel_pairs = plan[p].arg != 0;
+        DO_TOGGLE_MARK: begin
+          dense_toggles = 0;
+          for (int l = 0; l < NLANE; l++) dense_toggles += toggles[l] - toggles_start[l];
+          set_watch(WATCH_ALL);
+        end
+        DO_TOGGLE_RATIO: toggle_ratio();
+        DO_SPECIAL_PCT: special_pct = plan[p].arg;
         DO_SWEEPS: repeat (plan[p].arg) sweep();
         DO_BUBBLES: bubbles(plan[p].arg);
         DO_WATCH: set_watch(plan[p].arg);

@@ -19,13 +19,14 @@ module tb_solo_lane #(
   reg a_load;
   reg b_load;
   reg mult_load;
-  reg tree_load;
+  reg align_load;
   reg sum_load;
   reg signed_a;
   reg signed_b;
   reg [OP_W-1:0] a;
   reg [OP_W-1:0] b;
-  reg [MULTS-1:0] kill;
+  reg [MULTS*DEC_TERM_W-1:0] a_terms;
+  reg [MULTS*DEC_TERM_W-1:0] b_terms;
   wire [GS_LANE_W-1:0] gs;
 
   tmx_lane #(
@@ -37,13 +38,17 @@ module tb_solo_lane #(
       .a_load    (a_load),
       .b_load    (b_load),
       .mult_load (mult_load),
-      .tree_load (tree_load),
+      .align_load(align_load),
       .sum_load  (sum_load),
+      .s_float   (1'b0),
       .s_signed_a(signed_a),
       .s_signed_b(signed_b),
       .s_a       (a),
       .s_b       (b),
-      .s_kill    (kill),
+      .s_a_terms (a_terms),
+      .s_b_terms (b_terms),
+      .s_a_scale (E8M0_ONE),
+      .s_b_scale (E8M0_ONE),
       .m_gs      (gs)
   );
 
@@ -53,10 +58,20 @@ module tb_solo_lane #(
     return longint'(value);
   endfunction
 
+  // Integer terms: exponent 0, no specials, random sign bit that integer
+  // products must ignore
+  function automatic bit [DEC_TERM_W-1:0] term_flags(input bit zero);
+    bit [DEC_TERM_W-1:0] flags = '0;
+    flags[DT_SIGN] = 1'($urandom);
+    flags[DT_ZERO] = zero;
+    return flags;
+  endfunction
+
   // Expected sums in flight, index 0 is the step in the operand registers
   longint expect_pipe[4];
   bit valid_pipe[4];
   bit [7:0] held_a[MULTS];
+  bit held_a_zero[MULTS];
   bit held_signed_a;
   bit a_loaded;
 
@@ -67,13 +82,14 @@ module tb_solo_lane #(
     a_load = 0;
     b_load = 0;
     mult_load = 0;
-    tree_load = 0;
+    align_load = 0;
     sum_load = 0;
     signed_a = 1;
     signed_b = 1;
     a = '0;
     b = '0;
-    kill = '0;
+    a_terms = '0;
+    b_terms = '0;
     a_loaded = 0;
     foreach (valid_pipe[s]) valid_pipe[s] = 0;
     wait (start);
@@ -104,7 +120,7 @@ module tb_solo_lane #(
 
       // Next step or a bubble
       mult_load = valid_pipe[1];
-      tree_load = valid_pipe[2];
+      align_load = valid_pipe[2];
       sum_load = valid_pipe[3];
       valid_pipe[0] = 0;
       a_load = 0;
@@ -122,23 +138,29 @@ module tb_solo_lane #(
           signed_a = held_signed_a;
           for (int m = 0; m < MULTS; m++) begin
             held_a[m] = ($urandom_range(9) == 0) ? 8'h80 : 8'($urandom);
+            held_a_zero[m] = $urandom_range(4) == 0;
             a[DEC_SLOT_W*m+:DEC_SLOT_W] = held_a[m];
+            a_terms[DEC_TERM_W*m+:DEC_TERM_W] = term_flags(held_a_zero[m]);
           end
         end else begin
           a = {OP_W{1'b1}} ^ a;
+          a_terms = ~a_terms;
           signed_a = !held_signed_a;
         end
         for (int m = 0; m < MULTS; m++) begin
           automatic bit [7:0] value = ($urandom_range(9) == 0) ? 8'h80 : 8'($urandom);
+          automatic bit b_zero = $urandom_range(4) == 0;
           b[DEC_SLOT_W*m+:DEC_SLOT_W] = value;
-          kill[m] = $urandom_range(3) == 0;
-          if (!kill[m]) sum += operand(held_a[m], held_signed_a) * operand(value, sb);
+          b_terms[DEC_TERM_W*m+:DEC_TERM_W] = term_flags(b_zero);
+          if (!held_a_zero[m] && !b_zero)
+            sum += operand(held_a[m], held_signed_a) * operand(value, sb);
         end
         expect_pipe[0] = sum;
       end else begin
         a = OP_W'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
         b = ~a;
-        kill = MULTS'($urandom);
+        a_terms = ~a_terms;
+        b_terms = ~b_terms;
       end
     end
     done = 1;
