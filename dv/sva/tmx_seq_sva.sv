@@ -242,8 +242,17 @@ module tmx_seq_sva #(
                     !(ld_tile_b && (ld_half == load_half)) &&
                     (a_sent_sh[load_half] || (ld_tile_a && (ld_half == load_half)))));
 
+  // Drain slots. The walker's busy bits run one step ahead of the shadow.
+  wire [SUB-1:0] final_slot = (m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0;
+
+  a_drain_busy_matches :
+  assert property (@(posedge clk) !live || (u_step.busy_reg == (drain_busy_sh | final_slot)));
+
+  a_final_slot_free :
+  assert property (@(posedge clk) !live || !(m_step_valid && step_final) || !drain_busy_sh[step_tj]);
+
   // The checks below are simulated but not part of the induction proof, which
-  // would need further invariants on the step walker's chunk registers
+  // would need further invariants on the step walker's chunk and gap registers
 `ifndef TMX_SEQ_KEY_ONLY
 
   // Accumulator spacing
@@ -269,15 +278,12 @@ module tmx_seq_sva #(
                      (hist_entry[d] != {step_ti, step_tj}));
   end
 
-  // Drain slots and parameters
+  // Parameters
   a_prm_busy_matches :
   assert property (@(posedge clk) !live || ((prm_busy_sh & ~prm_busy_reg) == 2'b00));
 
   a_prm_done_matches :
   assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
-
-  a_final_slot_free :
-  assert property (@(posedge clk) !live || !(m_step_valid && step_final) || !drain_busy_sh[step_tj]);
 
   a_step_parameters :
   assert property (@(posedge clk) !live || !m_step_valid ||
