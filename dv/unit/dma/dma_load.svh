@@ -322,11 +322,11 @@ class dma_load;
         fail($sformatf("parameter record for idle parity %0d", vif.prm_par));
       end else begin
         bit [127:0] want = expected_record(load, load.records);
-        if (int'(vif.prm_col) != load.records)
-          fail($sformatf("parameter column %0d, expected %0d", vif.prm_col, load.records));
+        int column = int'(vif.prm_col) & ((1 << blk_w) - 1);
+        if (column != load.records)
+          fail($sformatf("parameter column %0d, expected %0d", column, load.records));
         if (vif.prm_data != want)
-          fail($sformatf(
-               "parameter column %0d: got %h, expected %h", vif.prm_col, vif.prm_data, want));
+          fail($sformatf("parameter column %0d: got %h, expected %h", column, vif.prm_data, want));
         load.records++;
       end
     end

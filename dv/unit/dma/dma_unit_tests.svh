@@ -3,6 +3,8 @@
 class unit_tests extends store_tests;
   dma_load load;
   int chunk;
+  int blk = 128;
+  int chunk_bytes = 256;
 
   function new(virtual tb_dma_if vif, dma_mem mem, dma_store store, dma_load load);
     super.new(vif, mem, store);
@@ -11,8 +13,8 @@ class unit_tests extends store_tests;
 
   // A tile of up to 128 rows of up to 256 bytes, in its own region
   function void random_tile(int seq, int kind, bit half);
-    int bytes = $urandom_range(256, 1);
-    int rows = $urandom_range(128, 1);
+    int bytes = $urandom_range(chunk_bytes, 1);
+    int rows = $urandom_range(blk, 1);
     int unsigned stride;
     addr_t address = region_base();
     case ($urandom_range(
@@ -28,7 +30,7 @@ class unit_tests extends store_tests;
   endfunction
 
   function void random_params(int seq, bit parity);
-    int columns = $urandom_range(128, 1);
+    int columns = $urandom_range(blk, 1);
     addr_t address = region_base() + 16 * $urandom_range(255);
     void'(load.add_load(seq, 2, parity, address, 1, 16 * columns, 16 * columns));
   endfunction
@@ -58,11 +60,11 @@ class unit_tests extends store_tests;
   // Rows at most 64 bytes apart, read as their covering span
   task test_span();
     for (int j = 0; j < 4; j++) begin
-      void'(load.add_load(j, 0, chunk[0], region_base() + 5, 128, 16, 32));
-      void'(load.add_load(j, 1, chunk[0], region_base() + 40, 64, 40, 100));
+      void'(load.add_load(j, 0, chunk[0], region_base() + 5, blk, 16, 32));
+      void'(load.add_load(j, 1, chunk[0], region_base() + 40, blk / 2, 40, 100));
       chunk++;
-      void'(load.add_load(j, 0, chunk[0], region_base() + 4096 - 300, 100, 17, 33));
-      void'(load.add_load(j, 1, chunk[0], region_base(), 128, 256, 256));
+      void'(load.add_load(j, 0, chunk[0], region_base() + 4096 - 300, blk - 3, 17, 33));
+      void'(load.add_load(j, 1, chunk[0], region_base(), blk, chunk_bytes, chunk_bytes));
       chunk++;
     end
     wait_done("span");

@@ -20,11 +20,12 @@ TESTS := \
 	wr:wr_abort_wstall:1 wr:wr_abort_wstall:2 wr:wr_reset:1 wr:wr_rate:1 \
 	unit:un_mixed:1 unit:un_mixed:2 unit:un_mixed:3 unit:un_span:1 \
 	unit:un_rd_slverr:1 unit:un_rd_decerr:2 unit:un_abort:1 unit:un_reset:1 \
-	unit:wr_directed:1 unit:wr_random:5 unit:wr_slverr_wstall:3 unit:wr_abort:3 unit:wr_rate:1
+	unit:wr_directed:1 unit:wr_random:5 unit:wr_slverr_wstall:3 unit:wr_abort:3 unit:wr_rate:1 \
+	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6
 
 .PHONY: run
 
-run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb
+run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
 	@pass=0; fail=0; \
 	for t in $(TESTS); do \
 	  bench=$${t%%:*}; rest=$${t#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
@@ -47,3 +48,10 @@ $(OUT)/unit/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
 	$(VERILATOR) $(VFLAGS) --top-module tb_dma --Mdir $(OUT)/unit -o Vtb dv/unit/dma/tb_dma.vlt \
 	  -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma.sv \
 	  > $(OUT)/unit/build.log 2>&1 || (tail -30 $(OUT)/unit/build.log; exit 1)
+
+# Same bench in the layout build
+$(OUT)/layout/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
+	@mkdir -p $(OUT)/layout
+	$(VERILATOR) $(VFLAGS) --top-module tb_dma -GLANES=2 -GSPM_KB=16 --Mdir $(OUT)/layout -o Vtb \
+	  dv/unit/dma/tb_dma.vlt -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv \
+	  dv/unit/dma/tb_dma.sv > $(OUT)/layout/build.log 2>&1 || (tail -30 $(OUT)/layout/build.log; exit 1)

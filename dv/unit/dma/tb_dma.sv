@@ -5,23 +5,16 @@
 `include "dma_tests.svh"
 `include "dma_unit_tests.svh"
 
-module tb_dma;
-  localparam integer LANES = 8;
-  localparam integer SPM_KB = 128;
+module tb_dma #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+);
   `include "tmx_defs.vh"
 
   logic clk = 0;
   always #1.25 clk = ~clk;
 
-  tb_dma_if #(
-      .SCMD_W (SCMD_W),
-      .LCMD_W (LCMD_W),
-      .BLK_W  (BLK_W),
-      .SLICE_W(SLICE_W),
-      .PARAM_W(PARAM_W)
-  ) bus (
-      .clk(clk)
-  );
+  tb_dma_if bus (.clk(clk));
 
   tmx_dma #(
       .LANES (LANES),
@@ -82,12 +75,12 @@ module tb_dma;
       .m_spw_ready     (bus.spw_ready),
       .m_spw_half      (bus.spw_half),
       .m_spw_opb       (bus.spw_opb),
-      .m_spw_row       (bus.spw_row),
-      .m_spw_slice     (bus.spw_slice),
+      .m_spw_row       (bus.spw_row[2*BLK_W-1:0]),
+      .m_spw_slice     (bus.spw_slice[2*SLICE_W-1:0]),
       .m_spw_data      (bus.spw_data),
       .m_prm_valid     (bus.prm_valid),
       .m_prm_par       (bus.prm_par),
-      .m_prm_col       (bus.prm_col),
+      .m_prm_col       (bus.prm_col[BLK_W-1:0]),
       .m_prm_data      (bus.prm_data),
       .s_st_valid      (bus.st_valid),
       .s_st_ready      (bus.st_ready),
@@ -124,6 +117,8 @@ module tb_dma;
     store.load = load;
     load.trace = $test$plusargs("trace");
     tests = new(bus, mem, store, load);
+    tests.blk = BLK;
+    tests.chunk_bytes = CHUNK_BYTES;
     fork
       mem.run();
       store.run();

@@ -12,15 +12,7 @@ module tb_dma_wr;
   logic clk = 0;
   always #1.25 clk = ~clk;
 
-  tb_dma_if #(
-      .SCMD_W (SCMD_W),
-      .LCMD_W (LCMD_W),
-      .BLK_W  (BLK_W),
-      .SLICE_W(SLICE_W),
-      .PARAM_W(PARAM_W)
-  ) bus (
-      .clk(clk)
-  );
+  tb_dma_if bus (.clk(clk));
 
   tmx_dma_wr #(
       .LANES (LANES),
