@@ -395,9 +395,11 @@ module tmx_dma_rd #(
           .count  (beat_count_unused)
       );
 
+      // Parameter lines leave at one record a cycle, so one cutter is enough
       tmx_dma_rd_align #(
           .LANES (LANES),
-          .SPM_KB(SPM_KB)
+          .SPM_KB(SPM_KB),
+          .PAIRS ((s == SP) ? 1 : 2)
       ) u_align (
           .clk           (clk),
           .rst_n         (rst_n),

@@ -6,7 +6,8 @@
 // group. Once the command's job is stopped, every beat is dropped unread.
 module tmx_dma_rd_align #(
     parameter integer LANES  = 8,
-    parameter integer SPM_KB = 128
+    parameter integer SPM_KB = 128,
+    parameter integer PAIRS  = 2
 ) (
     clk,
     rst_n,
@@ -144,7 +145,7 @@ module tmx_dma_rd_align #(
   wire b_fit = (b_stop <= BEAT_STEP) || (win1_valid_reg && (b_stop <= 2 * BEAT_STEP));
 
   wire emit_a = run && a_fit && out_room;
-  wire emit_b = emit_a && b_exists && b_fit;
+  wire emit_b = (PAIRS > 1) && emit_a && b_exists && b_fit;
   wire a_last = a_rowend && last_row;
   wire b_last = b_rowend && (b_inrow ? last_row : (row_plus1 == s_cmd_rows_m1));
 
@@ -315,15 +316,21 @@ module tmx_dma_rd_align #(
       .line  (m_line_data[LINE_W-1:0])
   );
 
-  tmx_dma_rd_shift #(
-      .LANES (LANES),
-      .SPM_KB(SPM_KB)
-  ) u_shift_b (
-      .window({win1_reg, win0_reg}),
-      .offset(b_start[6:0]),
-      .nbytes(b_bytes),
-      .line  (m_line_data[2*LINE_W-1:LINE_W])
-  );
+  generate
+    if (PAIRS > 1) begin : g_pair
+      tmx_dma_rd_shift #(
+          .LANES (LANES),
+          .SPM_KB(SPM_KB)
+      ) u_shift_b (
+          .window({win1_reg, win0_reg}),
+          .offset(b_start[6:0]),
+          .nbytes(b_bytes),
+          .line  (m_line_data[2*LINE_W-1:LINE_W])
+      );
+    end else begin : g_single
+      assign m_line_data[2*LINE_W-1:LINE_W] = {LINE_W{1'b0}};
+    end
+  endgenerate
 
   assign m_line_valid  = {emit_b, emit_a};
   assign m_line_row    = {b_inrow ? row_reg : row_plus1, row_reg};
