@@ -103,6 +103,9 @@ module tmx_spm #(
 
   // Port 0 wins a bank it shares with port 1
   wire same_bank = write_bank[0+:SPM_BANK_W] == write_bank[SPM_BANK_W+:SPM_BANK_W];
+
+  // We also refuse writes while the banks sleep, so that a line that arrives
+  // before the wake-up waits instead of being dropped by the macro.
   wire port_open = rst_n && !flush && !sleep;
 
   assign s_spw_ready[0] = port_open && !write_blocked[0];
