@@ -136,6 +136,20 @@ module tmx_array (
     end
   endgenerate
 
+  // FP4 terms and the second group of a row wait for the FP4 lane
+  wire [2*LANES-1:0] unused_fp4;
+
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_fp4
+      localparam integer SPARE = DROW_W * i + DR_TERM + DEC_SLOTS * DEC_TERM_W;
+      localparam integer SPARE_W = (DEC_TERMS - DEC_SLOTS) * DEC_TERM_W;
+      localparam integer GROUP1 = DROW_W * i + DR_GRP + DEC_GRP_W;
+
+      assign unused_fp4[2*i]   = ^{s_dec_rows[SPARE+:SPARE_W], s_dec_rows[GROUP1+:DEC_GRP_W]};
+      assign unused_fp4[2*i+1] = ^{s_dec_cols[SPARE+:SPARE_W], s_dec_cols[GROUP1+:DEC_GRP_W]};
+    end
+  endgenerate
+
   // Step pipeline
   always @(posedge clk) begin
     if (!rst_n || flush) begin
