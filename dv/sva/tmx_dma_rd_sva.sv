@@ -173,11 +173,14 @@ module tmx_dma_rd_align_sva (
     input wire emit_b,
     input wire [15:0] a_stop,
     input wire [15:0] b_stop,
-    input wire win0_valid_reg,
-    input wire win1_valid_reg,
+    input wire win0_valid,
+    input wire win1_valid,
     input wire group_end,
-    input wire [15:0] pulled_reg,
-    input wire [15:0] beats_reg,
+    input wire cmd_done,
+    input wire [2:0] slot_valid_reg,
+    input wire [2:0] slot_last_reg,
+    input wire fill_active_reg,
+    input wire pull,
     input wire s_cmd_valid,
     input wire s_beat_ready,
     input wire out_room
@@ -187,11 +190,11 @@ module tmx_dma_rd_align_sva (
   endclocking
   default disable iff (!rst_n || flush);
 
-  wire [15:0] window_end = win1_valid_reg ? 16'd128 : 16'd64;
+  wire [15:0] window_end = win1_valid ? 16'd128 : 16'd64;
 
   // A line leaves only when every source byte of it is in the window
   a_line_whole :
-  assert property (emit_a |-> win0_valid_reg && (a_stop <= window_end))
+  assert property (emit_a |-> win0_valid && (a_stop <= window_end))
   else $error("line A cut before all of its bytes arrived");
   a_line_b_whole :
   assert property (emit_b |-> a_stop <= b_stop && (b_stop <= window_end))
@@ -200,10 +203,17 @@ module tmx_dma_rd_align_sva (
   assert property ((emit_a || emit_b) |-> out_room)
   else $error("line emitted without room in the line queue");
 
-  // The realigner consumes exactly the beats the burst generator asked for
+  // A group ends with its last beat in the ring, and a command with all of
+  // its beats taken, so the fill and line cursors agree
   a_group_beats :
-  assert property (run && group_end |-> pulled_reg == beats_reg)
-  else $error("group ended with beats left over or missing");
+  assert property (run && group_end |-> (slot_valid_reg & slot_last_reg) != 3'b000)
+  else $error("group ended before its last beat arrived");
+  a_cmd_beats :
+  assert property (run && cmd_done |-> !fill_active_reg)
+  else $error("command ended with beats still to come");
+  a_ring_room :
+  assert property (pull |-> slot_valid_reg != 3'b111)
+  else $error("beat taken into a full ring");
   a_beat_owner :
   assert property (s_beat_ready |-> s_cmd_valid)
   else $error("beat taken with no command to own it");
@@ -294,20 +304,23 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
 );
 
 bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (flush),
-    .run           (run),
-    .emit_a        (emit_a),
-    .emit_b        (emit_b),
-    .a_stop        (a_stop),
-    .b_stop        (b_stop),
-    .win0_valid_reg(win0_valid_reg),
-    .win1_valid_reg(win1_valid_reg),
-    .group_end     (group_end),
-    .pulled_reg    (pulled_reg),
-    .beats_reg     (beats_reg),
-    .s_cmd_valid   (s_cmd_valid),
-    .s_beat_ready  (s_beat_ready),
-    .out_room      (out_room)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .run            (run),
+    .emit_a         (emit_a),
+    .emit_b         (emit_b),
+    .a_stop         (a_stop),
+    .b_stop         (b_stop),
+    .win0_valid     (win0_valid),
+    .win1_valid     (win1_valid),
+    .group_end      (group_end),
+    .cmd_done       (cmd_done),
+    .slot_valid_reg (slot_valid_reg),
+    .slot_last_reg  (slot_last_reg),
+    .fill_active_reg(fill_active_reg),
+    .pull           (pull),
+    .s_cmd_valid    (s_cmd_valid),
+    .s_beat_ready   (s_beat_ready),
+    .out_room       (out_room)
 );

@@ -1,9 +1,11 @@
 // Read realigner for one stream. Beats of the stream arrive in address order
-// and sit in a two-beat window, from which two byte shifters cut up to two
-// 32-byte lines per cycle in destination order (row r, slice l), zero-filling
-// the tail of each row. A command is read either as one span covering all of
-// its rows or as one group of beats per row, and the window restarts at every
-// group. Once the command's job is stopped, every beat is dropped unread.
+// and queue in a ring of three slots, and two byte shifters cut up to two
+// 32-byte lines per cycle from the oldest two, in destination order (row r,
+// slice l) and zero-filled past the end of each row. A command is read either
+// as one span covering all of its rows or as one group of beats per row. A
+// separate fill cursor walks the same groups, so the ring fills from the state
+// at the start of the cycle, and the line decision only moves the ring head.
+// Once the command's job is stopped, every beat is dropped unread.
 module tmx_dma_rd_align #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -100,17 +102,19 @@ module tmx_dma_rd_align #(
   localparam [1:0] NEXT_STRIDE2 = 2'd3;
 
   reg started_reg;
-  reg [AXI_DW-1:0] win0_reg;
-  reg [AXI_DW-1:0] win1_reg;
-  reg win0_valid_reg;
-  reg win1_valid_reg;
+  reg [AXI_DW-1:0] slot_reg[0:2];
+  reg [2:0] slot_valid_reg;
+  reg [2:0] slot_last_reg;  // last beat of its group
+  reg [1:0] head_reg;
   reg [ROW_W-1:0] row_reg;
   reg [IDX_W-1:0] line_reg;
   reg [OFF_W-1:0] start_reg;
   reg [OFF_W-1:0] next1_reg;
   reg [OFF_W-1:0] next2_reg;
-  reg [CNT_W-1:0] beats_reg;
-  reg [CNT_W-1:0] pulled_reg;
+  reg fill_active_reg;
+  reg [CNT_W-1:0] fill_left_reg;
+  reg [ROW_W-1:0] fill_rows_reg;
+  reg [5:0] fill_offset_reg;
 
   // Stop check
   wire [JOB_W-1:0] cmd_age = s_cmd_job - oldest_job;
@@ -121,14 +125,22 @@ module tmx_dma_rd_align #(
 
   wire [OFF_W-1:0] stride2 = {s_cmd_stride[OFF_W-2:0], 1'b0};
 
+  // Ring slots seen as a two-beat window
+  wire [1:0] head_plus1 = (head_reg == 2'd2) ? 2'd0 : head_reg + 2'd1;
+  wire [1:0] head_plus2 = (head_reg == 2'd0) ? 2'd2 : head_reg - 2'd1;
+  wire win0_valid = slot_valid_reg[head_reg];
+  wire win1_valid = slot_valid_reg[head_plus1];
+  wire [AXI_DW-1:0] win0 = slot_reg[head_reg];
+  wire [AXI_DW-1:0] win1 = slot_reg[head_plus1];
+
   // Line A
   wire last_row = (row_reg == s_cmd_rows_m1);
   wire a_rowend = (line_reg == s_cmd_lines_m1);
   wire [5:0] a_bytes = a_rowend ? s_cmd_tail : 6'd32;
   wire [OFF_W-1:0] a_stop = start_reg + {10'd0, a_bytes};
   wire gap = (start_reg[OFF_W-1:6] != 10'd0);
-  wire a_fit = win0_valid_reg && !gap &&
-      ((a_stop <= BEAT_STEP) || (win1_valid_reg && (a_stop <= 2 * BEAT_STEP)));
+  wire a_fit = win0_valid && !gap &&
+      ((a_stop <= BEAT_STEP) || (win1_valid && (a_stop <= 2 * BEAT_STEP)));
 
   // Line B, the next slice of the row or the first slice of the next row
   wire b_inrow = !a_rowend;
@@ -142,7 +154,7 @@ module tmx_dma_rd_align #(
   wire b_rowend = b_inrow ? (line_plus1 == s_cmd_lines_m1) : (s_cmd_lines_m1 == 7'd0);
   wire [5:0] b_bytes = b_rowend ? s_cmd_tail : 6'd32;
   wire [OFF_W-1:0] b_stop = b_start + {10'd0, b_bytes};
-  wire b_fit = (b_stop <= BEAT_STEP) || (win1_valid_reg && (b_stop <= 2 * BEAT_STEP));
+  wire b_fit = (b_stop <= BEAT_STEP) || (win1_valid && (b_stop <= 2 * BEAT_STEP));
 
   wire emit_a = run && a_fit && out_room;
   wire emit_b = (PAIRS > 1) && emit_a && b_exists && b_fit;
@@ -230,78 +242,124 @@ module tmx_dma_rd_align #(
     end
   endgenerate
 
-  // Window bookkeeping. A new group starts at every row when rows are read
-  // one by one, and at the command end otherwise.
+  // Ring bookkeeping. A new group starts at every row when rows are read
+  // one by one, and at the command end otherwise. A finished row leaves with
+  // all of its beats, up to the slot marked as its last.
   wire group_end = cmd_done || (new_row && !s_cmd_span);
-  wire drop = !group_end && win0_valid_reg && start_far[start_sel];
+  wire drop = !group_end && win0_valid && start_far[start_sel];
   wire shift_rows = drop && s_cmd_span;
-  wire v0_after = !group_end && (drop ? win1_valid_reg : win0_valid_reg);
-  wire v1_after = !group_end && !drop && win1_valid_reg;
-  wire [12:0] row_span = {7'd0, next1_reg[5:0]} + {1'b0, s_cmd_bytes};
-  wire [6:0] row_beats = row_span[12:6] + {6'd0, row_span[5:0] != 6'd0};
-  wire [CNT_W-1:0] beats_after = group_end ? {9'd0, row_beats} : beats_reg;
-  wire [CNT_W-1:0] pulled_after = group_end ? {CNT_W{1'b0}} : pulled_reg;
-  wire pull = run && !cmd_done && s_beat_valid && (pulled_after < beats_after) &&
-      !(v0_after && v1_after);
+
+  reg [2:0] group_slots;
+  reg [1:0] group_head;
+  always @* begin
+    if (slot_last_reg[head_reg]) begin
+      group_slots = 3'b001 << head_reg;
+      group_head  = head_plus1;
+    end else if (slot_last_reg[head_plus1]) begin
+      group_slots = (3'b001 << head_reg) | (3'b001 << head_plus1);
+      group_head  = head_plus2;
+    end else begin
+      group_slots = 3'b111;
+      group_head  = head_reg;
+    end
+  end
+
+  // Fill from the start-of-cycle ring, one beat at most
+  wire [1:0] fill_count = {1'b0, slot_valid_reg[0]} + {1'b0, slot_valid_reg[1]} +
+      {1'b0, slot_valid_reg[2]};
+  wire [2:0] fill_sum = {1'b0, head_reg} + {1'b0, fill_count};
+  wire [1:0] fill_slot = (fill_sum >= 3'd3) ? fill_sum[1:0] - 2'd3 : fill_sum[1:0];
+  wire pull = started_reg && !killed && fill_active_reg && s_beat_valid && (fill_count != 2'd3);
+  wire fill_group_end = (fill_left_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire [5:0] fill_offset_next = fill_offset_reg + s_cmd_stride[5:0];
+  wire [12:0] fill_span = {7'd0, fill_offset_next} + {1'b0, s_cmd_bytes};
+  wire [6:0] fill_beats = fill_span[12:6] + {6'd0, fill_span[5:0] != 6'd0};
 
   assign s_beat_ready = killed ? s_beat_valid : pull;
   assign s_cmd_ready  = run && cmd_done;
 
-  // Span offsets for a command that starts now
+  // Beats of the first group of a command that starts now
   wire [12:0] first_span = {7'd0, s_cmd_offset} + {1'b0, s_cmd_bytes};
   wire [ 6:0] first_beats = first_span[12:6] + {6'd0, first_span[5:0] != 6'd0};
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      started_reg    <= 1'b0;
-      win0_valid_reg <= 1'b0;
-      win1_valid_reg <= 1'b0;
-      row_reg        <= {ROW_W{1'b0}};
-      line_reg       <= {IDX_W{1'b0}};
-      start_reg      <= {OFF_W{1'b0}};
-      next1_reg      <= {OFF_W{1'b0}};
-      next2_reg      <= {OFF_W{1'b0}};
-      beats_reg      <= {CNT_W{1'b0}};
-      pulled_reg     <= {CNT_W{1'b0}};
-    end else if (killed) begin
-      win0_valid_reg <= 1'b0;
-      win1_valid_reg <= 1'b0;
-    end else if (begin_cmd) begin
-      started_reg <= 1'b1;
-      row_reg     <= {ROW_W{1'b0}};
-      line_reg    <= {IDX_W{1'b0}};
-      start_reg   <= {10'd0, s_cmd_offset};
-      next1_reg   <= {10'd0, s_cmd_offset} + s_cmd_stride;
-      next2_reg   <= {10'd0, s_cmd_offset} + stride2;
-      beats_reg   <= s_cmd_span ? s_cmd_beats : {9'd0, first_beats};
-      pulled_reg  <= {CNT_W{1'b0}};
-    end else if (run) begin
-      if (cmd_done) begin
-        started_reg <= 1'b0;
-      end
-      row_reg        <= row_next;
-      line_reg       <= line_next;
-      start_reg      <= drop ? start_shift[start_sel] : start_cand[start_sel];
-      next1_reg      <= shift_rows ? next_shift[next1_sel] : next_cand[next1_sel];
-      next2_reg      <= shift_rows ? next_shift[next2_sel] : next_cand[next2_sel];
-      beats_reg      <= beats_after;
-      pulled_reg     <= pull ? pulled_after + 1'b1 : pulled_after;
-      win0_valid_reg <= v0_after || (pull && !v0_after);
-      win1_valid_reg <= v1_after || (pull && v0_after);
+  // Ring after the lines of this cycle, before the fill
+  reg  [ 2:0] valid_next;
+  reg  [ 1:0] head_next;
+  always @* begin
+    valid_next = slot_valid_reg;
+    head_next  = head_reg;
+    if (run && cmd_done) begin
+      valid_next = 3'b000;
+    end else if (run && group_end) begin
+      valid_next = slot_valid_reg & ~group_slots;
+      head_next  = group_head;
+    end else if (run && drop) begin
+      valid_next = slot_valid_reg & ~(3'b001 << head_reg);
+      head_next  = head_plus1;
     end
   end
 
-  // Window data needs no reset
   always @(posedge clk) begin
-    if (run) begin
-      if (pull && !v0_after) begin
-        win0_reg <= s_beat_data;
-      end else if (drop) begin
-        win0_reg <= win1_reg;
+    if (!rst_n || flush) begin
+      started_reg     <= 1'b0;
+      slot_valid_reg  <= 3'b000;
+      slot_last_reg   <= 3'b000;
+      head_reg        <= 2'd0;
+      row_reg         <= {ROW_W{1'b0}};
+      line_reg        <= {IDX_W{1'b0}};
+      start_reg       <= {OFF_W{1'b0}};
+      next1_reg       <= {OFF_W{1'b0}};
+      next2_reg       <= {OFF_W{1'b0}};
+      fill_active_reg <= 1'b0;
+      fill_left_reg   <= {CNT_W{1'b0}};
+      fill_rows_reg   <= {ROW_W{1'b0}};
+      fill_offset_reg <= 6'd0;
+    end else if (killed) begin
+      slot_valid_reg  <= 3'b000;
+      fill_active_reg <= 1'b0;
+    end else if (begin_cmd) begin
+      started_reg     <= 1'b1;
+      row_reg         <= {ROW_W{1'b0}};
+      line_reg        <= {IDX_W{1'b0}};
+      start_reg       <= {10'd0, s_cmd_offset};
+      next1_reg       <= {10'd0, s_cmd_offset} + s_cmd_stride;
+      next2_reg       <= {10'd0, s_cmd_offset} + stride2;
+      fill_active_reg <= 1'b1;
+      fill_left_reg   <= s_cmd_span ? s_cmd_beats : {9'd0, first_beats};
+      fill_rows_reg   <= s_cmd_span ? {ROW_W{1'b0}} : s_cmd_rows_m1;
+      fill_offset_reg <= s_cmd_offset;
+    end else begin
+      if (run) begin
+        if (cmd_done) begin
+          started_reg <= 1'b0;
+        end
+        row_reg   <= row_next;
+        line_reg  <= line_next;
+        start_reg <= drop ? start_shift[start_sel] : start_cand[start_sel];
+        next1_reg <= shift_rows ? next_shift[next1_sel] : next_cand[next1_sel];
+        next2_reg <= shift_rows ? next_shift[next2_sel] : next_cand[next2_sel];
       end
-      if (pull && v0_after) begin
-        win1_reg <= s_beat_data;
+      slot_valid_reg <= valid_next | (pull ? (3'b001 << fill_slot) : 3'b000);
+      head_reg       <= head_next;
+      if (pull) begin
+        slot_last_reg[fill_slot] <= fill_group_end;
+        if (!fill_group_end) begin
+          fill_left_reg <= fill_left_reg - 1'b1;
+        end else if (fill_rows_reg != {ROW_W{1'b0}}) begin
+          fill_rows_reg   <= fill_rows_reg - 1'b1;
+          fill_offset_reg <= fill_offset_next;
+          fill_left_reg   <= {9'd0, fill_beats};
+        end else begin
+          fill_active_reg <= 1'b0;
+        end
       end
+    end
+  end
+
+  // Slot data needs no reset
+  always @(posedge clk) begin
+    if (pull) begin
+      slot_reg[fill_slot] <= s_beat_data;
     end
   end
 
@@ -310,7 +368,7 @@ module tmx_dma_rd_align #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_shift_a (
-      .window({win1_reg, win0_reg}),
+      .window({win1, win0}),
       .offset({1'b0, start_reg[5:0]}),
       .nbytes(a_bytes),
       .line  (m_line_data[LINE_W-1:0])
@@ -322,7 +380,7 @@ module tmx_dma_rd_align #(
           .LANES (LANES),
           .SPM_KB(SPM_KB)
       ) u_shift_b (
-          .window({win1_reg, win0_reg}),
+          .window({win1, win0}),
           .offset(b_start[6:0]),
           .nbytes(b_bytes),
           .line  (m_line_data[2*LINE_W-1:LINE_W])
