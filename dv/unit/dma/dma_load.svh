@@ -212,6 +212,7 @@ class dma_load;
   function void sample ();
     if (vif.flush) begin
       abandon();
+      vif.ld_valid <= 0;
       return;
     end
 
@@ -223,7 +224,7 @@ class dma_load;
       end
     end
 
-    if (vif.ld_valid && vif.ld_ready) begin
+    if (vif.ld_valid && vif.ld_ready && cmd_index < loads.size()) begin
       if (trace)
         $display(
             "[%0d] load job %0d kind %0d half %0d at %h, %0d rows of %0d, stride %0d",
@@ -379,7 +380,8 @@ class dma_load;
     end
 
     if (!(vif.dsc_valid && !vif.dsc_ready)) begin
-      if (dsc_index < dsc_queue.size() && chance(dsc_valid_pct)) begin
+      // tmx_cmd fetches no descriptor during a drain
+      if (dsc_index < dsc_queue.size() && !store.draining && chance(dsc_valid_pct)) begin
         vif.dsc_valid <= 1;
         vif.dsc_addr  <= dsc_queue[dsc_index];
       end else begin

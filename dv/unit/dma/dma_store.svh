@@ -57,6 +57,8 @@ class dma_store;
   int error_reports;
   int expected_error_job = -1;
   int expected_error_code = -1;
+  int expected_error_job2 = -1;
+  int expected_error_code2 = -1;
   longint stall_cycles;
   longint drain_cycle = -1;
   int drop_stall;
@@ -245,23 +247,31 @@ class dma_store;
       end
     end
 
-    // Error report, answered with a drain as tmx_cmd would
+    // Error report, answered with a drain as tmx_cmd would. A second
+    // expected error may come from an older job and widens the drain.
     if (vif.err_valid) begin
+      int code = vif.err_code;
+      bit second = (expected_error_job2 >= 0) && (vif.err_job == 4'(expected_error_job2));
+      int want = second ? expected_error_code2 : expected_error_code;
+      int seq = oldest_seq + ((int'(vif.err_job) - oldest_seq) & 15);
       error_reports++;
-      if (vif.err_job != 4'(expected_error_job))
+      if (!second && vif.err_job != 4'(expected_error_job))
         fail($sformatf("error for job %0d, expected job %0d", vif.err_job, expected_error_job));
-      if (vif.err_code != 4'(expected_error_code))
-        fail($sformatf("error code %0d, expected %0d", vif.err_code, expected_error_code));
-      if (expected_error_code == 4 || expected_error_code == 5) begin
-        if (mem.read_error_addr.size() == 0 || mem.read_error_addr[0] != vif.err_addr)
+      if (code != want) fail($sformatf("error code %0d, expected %0d", code, want));
+      if (code == 4 || code == 5) begin
+        if (!(vif.err_addr inside {mem.read_error_addr}) ||
+            (expected_error_job2 < 0 && mem.read_error_addr[0] != vif.err_addr))
           fail($sformatf("error address %h does not match the failed read", vif.err_addr));
-      end else if (mem.write_error_addr.size() == 0 || mem.write_error_addr[0] != vif.err_addr) begin
+      end else if (!(vif.err_addr inside {mem.write_error_addr}) ||
+                   (expected_error_job2 < 0 && mem.write_error_addr[0] != vif.err_addr)) begin
         fail($sformatf("error address %h does not match the failed burst", vif.err_addr));
       end
       if (!draining) begin
         draining = 1;
         drain_cycle = cycle;
-        drain_seq = oldest_seq + ((int'(vif.err_job) - oldest_seq) & 15);
+        drain_seq = seq;
+      end else if (seq < drain_seq) begin
+        drain_seq = seq;
       end
     end
 

@@ -100,6 +100,32 @@ class unit_tests extends store_tests;
     finish_checks("read error");
   endtask
 
+  // Read error on a later job and write error on an earlier one, in either
+  // order: the drain ends at the earlier job
+  task test_two_errors();
+    ld_load  read_victim;
+    st_block write_victim;
+    mixed_jobs(0, 6);
+    foreach (load.loads[i])
+      if (load.loads[i].seq == 3 && load.loads[i].kind == 0 && read_victim == null)
+        read_victim = load.loads[i];
+    foreach (store.blocks[i]) if (store.blocks[i].seq == 1) write_victim = store.blocks[i];
+    mem.add_fault(read_victim.row_address(0), read_victim.row_address(0), 2'b10, 0);
+    mem.add_fault(write_victim.row_address(write_victim.rows - 1), write_victim.row_address(
+                  write_victim.rows - 1), 2'b11, 1);
+    store.expected_error_job   = 1;
+    store.expected_error_code  = 7;
+    store.expected_error_job2  = 3;
+    store.expected_error_code2 = 4;
+    wait_done("two errors");
+    if (store.error_reports < 1 || store.error_reports > 2)
+      store.fail($sformatf("%0d error reports", store.error_reports));
+    if (store.drain_seq != 1) store.fail($sformatf("drain ended at job %0d", store.drain_seq));
+    foreach (store.blocks[i])
+      if (store.blocks[i].seq == 0 && !store.blocks[i].done) store.fail("job 0 block not stored");
+    finish_checks("two errors");
+  endtask
+
   task test_unit_abort();
     mixed_jobs(0, 8);
     wait_cycles($urandom_range(4000, 500));
