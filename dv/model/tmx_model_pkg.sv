@@ -161,7 +161,7 @@ package tmx_model_pkg;
         int offset = int'(at[5:0]);
         int count = 64 - offset;
         if (count > data.size() - done) count = data.size() - done;
-        value = '0;
+        value  = '0;
         strobe = '0;
         for (int b = 0; b < count; b++) begin
           value[8*(offset+b)+:8] = data[done+b];
@@ -216,8 +216,30 @@ package tmx_model_pkg;
     function string describe();
       return $sformatf(
           "idx %0d op %0d fmt %0d/%0d/%0d acc %0d init %0d act %0d irq %0b M %0d N %0d K %0d A %h/%0d B %h/%0d/%0d/%0d D %h/%0d P %h clamp %0d..%0d",
-          index, opcode, fmt_a, fmt_b, fmt_d, acc, init, act, irq, m, n, k, a, a_stride, b,
-          b_stride, b_blk_stride, b_chunk_stride, d, d_stride, p, clamp_lo, clamp_hi);
+          index,
+          opcode,
+          fmt_a,
+          fmt_b,
+          fmt_d,
+          acc,
+          init,
+          act,
+          irq,
+          m,
+          n,
+          k,
+          a,
+          a_stride,
+          b,
+          b_stride,
+          b_blk_stride,
+          b_chunk_stride,
+          d,
+          d_stride,
+          p,
+          clamp_lo,
+          clamp_hi
+      );
     endfunction
   endclass
 
@@ -383,13 +405,13 @@ package tmx_model_pkg;
       mult = new[n];
       shift = new[n];
       for (int unsigned col = 0; col < n; col++) begin
-        bias[col] = 0;
-        mult[col] = 0;
+        bias[col]  = 0;
+        mult[col]  = 0;
         shift[col] = 0;
         if (need_params) begin
           addr_t record = desc.p + addr_t'(PARAM_BYTES * col);
           if (desc.init == INIT_BIAS) bias[col] = int'(image.read_word(record));
-          mult[col] = int'(image.read_word(record + 40'd8));
+          mult[col]  = int'(image.read_word(record + 40'd8));
           shift[col] = int'(image.read_word(record + 40'd12) & 32'h3F);
         end
       end
@@ -415,10 +437,11 @@ package tmx_model_pkg;
           int value = sums[row*n+col] + bias[col];
           if (desc.fmt_d == OUT_INT32) begin
             for (int b = 0; b < 4; b++)
-              store(row_address + addr_t'(4 * col + b), value[8*b+:8], interrupted);
+            store(row_address + addr_t'(4 * col + b), value[8*b+:8], interrupted);
           end else begin
-            int y = requantize(value, mult[col], shift[col], desc.act, desc.clamp_lo,
-                               desc.clamp_hi);
+            int y = requantize(
+                value, mult[col], shift[col], desc.act, desc.clamp_lo, desc.clamp_hi
+            );
             store(row_address + addr_t'(col), y[7:0], interrupted);
           end
         end
@@ -456,11 +479,11 @@ package tmx_model_pkg;
       // B goes out K by N, the way MatMulInteger takes it
       for (int unsigned i = 0; i < desc.k; i++) begin
         for (int unsigned col = 0; col < desc.n; col++)
-          $fwrite(dump_fd, "%0d ", b_values[col*desc.k+i]);
+        $fwrite(dump_fd, "%0d ", b_values[col*desc.k+i]);
         $fwrite(dump_fd, "\n");
       end
       for (int unsigned col = 0; col < desc.n; col++)
-        $fwrite(dump_fd, "%0d %0d %0d\n", bias[col], mult[col], shift[col]);
+      $fwrite(dump_fd, "%0d %0d %0d\n", bias[col], mult[col], shift[col]);
       for (int unsigned row = 0; row < desc.m; row++) begin
         for (int unsigned col = 0; col < desc.n; col++) begin
           int value = sums[row*desc.n+col] + bias[col];

@@ -235,18 +235,19 @@ class tmx_axi_mem;
   function void check_address(string channel, bit [3:0] id, addr_t address, bit [7:0] len,
                               bit [2:0] size, bit [1:0] burst, bit [3:0] cache, bit [2:0] prot);
     addr_t last;
-    if (address[5:0] != 0) fail($sformatf("%s id %0d addr %h is not 64-byte aligned", channel, id,
-                                          address));
+    if (address[5:0] != 0)
+      fail($sformatf("%s id %0d addr %h is not 64-byte aligned", channel, id, address));
     if (cache != 4'b0011 || prot != 3'b000)
       fail($sformatf("%s id %0d addr %h cache %b prot %b", channel, id, address, cache, prot));
     if (channel == "AR" && id > 4) fail($sformatf("AR id %0d is not a read stream", id));
-    if (channel == "AW" && id != 8 && id != 9) fail($sformatf("AW id %0d is not a write stream", id));
-    if (len > max_len) fail($sformatf("%s id %0d addr %h len %0d above %0d", channel, id, address,
-                                      len, max_len));
-    if (size != 3'd6) fail($sformatf("%s id %0d addr %h size %0d is not 64 bytes", channel, id,
-                                     address, size));
-    if (burst != 2'b01) fail($sformatf("%s id %0d addr %h burst %0d is not INCR", channel, id,
-                                       address, burst));
+    if (channel == "AW" && id != 8 && id != 9)
+      fail($sformatf("AW id %0d is not a write stream", id));
+    if (len > max_len)
+      fail($sformatf("%s id %0d addr %h len %0d above %0d", channel, id, address, len, max_len));
+    if (size != 3'd6)
+      fail($sformatf("%s id %0d addr %h size %0d is not 64 bytes", channel, id, address, size));
+    if (burst != 2'b01)
+      fail($sformatf("%s id %0d addr %h burst %0d is not INCR", channel, id, address, burst));
     last = {address[39:6], 6'd0} + addr_t'(64 * (int'(len) + 1)) - 1;
     if (last[39:12] != address[39:12])
       fail($sformatf("%s id %0d addr %h len %0d crosses 4 KB", channel, id, address, len));
@@ -256,7 +257,7 @@ class tmx_axi_mem;
     forever begin
       @(negedge vif.clk);
       if (!ctl.rst_n) flush();
-      else sample();
+      else sample ();
       @(posedge vif.clk);
       #1;
       drive();
@@ -278,7 +279,7 @@ class tmx_axi_mem;
   endfunction
 
   // Handshakes seen here happen at the next rising edge
-  function void sample();
+  function void sample ();
     longint now = ctl.cycle + 1;
 
     // Read address
@@ -289,7 +290,9 @@ class tmx_axi_mem;
         fail($sformatf("AR payload changed while waiting (addr %h)", vif.araddr));
     end
     ar_pending = vif.arvalid && !vif.arready;
-    ar_payload = {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache, vif.arprot};
+    ar_payload = {
+      vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache, vif.arprot
+    };
     if (vif.arvalid && vif.arready) accept_read(now);
 
     // Read data
@@ -318,7 +321,9 @@ class tmx_axi_mem;
         fail($sformatf("AW payload changed while waiting (addr %h)", vif.awaddr));
     end
     aw_pending = vif.awvalid && !vif.awready;
-    aw_payload = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache, vif.awprot};
+    aw_payload = {
+      vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache, vif.awprot
+    };
     if (vif.awvalid && vif.awready) accept_write(now);
 
     // Write data
@@ -333,9 +338,9 @@ class tmx_axi_mem;
       tmx_write_beat beat = new();
       if (write_queue.size() == 0 && !(vif.awvalid && vif.awready))
         fail("W beat sent before its burst address");
-      beat.data = vif.wdata;
+      beat.data   = vif.wdata;
       beat.strobe = vif.wstrb;
-      beat.last = vif.wlast;
+      beat.last   = vif.wlast;
       beat_queue.push_back(beat);
       write_beats++;
     end
@@ -345,7 +350,7 @@ class tmx_axi_mem;
     if (vif.bvalid && vif.bready) begin
       outstanding_writes--;
       current_resp = null;
-      next_bvalid = 1'b0;
+      next_bvalid  = 1'b0;
       last_b_cycle = now;
     end
 
@@ -369,7 +374,8 @@ class tmx_axi_mem;
     burst.failed = 1'b0;
     burst.ready_cycle = now + pick_read_latency();
     // Keep each ID in order
-    if (burst.ready_cycle < last_read_cycle[burst.id]) burst.ready_cycle = last_read_cycle[burst.id];
+    if (burst.ready_cycle < last_read_cycle[burst.id])
+      burst.ready_cycle = last_read_cycle[burst.id];
     last_read_cycle[burst.id] = burst.ready_cycle;
     reads.push_back(burst);
     reads_seen++;
@@ -411,17 +417,22 @@ class tmx_axi_mem;
       if (burst.beat == 0) begin
         for (int b = 0; b < 64; b++) below[b] = (b < int'(burst.address[5:0]));
         if ((beat.strobe & below) != 0)
-          fail($sformatf("W strobes below the start address %h (wstrb %h)", burst.address,
-                         beat.strobe));
+          fail($sformatf(
+               "W strobes below the start address %h (wstrb %h)", burst.address, beat.strobe));
       end
       if (beat.last != is_last)
-        fail($sformatf("WLAST %0b on beat %0d of burst %h len %0d", beat.last, burst.beat,
-                       burst.address, burst.len));
+        fail($sformatf(
+             "WLAST %0b on beat %0d of burst %h len %0d",
+             beat.last,
+             burst.beat,
+             burst.address,
+             burst.len
+             ));
       if (beat.strobe == 0) begin
         empty_beats++;
         if (!drain_expected)
-          fail($sformatf("all-low strobes outside a drain (burst %h beat %0d)", burst.address,
-                         burst.beat));
+          fail($sformatf(
+               "all-low strobes outside a drain (burst %h beat %0d)", burst.address, burst.beat));
       end
       if (once_check) begin
         for (int b = 0; b < 64; b++) begin
@@ -443,7 +454,8 @@ class tmx_axi_mem;
         resp.id = burst.id;
         resp.resp = burst.resp;
         resp.ready_cycle = now + pick_write_latency();
-        if (resp.ready_cycle < last_resp_cycle[resp.id]) resp.ready_cycle = last_resp_cycle[resp.id];
+        if (resp.ready_cycle < last_resp_cycle[resp.id])
+          resp.ready_cycle = last_resp_cycle[resp.id];
         last_resp_cycle[resp.id] = resp.ready_cycle;
         if (burst.resp != 2'b00) error_bursts.push_back(burst.address);
         responses.push_back(resp);
@@ -455,7 +467,7 @@ class tmx_axi_mem;
     // Address and write data readiness
     next_arready = chance(ar_ready_pct);
     next_awready = chance(aw_ready_pct);
-    next_wready = chance(w_ready_pct);
+    next_wready  = chance(w_ready_pct);
     if (throttle && ((now + 1) % 4 == 3)) next_wready = 1'b0;
 
     // Read data: hold a beat until taken, else pick the next one. Beats of
@@ -471,12 +483,11 @@ class tmx_axi_mem;
           end
         end
         if (candidates.size() > 0) begin
-          int pick = reorder ? candidates[$urandom_range(candidates.size() - 1)] : candidates[0];
+          int pick = reorder ? candidates[$urandom_range(candidates.size()-1)] : candidates[0];
           current_read = reads[pick];
         end
       end
-      if (current_read != null && chance(r_valid_pct) && !(throttle && ((now + 1) % 4 == 3)))
-      begin
+      if (current_read != null && chance(r_valid_pct) && !(throttle && ((now + 1) % 4 == 3))) begin
         addr_t beat_address = {current_read.address[39:6], 6'd0} + addr_t'(64 * current_read.beat);
         next_rvalid = 1'b1;
         next_rid = current_read.id;

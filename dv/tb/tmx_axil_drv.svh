@@ -11,24 +11,24 @@ class tmx_axil_drv;
   longint last_write_cycle;
 
   function new(virtual tmx_axil_if axil_vif, virtual tmx_ctl_if ctl_vif);
-    vif = axil_vif;
-    ctl = ctl_vif;
+    vif  = axil_vif;
+    ctl  = ctl_vif;
     lock = new(1);
     idle();
   endfunction
 
   function void idle();
     vif.awvalid = 1'b0;
-    vif.awaddr = '0;
-    vif.awprot = '0;
-    vif.wvalid = 1'b0;
-    vif.wdata = '0;
-    vif.wstrb = '0;
-    vif.bready = 1'b0;
+    vif.awaddr  = '0;
+    vif.awprot  = '0;
+    vif.wvalid  = 1'b0;
+    vif.wdata   = '0;
+    vif.wstrb   = '0;
+    vif.bready  = 1'b0;
     vif.arvalid = 1'b0;
-    vif.araddr = '0;
-    vif.arprot = '0;
-    vif.rready = 1'b0;
+    vif.araddr  = '0;
+    vif.arprot  = '0;
+    vif.rready  = 1'b0;
   endfunction
 
   // Every task starts and ends just after a rising edge
@@ -57,8 +57,8 @@ class tmx_axil_drv;
       begin
         if (!no_delay) random_wait();
         vif.awvalid = 1'b1;
-        vif.awaddr = address;
-        vif.awprot = 3'b000;
+        vif.awaddr  = address;
+        vif.awprot  = 3'b000;
         forever begin
           @(negedge vif.clk);
           if (vif.awready) break;
@@ -72,8 +72,8 @@ class tmx_axil_drv;
       begin
         if (!no_delay) random_wait();
         vif.wvalid = 1'b1;
-        vif.wdata = data;
-        vif.wstrb = strobe;
+        vif.wdata  = data;
+        vif.wstrb  = strobe;
         forever begin
           @(negedge vif.clk);
           if (vif.wready) break;
@@ -104,8 +104,8 @@ class tmx_axil_drv;
     lock.get();
     random_wait();
     vif.arvalid = 1'b1;
-    vif.araddr = address;
-    vif.arprot = 3'b000;
+    vif.araddr  = address;
+    vif.arprot  = 3'b000;
     forever begin
       @(negedge vif.clk);
       if (vif.arready) break;
@@ -135,8 +135,14 @@ class tmx_axil_drv;
     bit [31:0] value;
     read(address, value);
     if ((value & mask) != (expected & mask))
-      tmx_report::error($sformatf("register %h %s: expected %h got %h (mask %h)", address, what,
-                                  expected & mask, value & mask, mask));
+      tmx_report::error($sformatf(
+                        "register %h %s: expected %h got %h (mask %h)",
+                        address,
+                        what,
+                        expected & mask,
+                        value & mask,
+                        mask
+                        ));
   endtask
 
   // Poll until (value & mask) == expected, or give up after a number of reads

@@ -34,16 +34,10 @@ class tmx_cov;
 
   covergroup cg_job;
     cp_m: coverpoint m_class {
-      bins tiny = {0};
-      bins below_block = {1};
-      bins block_multiple = {2};
-      bins ragged_above = {3};
+      bins tiny = {0}; bins below_block = {1}; bins block_multiple = {2}; bins ragged_above = {3};
     }
     cp_n: coverpoint n_class {
-      bins tiny = {0};
-      bins below_block = {1};
-      bins block_multiple = {2};
-      bins ragged_above = {3};
+      bins tiny = {0}; bins below_block = {1}; bins block_multiple = {2}; bins ragged_above = {3};
     }
     cp_k: coverpoint k_class {
       bins tiny = {0};
@@ -55,9 +49,7 @@ class tmx_cov;
     cp_fmt: coverpoint fmt_d {bins int32 = {OUT_INT32}; bins int8 = {OUT_INT8};}
     cp_init: coverpoint init {bins zero = {INIT_ZERO}; bins bias = {INIT_BIAS};}
     cp_act: coverpoint act {
-      bins none = {ACT_NONE};
-      bins relu = {ACT_RELU};
-      bins clamp = {ACT_CLAMP};
+      bins none = {ACT_NONE}; bins relu = {ACT_RELU}; bins clamp = {ACT_CLAMP};
     }
     cx_fmt_init: cross cp_fmt, cp_init;
     cx_m_n: cross cp_m, cp_n;
@@ -74,7 +66,7 @@ class tmx_cov;
     return 3;
   endfunction
 
-  function void sample(tmx_desc desc, int blk, int chunk_bytes);
+  function void sample (tmx_desc desc, int blk, int chunk_bytes);
     m_class = edge_class(desc.m, blk);
     n_class = edge_class(desc.n, blk);
     if (desc.k <= 3) k_class = 0;
@@ -83,8 +75,8 @@ class tmx_cov;
     else if (desc.k % chunk_bytes != 0) k_class = 3;
     else k_class = 4;
     fmt_d = desc.fmt_d;
-    init = desc.init;
-    act = desc.act;
+    init  = desc.init;
+    act   = desc.act;
     cg_job.sample();
   endfunction
 endclass
@@ -146,12 +138,12 @@ class tmx_env;
     // Register requests held through reset must not be taken
     if (probe) begin
       axil.vif.awvalid = 1'b1;
-      axil.vif.awaddr = REG_RING_TAIL;
-      axil.vif.wvalid = 1'b1;
-      axil.vif.wdata = 32'h1;
-      axil.vif.wstrb = 4'hF;
+      axil.vif.awaddr  = REG_RING_TAIL;
+      axil.vif.wvalid  = 1'b1;
+      axil.vif.wdata   = 32'h1;
+      axil.vif.wstrb   = 4'hF;
       axil.vif.arvalid = 1'b1;
-      axil.vif.araddr = REG_ID;
+      axil.vif.araddr  = REG_ID;
     end
     cycles(length);
     if (probe) axil.idle();
@@ -186,7 +178,9 @@ class tmx_env;
     int unsigned last_group = (depth - 1) / 32;
     case (kind)
       DATA_EXTREME: begin
-        case ($urandom_range(5))
+        case ($urandom_range(
+            5
+        ))
           0: return 8'h80;
           1: return 8'h7F;
           2: return 8'h81;
@@ -271,7 +265,9 @@ class tmx_env;
     job.p_address = allocate(longint'(job.n) * PARAM_BYTES, job.p_offset * 4);
     region = new[job.n * PARAM_BYTES];
     for (int unsigned col = 0; col < job.n; col++) begin
-      bit [31:0] shift_word = {$urandom_range(3) == 0 ? 26'($urandom()) : 26'h0, 6'(job.shift[col])};
+      bit [31:0] shift_word = {
+        $urandom_range(3) == 0 ? 26'($urandom()) : 26'h0, 6'(job.shift[col])
+      };
       bit [127:0] record = {shift_word, job.mult[col], $urandom(), job.bias[col]};
       for (int b = 0; b < PARAM_BYTES; b++) region[col*PARAM_BYTES+b] = record[8*b+:8];
     end
@@ -289,16 +285,29 @@ class tmx_env;
   function void write_descriptor(tmx_gemm_job job, int unsigned index);
     bit [31:0] word[16];
     byte unsigned bytes[];
-    word[0] = {2'b00, job.b_kn, job.fence, job.irq, 3'(job.act), 2'(job.init), 2'(job.acc), 4'(job.fmt_d),
-               4'(job.fmt_b), 4'(job.fmt_a), 4'h0, 4'(job.opcode)};
+    word[0] = {
+      2'b00,
+      job.b_kn,
+      job.fence,
+      job.irq,
+      3'(job.act),
+      2'(job.init),
+      2'(job.acc),
+      4'(job.fmt_d),
+      4'(job.fmt_b),
+      4'(job.fmt_a),
+      4'h0,
+      4'(job.opcode)
+    };
     word[1] = {16'(job.n), 16'(job.m)};
     word[2] = {8'($urandom_range(255)), 24'(job.k)};
     word[3] = job.a_address[31:0];
     word[4] = job.b_address[31:0];
     word[5] = job.d_address[31:0];
     word[6] = job.p_address[31:0];
-    word[7] = {job.p_address[39:32], job.d_address[39:32], job.b_address[39:32],
-               job.a_address[39:32]};
+    word[7] = {
+      job.p_address[39:32], job.d_address[39:32], job.b_address[39:32], job.a_address[39:32]
+    };
     word[8] = 32'(job.a_stride);
     word[9] = 32'(job.b_stride);
     word[10] = 32'(job.d_stride);
@@ -326,7 +335,7 @@ class tmx_env;
     job.chunk_bytes = chunk_bytes;
     if (blk > 32) begin
       job.max_dim = 2 * blk + 20;
-      job.max_k = 3 * chunk_bytes + 40;
+      job.max_k   = 3 * chunk_bytes + 40;
     end
     return job;
   endfunction
@@ -423,8 +432,14 @@ class tmx_env;
       if (!seen) begin
         axil.read(REG_RING_HEAD, value);
         axil.read(REG_STATUS, status);
-        tmx_report::error($sformatf("%s: no interrupt within %0d cycles (head %0d status %h, expected head %0d)",
-                                    label, budget, value, status, expected.head));
+        tmx_report::error($sformatf(
+                          "%s: no interrupt within %0d cycles (head %0d status %h, expected head %0d)",
+                          label,
+                          budget,
+                          value,
+                          status,
+                          expected.head
+                          ));
         break;
       end
       axil.read(REG_IRQ_STATUS, status);
@@ -432,8 +447,8 @@ class tmx_env;
       axil.read(REG_RING_HEAD, value);
       if (status & (IRQ_ERROR | IRQ_ABORT)) begin
         if (expected.err_code == ERR_NONE)
-          tmx_report::error($sformatf("%s: unexpected IRQ_STATUS %h at head %0d", label, status,
-                                      value));
+          tmx_report::error($sformatf(
+                            "%s: unexpected IRQ_STATUS %h at head %0d", label, status, value));
         done = 1'b1;
       end else if (value == expected.head && expected.err_code == ERR_NONE) begin
         done = 1'b1;
@@ -449,16 +464,16 @@ class tmx_env;
     axil.expect_reg(REG_RING_HEAD, expected.head, 32'hFFFF, {label, " head"});
     axil.expect_reg(REG_CNT_JOBS, jobs_retired, '1, {label, " jobs retired"});
     if (expected.err_code == ERR_NONE) begin
-      axil.poll(REG_STATUS, STATUS_BUSY | STATUS_HALTED | STATUS_PENDING | STATUS_DRAINING, 0,
-                50, value, ok);
+      axil.poll(REG_STATUS, STATUS_BUSY | STATUS_HALTED | STATUS_PENDING | STATUS_DRAINING, 0, 50,
+                value, ok);
       if (!ok) tmx_report::error($sformatf("%s: STATUS %h after the last retire", label, value));
     end else begin
       axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED, {label, " halted"});
       axil.expect_reg(REG_ERR_CODE, expected.err_code, 32'hF, {label, " error code"});
       axil.expect_reg(REG_ERR_INDEX, expected.err_index, 32'hFFFF, {label, " error index"});
       axil.expect_reg(REG_ERR_ADDR_LO, expected.err_address[31:0], '1, {label, " error address"});
-      axil.expect_reg(REG_ERR_ADDR_HI, {24'h0, expected.err_address[39:32]}, 32'hFF,
-                      {label, " error address high"});
+      axil.expect_reg(REG_ERR_ADDR_HI, {24'h0, expected.err_address[39:32]}, 32'hFF, {
+                      label, " error address high"});
     end
     head = expected.head;
     check_image(label);
@@ -482,13 +497,15 @@ class tmx_env;
         if (model.loose.exists(address) && model.loose[address] == got_byte) continue;
         bad++;
         if (bad <= 8)
-          tmx_report::error($sformatf("%s: memory %h expected %02h got %02h", label, address,
-                                      expected_byte, got_byte));
+          tmx_report::error(
+              $sformatf(
+              "%s: memory %h expected %02h got %02h", label, address, expected_byte, got_byte));
       end
     end
     if (bad > 0) tmx_report::error($sformatf("%s: %0d bytes differ from the model", label, bad));
-    else tmx_report::info($sformatf("%s: memory image matches the model (%0d lines)", label,
-                                    indices.size()));
+    else
+      tmx_report::info($sformatf(
+                       "%s: memory image matches the model (%0d lines)", label, indices.size()));
   endfunction
 
   // Output bytes of the jobs from head to the hardware head are final, the rest may be partial

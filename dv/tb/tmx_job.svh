@@ -81,23 +81,46 @@ class tmx_gemm_job;
   int shift[];
 
   constraint c_kinds {
-    m_kind dist {SHAPE_TINY := 2, SHAPE_SMALL := 4, SHAPE_EDGE := 3, SHAPE_BLOCK := 2, SHAPE_LARGE := 2};
-    n_kind dist {SHAPE_TINY := 2, SHAPE_SMALL := 4, SHAPE_EDGE := 3, SHAPE_BLOCK := 2, SHAPE_LARGE := 2};
-    k_kind dist {SHAPE_TINY := 2, SHAPE_SMALL := 4, SHAPE_EDGE := 3, SHAPE_BLOCK := 2, SHAPE_LARGE := 2};
+    m_kind dist {
+      SHAPE_TINY  := 2,
+      SHAPE_SMALL := 4,
+      SHAPE_EDGE  := 3,
+      SHAPE_BLOCK := 2,
+      SHAPE_LARGE := 2
+    };
+    n_kind dist {
+      SHAPE_TINY  := 2,
+      SHAPE_SMALL := 4,
+      SHAPE_EDGE  := 3,
+      SHAPE_BLOCK := 2,
+      SHAPE_LARGE := 2
+    };
+    k_kind dist {
+      SHAPE_TINY  := 2,
+      SHAPE_SMALL := 4,
+      SHAPE_EDGE  := 3,
+      SHAPE_BLOCK := 2,
+      SHAPE_LARGE := 2
+    };
   }
 
   constraint c_shape {
-    m >= 1; m <= max_dim;
-    n >= 1; n <= max_dim;
-    k >= 1; k <= max_k;
+    m >= 1;
+    m <= max_dim;
+    n >= 1;
+    n <= max_dim;
+    k >= 1;
+    k <= max_k;
     (m_kind == SHAPE_TINY) -> m <= 3;
     (m_kind == SHAPE_SMALL) -> m < blk;
-    (m_kind == SHAPE_EDGE) -> (m > blk && m % blk != 0 && m < 2 * blk) || m == blk - 1 || m == blk + 1;
+    (m_kind == SHAPE_EDGE) ->
+    (m > blk && m % blk != 0 && m < 2 * blk) || m == blk - 1 || m == blk + 1;
     (m_kind == SHAPE_BLOCK) -> m % blk == 0;
     (m_kind == SHAPE_LARGE) -> m > blk;
     (n_kind == SHAPE_TINY) -> n <= 3;
     (n_kind == SHAPE_SMALL) -> n < blk;
-    (n_kind == SHAPE_EDGE) -> (n > blk && n % blk != 0 && n < 2 * blk) || n == blk - 1 || n == blk + 1;
+    (n_kind == SHAPE_EDGE) ->
+    (n > blk && n % blk != 0 && n < 2 * blk) || n == blk - 1 || n == blk + 1;
     (n_kind == SHAPE_BLOCK) -> n % blk == 0;
     (n_kind == SHAPE_LARGE) -> n > blk;
     (k_kind == SHAPE_TINY) -> k <= 3;
@@ -107,30 +130,92 @@ class tmx_gemm_job;
     (k_kind == SHAPE_LARGE) -> k > chunk_bytes;
   }
 
-  constraint c_fence {fence dist {0 := 4, 1 := 1};}
+  constraint c_fence {
+    fence dist {
+      0 := 4,
+      1 := 1
+    };
+  }
 
   constraint c_format {
-    fmt_d dist {OUT_INT32 := 1, OUT_INT8 := 1};
-    init dist {INIT_ZERO := 1, INIT_BIAS := 1};
-    act dist {ACT_NONE := 2, ACT_RELU := 1, ACT_CLAMP := 1};
+    fmt_d dist {
+      OUT_INT32 := 1,
+      OUT_INT8  := 1
+    };
+    init dist {
+      INIT_ZERO := 1,
+      INIT_BIAS := 1
+    };
+    act dist {
+      ACT_NONE  := 2,
+      ACT_RELU  := 1,
+      ACT_CLAMP := 1
+    };
     clamp_lo inside {[-128 : 127]};
     clamp_hi inside {[-128 : 127]};
-    clamp_lo dist {[-128 : -1] := 8, [0 : 127] := 2};
-    (clamp_lo <= clamp_hi) dist {1 := 9, 0 := 1};
+    clamp_lo dist {
+      [-128 : -1] := 8,
+      [0 : 127] := 2
+    };
+    (clamp_lo <= clamp_hi) dist {
+      1 := 9,
+      0 := 1
+    };
     shift_center inside {[0 : 63]};
-    shift_center dist {[0 : 7] := 1, [8 : 40] := 8, [41 : 63] := 1};
+    shift_center dist {
+      [ 0 :  7] := 1,
+      [ 8 : 40] := 8,
+      [41 : 63] := 1
+    };
   }
 
   constraint c_layout {
-    a_data dist {DATA_DENSE := 5, DATA_EXTREME := 2, DATA_SPARSE := 2, DATA_ZERO_EDGE := 1, DATA_SMALL := 1};
-    b_data dist {DATA_DENSE := 5, DATA_EXTREME := 2, DATA_SPARSE := 2, DATA_ZERO_EDGE := 1, DATA_SMALL := 1};
-    b_layout dist {B_PLAIN := 2, B_PACKED := 2, B_CHUNK_MAJOR := 1};
-    a_pad dist {0 := 3, [1 : 15] := 2, [16 : 200] := 1};
-    b_pad dist {0 := 3, [1 : 15] := 2, [16 : 200] := 1};
-    d_pad dist {0 := 3, [1 : 15] := 2, [16 : 200] := 1};
-    a_offset dist {0 := 2, [1 : 63] := 3};
-    b_offset dist {0 := 2, [1 : 63] := 3};
-    d_offset dist {0 := 2, [1 : 63] := 3};
+    a_data dist {
+      DATA_DENSE := 5,
+      DATA_EXTREME := 2,
+      DATA_SPARSE := 2,
+      DATA_ZERO_EDGE := 1,
+      DATA_SMALL := 1
+    };
+    b_data dist {
+      DATA_DENSE := 5,
+      DATA_EXTREME := 2,
+      DATA_SPARSE := 2,
+      DATA_ZERO_EDGE := 1,
+      DATA_SMALL := 1
+    };
+    b_layout dist {
+      B_PLAIN := 2,
+      B_PACKED := 2,
+      B_CHUNK_MAJOR := 1
+    };
+    a_pad dist {
+      0 := 3,
+      [1 : 15] := 2,
+      [16 : 200] := 1
+    };
+    b_pad dist {
+      0 := 3,
+      [1 : 15] := 2,
+      [16 : 200] := 1
+    };
+    d_pad dist {
+      0 := 3,
+      [1 : 15] := 2,
+      [16 : 200] := 1
+    };
+    a_offset dist {
+      0 := 2,
+      [1 : 63] := 3
+    };
+    b_offset dist {
+      0 := 2,
+      [1 : 63] := 3
+    };
+    d_offset dist {
+      0 := 2,
+      [1 : 63] := 3
+    };
     p_offset inside {[0 : 15]};
   }
 
@@ -151,11 +236,13 @@ class tmx_gemm_job;
 
   function void make_params();
     int typical = $clog2(int'($sqrt(real'(k)) * 55.0) + 1);
-    bias = new[n];
-    mult = new[n];
+    bias  = new[n];
+    mult  = new[n];
     shift = new[n];
     for (int col = 0; col < int'(n); col++) begin
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: bias[col] = $urandom();
         1: bias[col] = 32'h7FFF_FF00 + $urandom_range(255);
         2: bias[col] = 0;
@@ -166,15 +253,19 @@ class tmx_gemm_job;
         int power = $urandom_range(16);
         int extra = typical + $urandom_range(4) - 3;
         if (extra < 1) extra = 1;
-        mult[col] = ($urandom_range(3) == 0) ? -(1 << power) : (1 << power);
+        mult[col]  = ($urandom_range(3) == 0) ? -(1 << power) : (1 << power);
         shift[col] = power + extra;
         continue;
       end
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: mult[col] = $urandom();
         1: mult[col] = 32'h8000_0000;
         2: mult[col] = 32'h7FFF_FFFF;
-        default: mult[col] = int'($urandom_range(32'h7FFF_FFFF, 32'h4000_0000)) * (($urandom_range(3) == 0) ? -1 : 1);
+        default:
+        mult[col] = int'($urandom_range(32'h7FFF_FFFF, 32'h4000_0000)) *
+            (($urandom_range(3) == 0) ? -1 : 1);
       endcase
       shift[col] = random_shift();
     end
@@ -187,9 +278,22 @@ class tmx_gemm_job;
     if (init == INIT_BIAS) init_name = "bias";
     return $sformatf(
         "M %0d N %0d K %0d out %s init %s act %0d data %s/%s B %s pads %0d/%0d/%0d offsets %0d/%0d/%0d",
-        m, n, k, output_name, init_name, act,
-        a_data.name(), b_data.name(), b_layout.name(), a_pad, b_pad, d_pad, a_offset, b_offset,
-        d_offset);
+        m,
+        n,
+        k,
+        output_name,
+        init_name,
+        act,
+        a_data.name(),
+        b_data.name(),
+        b_layout.name(),
+        a_pad,
+        b_pad,
+        d_pad,
+        a_offset,
+        b_offset,
+        d_offset
+    );
   endfunction
 
   // Fixed shape without the solver

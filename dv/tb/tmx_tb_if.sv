@@ -65,13 +65,13 @@ endinterface
 interface tmx_ctl_if (
     input bit clk
 );
-  logic        rst_n;
-  logic        irq;
-  logic        qreqn;
-  logic        qacceptn;
-  logic        qdeny;
-  logic        qactive;
-  logic        test_en;
-  longint      cycle;
-  int          resets;
+  logic   rst_n;
+  logic   irq;
+  logic   qreqn;
+  logic   qacceptn;
+  logic   qdeny;
+  logic   qactive;
+  logic   test_en;
+  longint cycle;
+  int     resets;
 endinterface

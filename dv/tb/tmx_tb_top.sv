@@ -97,7 +97,8 @@ module tmx_tb_top #(
 
   always @(negedge clk) begin
     if (!ctl.rst_n && reset_cycles > 0) begin
-      if (axil.awready || axil.wready || axil.arready) tmx_report::error("s_axil ready high in reset");
+      if (axil.awready || axil.wready || axil.arready)
+        tmx_report::error("s_axil ready high in reset");
       if (axil.bvalid || axil.rvalid) tmx_report::error("s_axil response valid in reset");
       if (axi.arvalid || axi.awvalid || axi.wvalid) tmx_report::error("m_axi valid in reset");
       if (axi.rready || axi.bready) tmx_report::error("m_axi ready high in reset");
@@ -112,8 +113,9 @@ module tmx_tb_top #(
         rready_low++;
       end else begin
         if (rready_low >= 2)
-          tmx_report::error($sformatf("m_axi_rready low for %0d cycles with data waiting (rid %0d)",
-                                      rready_low, axi.rid));
+          tmx_report::error(
+              $sformatf(
+              "m_axi_rready low for %0d cycles with data waiting (rid %0d)", rready_low, axi.rid));
         rready_low = 0;
       end
     end else begin
@@ -127,7 +129,7 @@ module tmx_tb_top #(
     $finish;
   endfunction
 
-  tmx_env env;
+  tmx_env   env;
   tmx_tests tests;
 
   initial begin

@@ -18,6 +18,7 @@ class tmx_tests;
       "reject_unsupported": test_reject();
       "ring_wrap": test_ring_wrap();
       "fence_chain": test_fence_chain();
+      "ring_control": test_ring_control();
       "int8_edge_block": test_edge_block();
       "int8_sparse_zeros": test_sparse();
       "zero_groups_first_last": test_zero_edges();
@@ -60,8 +61,8 @@ class tmx_tests;
                                int init = INIT_ZERO, int act = ACT_NONE);
     tmx_gemm_job job = env.random_job();
     job.fmt_d = fmt_d;
-    job.init = init;
-    job.act = act;
+    job.init  = init;
+    job.act   = act;
     job.set_shape(m, n, k);
     return job;
   endfunction
@@ -76,48 +77,55 @@ class tmx_tests;
     env.run_and_check(label);
   endtask
 
+  function void expect_requantize(int acc_value, int mult, int shift, int act, int clamp_lo,
+                                  int clamp_hi, int expected);
+    int got = tmx_model::requantize(acc_value, mult, shift, act, clamp_lo, clamp_hi);
+    if (got != expected)
+      tmx_report::error($sformatf(
+                        "requantize(%0d, %0d, %0d, act %0d) = %0d, expected %0d",
+                        acc_value,
+                        mult,
+                        shift,
+                        act,
+                        got,
+                        expected
+                        ));
+  endfunction
+
   // Hand-worked values for the model, no design involved
   task automatic test_model_selftest();
-    int cases[$] = '{
-        // acc, mult, shift, act, lo, hi, expected
-        5, 1, 1, ACT_NONE, 0, 0, 2,
-        7, 1, 1, ACT_NONE, 0, 0, 4,
-        -5, 1, 1, ACT_NONE, 0, 0, -2,
-        -7, 1, 1, ACT_NONE, 0, 0, -4,
-        6, 1, 2, ACT_NONE, 0, 0, 2,
-        10, 1, 2, ACT_NONE, 0, 0, 2,
-        -6, 1, 2, ACT_NONE, 0, 0, -2,
-        -10, 1, 2, ACT_NONE, 0, 0, -2,
-        11, 1, 2, ACT_NONE, 0, 0, 3,
-        1000, 1, 0, ACT_NONE, 0, 0, 127,
-        -1000, 1, 0, ACT_NONE, 0, 0, -128,
-        -20, 3, 1, ACT_RELU, 0, 0, 0,
-        50, 1, 0, ACT_CLAMP, -10, 20, 20,
-        -50, 1, 0, ACT_CLAMP, -10, 20, -10,
-        5, 1, 0, ACT_CLAMP, 10, -10, -10,
-        32'h7FFF_FFFF, 32'h7FFF_FFFF, 62, ACT_NONE, 0, 0, 1,
-        32'h8000_0000, 32'h8000_0000, 63, ACT_NONE, 0, 0, 0,
-        32'h8000_0000, 32'h7FFF_FFFF, 63, ACT_NONE, 0, 0, 0,
-        32'h8000_0000, 32'h8000_0000, 62, ACT_NONE, 0, 0, 1,
-        32'h8000_0000, 32'h7FFF_FFFF, 62, ACT_NONE, 0, 0, -1,
-        32'h8000_0000, 1, 31, ACT_NONE, 0, 0, -1,
-        32'h4000_0000, 1, 31, ACT_NONE, 0, 0, 0,
-        32'hC000_0000, 1, 31, ACT_NONE, 0, 0, 0,
-        3, 32'h4000_0000, 31, ACT_NONE, 0, 0, 2,
-        5, 32'h4000_0000, 31, ACT_NONE, 0, 0, 2,
-        100, -1, 0, ACT_NONE, 0, 0, -100
-    };
     tmx_model model = new(env.lanes, env.spm_kb);
     tmx_desc desc = new();
     byte unsigned bytes[];
     int expected[4];
-    for (int i = 0; i < cases.size(); i += 7) begin
-      int got = tmx_model::requantize(cases[i], cases[i+1], cases[i+2], cases[i+3], cases[i+4],
-                                      cases[i+5]);
-      if (got != cases[i+6])
-        tmx_report::error($sformatf("requantize(%0d, %0d, %0d, act %0d) = %0d, expected %0d",
-                                    cases[i], cases[i+1], cases[i+2], cases[i+3], got, cases[i+6]));
-    end
+
+    // acc, mult, shift, activation, clamp bounds, expected
+    expect_requantize(5, 1, 1, ACT_NONE, 0, 0, 2);
+    expect_requantize(7, 1, 1, ACT_NONE, 0, 0, 4);
+    expect_requantize(-5, 1, 1, ACT_NONE, 0, 0, -2);
+    expect_requantize(-7, 1, 1, ACT_NONE, 0, 0, -4);
+    expect_requantize(6, 1, 2, ACT_NONE, 0, 0, 2);
+    expect_requantize(10, 1, 2, ACT_NONE, 0, 0, 2);
+    expect_requantize(-6, 1, 2, ACT_NONE, 0, 0, -2);
+    expect_requantize(-10, 1, 2, ACT_NONE, 0, 0, -2);
+    expect_requantize(11, 1, 2, ACT_NONE, 0, 0, 3);
+    expect_requantize(1000, 1, 0, ACT_NONE, 0, 0, 127);
+    expect_requantize(-1000, 1, 0, ACT_NONE, 0, 0, -128);
+    expect_requantize(-20, 3, 1, ACT_RELU, 0, 0, 0);
+    expect_requantize(50, 1, 0, ACT_CLAMP, -10, 20, 20);
+    expect_requantize(-50, 1, 0, ACT_CLAMP, -10, 20, -10);
+    expect_requantize(5, 1, 0, ACT_CLAMP, 10, -10, -10);
+    expect_requantize(32'h7FFF_FFFF, 32'h7FFF_FFFF, 62, ACT_NONE, 0, 0, 1);
+    expect_requantize(32'h8000_0000, 32'h8000_0000, 63, ACT_NONE, 0, 0, 0);
+    expect_requantize(32'h8000_0000, 32'h7FFF_FFFF, 63, ACT_NONE, 0, 0, 0);
+    expect_requantize(32'h8000_0000, 32'h8000_0000, 62, ACT_NONE, 0, 0, 1);
+    expect_requantize(32'h8000_0000, 32'h7FFF_FFFF, 62, ACT_NONE, 0, 0, -1);
+    expect_requantize(32'h8000_0000, 1, 31, ACT_NONE, 0, 0, -1);
+    expect_requantize(32'h4000_0000, 1, 31, ACT_NONE, 0, 0, 0);
+    expect_requantize(32'hC000_0000, 1, 31, ACT_NONE, 0, 0, 0);
+    expect_requantize(3, 32'h4000_0000, 31, ACT_NONE, 0, 0, 2);
+    expect_requantize(5, 32'h4000_0000, 31, ACT_NONE, 0, 0, 2);
+    expect_requantize(100, -1, 0, ACT_NONE, 0, 0, -100);
 
     // 2x2x3 GEMM with bias and a wrapping column, B stored plain with a padded row
     bytes = '{1, 2, 8'hFF, 0, 3, 4};
@@ -143,19 +151,85 @@ class tmx_tests;
     desc.p = 40'h10_0000_2000;
     model.execute(desc, 1'b0);
     // A = [1 2 -1; 0 3 4], B columns [5 6 7] and [-8 -128 127]
-    expected = '{10 + 5 + 12 - 7, 32'h7FFF_FFFF + (-8 - 256 - 127), 10 + 18 + 28,
-                 32'h7FFF_FFFF + (-384 + 508)};
+    expected = '{
+        10 + 5 + 12 - 7,
+        32'h7FFF_FFFF + (-8 - 256 - 127),
+        10 + 18 + 28,
+        32'h7FFF_FFFF + (-384 + 508)
+    };
     for (int i = 0; i < 4; i++) begin
       int got = int'(model.image.read_word(40'h10_0000_3001 + addr_t'(12 * (i / 2) + 4 * (i % 2))));
       if (got != expected[i])
-        tmx_report::error($sformatf("model GEMM element %0d = %0d, expected %0d", i, got, expected[i]));
+        tmx_report::error($sformatf(
+                          "model GEMM element %0d = %0d, expected %0d", i, got, expected[i]));
     end
     begin
       line_t untouched = tmx_mem::background(34'(40'h10_0000_3009 >> 6));
       if (model.image.read_byte(40'h10_0000_3009) != untouched[79:72])
         tmx_report::error("model wrote a byte between D rows");
     end
-    tmx_report::info($sformatf("model self-test: %0d requantization cases and one GEMM", cases.size() / 7));
+    tmx_report::info("model self-test: requantization cases and one GEMM checked");
+  endtask
+
+  // Enable, head writes while running, and interrupt masking
+  task automatic test_ring_control();
+    tmx_gemm_job jobs[$];
+    tmx_ring_result expected;
+    bit [31:0] value;
+    bit ok;
+    int reads_before;
+    memory_mode_from_plusargs();
+    start(6);
+
+    // Doorbell with ENABLE clear: PENDING only, no traffic
+    env.axil.write(REG_CTRL, 0);
+    jobs.push_back(shaped(env.blk + 2, 9, 70, OUT_INT32));
+    jobs.push_back(shaped(5, env.blk + 1, 40, OUT_INT8, INIT_BIAS, ACT_RELU));
+    jobs[0].irq  = 1'b0;
+    jobs[1].irq  = 1'b1;
+    reads_before = env.axi.reads_seen;
+    env.submit(jobs);
+    env.cycles(300);
+    if (env.axi.reads_seen != reads_before)
+      tmx_report::error($sformatf("%0d reads with ENABLE clear", env.axi.reads_seen - reads_before
+                        ));
+    env.axil.expect_reg(REG_STATUS, STATUS_PENDING, STATUS_PENDING | STATUS_BUSY,
+                        "doorbell while disabled");
+
+    // Interrupt masked: DONE is recorded, irq stays low
+    env.axil.write(REG_IRQ_ENABLE, IRQ_ERROR | IRQ_ABORT);
+    env.axil.write(REG_CTRL, CTRL_ENABLE);
+    expected = env.predict();
+
+    // A head write while the ring runs is ignored
+    env.cycles(50);
+    env.axil.write(REG_RING_HEAD, 32'h4);
+    env.axil.poll(REG_RING_HEAD, 32'hFFFF, expected.head, 400, value, ok);
+    if (!ok)
+      tmx_report::error($sformatf("ring control: head %0d, expected %0d", value, expected.head));
+    if (ctl.irq) tmx_report::error("irq high with DONE masked");
+    env.axil.expect_reg(REG_IRQ_STATUS, IRQ_DONE, IRQ_DONE, "DONE recorded while masked");
+    env.axil.write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR | IRQ_ABORT);
+    env.cycles(2);
+    if (!ctl.irq) tmx_report::error("irq low after DONE was enabled");
+    env.axil.write(REG_IRQ_STATUS, IRQ_DONE);
+    env.finish_batch("ring control", expected);
+
+    // Head write while disabled and idle drops the pending slot
+    jobs.delete();
+    env.axil.write(REG_CTRL, 0);
+    jobs.push_back(shaped(7, 7, 7, OUT_INT32));
+    env.submit(jobs);
+    env.axil.write(REG_RING_HEAD, env.tail);
+    env.axil.expect_reg(REG_RING_HEAD, env.tail, 32'hFFFF, "head write while disabled");
+    env.axil.expect_reg(REG_STATUS, 0, STATUS_PENDING, "no pending work after the head write");
+    // The dropped job never runs, so its output area must stay as it was
+    env.head = env.tail;
+    env.axil.write(REG_CTRL, CTRL_ENABLE);
+    env.cycles(300);
+    jobs.delete();
+    jobs.push_back(shaped(6, 10, 33, OUT_INT8, INIT_BIAS, ACT_CLAMP));
+    batch("after a dropped slot", jobs);
   endtask
 
   // A job that reads what the previous one wrote, ordered by its fence bit
@@ -163,9 +237,21 @@ class tmx_tests;
     memory_mode_from_plusargs();
     start(8);
     for (int round = 0; round < 3; round++) begin
-      tmx_gemm_job first = shaped(env.blk + 3, 40 + $urandom_range(40), 50 + $urandom_range(100),
-                                  OUT_INT8, INIT_BIAS, ACT_NONE);
-      tmx_gemm_job second = shaped(env.blk + 3, 5 + $urandom_range(30), first.n, OUT_INT32, INIT_ZERO);
+      tmx_gemm_job first = shaped(
+          env.blk + 3,
+          40 + $urandom_range(
+              40
+          ),
+          50 + $urandom_range(
+              100
+          ),
+          OUT_INT8,
+          INIT_BIAS,
+          ACT_NONE
+      );
+      tmx_gemm_job second = shaped(
+          env.blk + 3, 5 + $urandom_range(30), first.n, OUT_INT32, INIT_ZERO
+      );
       tmx_gemm_job jobs[$];
       first.irq = 1'b0;
       second.irq = 1'b1;
@@ -173,7 +259,7 @@ class tmx_tests;
       env.place(first);
       env.place(second);
       second.a_address = first.d_address;
-      second.a_stride = first.d_stride;
+      second.a_stride  = first.d_stride;
       jobs.push_back(first);
       jobs.push_back(second);
       foreach (jobs[i]) begin
@@ -211,10 +297,10 @@ class tmx_tests;
       last_irq(jobs);
       if (count > 1 && $urandom_range(1)) begin
         tmx_gemm_job first[$];
-        tmx_gemm_job rest[$];
+        tmx_gemm_job rest [$];
         for (int i = 0; i < count; i++)
-          if (i < count / 2) first.push_back(jobs[i]);
-          else rest.push_back(jobs[i]);
+        if (i < count / 2) first.push_back(jobs[i]);
+        else rest.push_back(jobs[i]);
         env.submit(first);
         env.cycles($urandom_range(300));
         env.submit(rest);
@@ -285,10 +371,12 @@ class tmx_tests;
     env.cycles(20);
     env.axil.expect_reg(REG_IRQ_STATUS, IRQ_ABORT, IRQ_ABORT, "IRQ ABORT after idle abort");
     if (!ctl.irq) tmx_report::error("irq low with ABORT pending and enabled");
-    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY, "halted after abort");
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY,
+                        "halted after abort");
     env.axil.expect_reg(REG_ERR_CODE, ERR_ABORT, 32'hF, "ERR_CODE abort");
     env.axil.expect_reg(REG_ERR_INDEX, 0, 32'hFFFF, "ERR_INDEX abort");
-    env.axil.expect_reg(REG_ERR_ADDR_LO, 32'hFF34_FF40, '1, "ERR_ADDR_LO abort at the head descriptor");
+    env.axil.expect_reg(REG_ERR_ADDR_LO, 32'hFF34_FF40, '1,
+                        "ERR_ADDR_LO abort at the head descriptor");
     env.axil.expect_reg(REG_ERR_ADDR_HI, 32'hA5, '1, "ERR_ADDR_HI abort at the head descriptor");
     env.axil.write(REG_IRQ_STATUS, IRQ_ABORT);
     env.axil.expect_reg(REG_IRQ_STATUS, 0, IRQ_ABORT, "IRQ_STATUS W1C");
@@ -393,9 +481,25 @@ class tmx_tests;
       tmx_gemm_job jobs[$];
       int count = 1 + $urandom_range(1);
       for (int i = 0; i < count; i++)
-        jobs.push_back(shaped(1 + $urandom_range(20), 1 + $urandom_range(20),
-                              1 + $urandom_range(150), $urandom_range(1), $urandom_range(1),
-                              $urandom_range(2)));
+      jobs.push_back(shaped(
+                     1 + $urandom_range(
+                         20
+                     ),
+                     1 + $urandom_range(
+                         20
+                     ),
+                     1 + $urandom_range(
+                         150
+                     ),
+                     $urandom_range(
+                         1
+                     ),
+                     $urandom_range(
+                         1
+                     ),
+                     $urandom_range(
+                         2)
+                     ));
       batch($sformatf("wrap %0d", b), jobs);
     end
   endtask
@@ -422,9 +526,25 @@ class tmx_tests;
     memory_mode_from_plusargs();
     start(8);
     for (int i = 0; i < 4; i++) begin
-      tmx_gemm_job job = shaped(env.blk / 2 + $urandom_range(env.blk), env.blk / 2 + $urandom_range(env.blk),
-                                 32 + $urandom_range(2 * env.chunk_bytes), $urandom_range(1),
-                                 $urandom_range(1), $urandom_range(2));
+      tmx_gemm_job job = shaped(
+          env.blk / 2 + $urandom_range(
+              env.blk
+          ),
+          env.blk / 2 + $urandom_range(
+              env.blk
+          ),
+          32 + $urandom_range(
+              2 * env.chunk_bytes
+          ),
+          $urandom_range(
+              1
+          ),
+          $urandom_range(
+              1
+          ),
+          $urandom_range(
+              2)
+      );
       job.a_data = DATA_SPARSE;
       job.b_data = (i % 2 == 0) ? DATA_SPARSE : DATA_EXTREME;
       job.irq = 1'b0;
@@ -471,9 +591,19 @@ class tmx_tests;
     for (int round = 0; round < 3; round++) begin
       tmx_gemm_job jobs[$];
       for (int i = 0; i < 2; i++) begin
-        tmx_gemm_job job = shaped(env.blk - $urandom_range(3), 2 * env.blk,
-                                  env.chunk_bytes - $urandom_range(40), OUT_INT8, INIT_BIAS,
-                                  $urandom_range(2));
+        tmx_gemm_job job = shaped(
+            env.blk - $urandom_range(
+                3
+            ),
+            2 * env.blk,
+            env.chunk_bytes - $urandom_range(
+                40
+            ),
+            OUT_INT8,
+            INIT_BIAS,
+            $urandom_range(
+                2)
+        );
         // Second block columns get a distinct parameter set
         for (int col = env.blk; col < 2 * env.blk; col++) begin
           job.bias[col] = job.bias[col] ^ 32'h0000_5A5A;
@@ -515,11 +645,14 @@ class tmx_tests;
     bit [31:0] hardware_head;
     int unsigned retired = 0;
     env.axil.read(REG_RING_HEAD, hardware_head);
-    for (int unsigned index = env.head; index != hardware_head[15:0] && index != env.tail;
-         index = env.advance(index))
+    for (
+        int unsigned index = env.head;
+        index != hardware_head[15:0] && index != env.tail;
+        index = env.advance(index)
+    )
       retired++;
-    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY | STATUS_DRAINING,
-                        {label, " halted"});
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY | STATUS_DRAINING, {
+                        label, " halted"});
     env.axil.expect_reg(REG_ERR_CODE, code, 32'hF, {label, " error code"});
     env.axil.expect_reg(REG_ERR_INDEX, hardware_head, 32'hFFFF, {label, " error index"});
     env.jobs_retired += retired;
@@ -552,8 +685,9 @@ class tmx_tests;
 
     // Abort mid-chunk, then a different job in the head slot
     jobs.delete();
-    jobs.push_back(shaped(2 * env.blk + 5, env.blk + 9, 2 * env.chunk_bytes + 40, OUT_INT8,
-                          INIT_BIAS, ACT_CLAMP));
+    jobs.push_back(
+        shaped(
+        2 * env.blk + 5, env.blk + 9, 2 * env.chunk_bytes + 40, OUT_INT8, INIT_BIAS, ACT_CLAMP));
     jobs.push_back(shaped(env.blk, env.blk, env.chunk_bytes, OUT_INT32));
     foreach (jobs[i]) jobs[i].irq = 1'b0;
     env.submit(jobs);
@@ -627,10 +761,13 @@ class tmx_tests;
       env.axil.read(REG_ERR_ADDR_LO, low);
       env.axil.read(REG_ERR_ADDR_HI, high);
       if (!env.error_address_known({high[7:0], low}))
-        tmx_report::error($sformatf("slverr %0d: ERR_ADDR %h is not the address of a failed burst",
-                                    round, {high[7:0], low}));
+        tmx_report::error(
+            $sformatf(
+            "slverr %0d: ERR_ADDR %h is not the address of a failed burst", round, {high[7:0], low}
+            ));
       settle_halt($sformatf("slverr %0d", round), code);
-      env.axil.expect_reg(REG_RING_HEAD, job.ring_index, 32'hFFFF, "slverr head at the failing job");
+      env.axil.expect_reg(REG_RING_HEAD, job.ring_index, 32'hFFFF,
+                          "slverr head at the failing job");
       env.axi.read_errors.delete();
       env.axi.write_errors.delete();
       env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
@@ -669,12 +806,16 @@ class tmx_tests;
       if (!found) tmx_report::error("error overlap: no ERROR interrupt");
     end
     // The predecessor must have retired complete, the failing job and its successor not
-    env.model.execute(env.model.decode(env.ring_base + addr_t'(DESC_BYTES * jobs[0].ring_index), jobs[0].ring_index), 1'b0);
+    env.model.execute(env.model.decode(
+                      env.ring_base + addr_t'(DESC_BYTES * jobs[0].ring_index), jobs[0].ring_index),
+                      1'b0);
     env.axil.expect_reg(REG_RING_HEAD, jobs[1].ring_index, 32'hFFFF, "error overlap head");
-    env.model.loosen(env.model.decode(env.ring_base + addr_t'(DESC_BYTES * jobs[1].ring_index), jobs[1].ring_index));
+    env.model.loosen(env.model.decode(
+                     env.ring_base + addr_t'(DESC_BYTES * jobs[1].ring_index), jobs[1].ring_index));
     env.jobs_retired += 1;
     env.head = jobs[1].ring_index;
-    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY, "error overlap halted");
+    env.axil.expect_reg(REG_STATUS, STATUS_HALTED, STATUS_HALTED | STATUS_BUSY,
+                        "error overlap halted");
     env.axil.expect_reg(REG_ERR_CODE, ERR_RD_SLVERR, 32'hF, "error overlap code");
     env.axil.expect_reg(REG_ERR_INDEX, jobs[1].ring_index, 32'hFFFF, "error overlap index");
     env.axil.expect_reg(REG_CNT_JOBS, env.jobs_retired, '1, "error overlap retired");
@@ -685,8 +826,8 @@ class tmx_tests;
       env.axil.read(REG_ERR_ADDR_LO, low);
       env.axil.read(REG_ERR_ADDR_HI, high);
       if (!env.error_address_known({high[7:0], low}))
-        tmx_report::error($sformatf("error overlap: ERR_ADDR %h is not in a failed burst",
-                                    {high[7:0], low}));
+        tmx_report::error($sformatf(
+                          "error overlap: ERR_ADDR %h is not in a failed burst", {high[7:0], low}));
     end
     env.axi.read_errors.delete();
     env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
@@ -721,8 +862,8 @@ class tmx_tests;
       if (ctl.irq) tmx_report::error("irq high after reset");
       env.setup_ring(5);
       jobs.delete();
-      jobs.push_back(shaped(env.blk + 1, env.blk - 1, env.chunk_bytes + 1, OUT_INT8, INIT_BIAS,
-                            ACT_RELU));
+      jobs.push_back(shaped(
+                     env.blk + 1, env.blk - 1, env.chunk_bytes + 1, OUT_INT8, INIT_BIAS, ACT_RELU));
       jobs.push_back(shaped(7, 3, 100, OUT_INT32));
       batch($sformatf("after reset %0d", round), jobs);
     end
@@ -775,7 +916,7 @@ class tmx_tests;
   // Q-channel helpers
   task automatic quiesce(string label, output bit accepted);
     ctl.qreqn = 1'b0;
-    accepted = 1'b0;
+    accepted  = 1'b0;
     for (int i = 0; i < 2000; i++) begin
       @(negedge ctl.clk);
       if (ctl.qdeny) begin
@@ -789,7 +930,8 @@ class tmx_tests;
     end
     @(posedge ctl.clk);
     #1;
-    if (!accepted && !ctl.qdeny) tmx_report::error($sformatf("%s: no accept within 2000 cycles", label));
+    if (!accepted && !ctl.qdeny)
+      tmx_report::error($sformatf("%s: no accept within 2000 cycles", label));
   endtask
 
   task automatic wake(string label);
@@ -815,7 +957,8 @@ class tmx_tests;
     if (accepted) begin
       env.cycles(50);
       if (ctl.qactive) tmx_report::error("qactive high while quiesced and idle");
-      if (ctl.qacceptn || ctl.qdeny) tmx_report::error("Q-channel left the stopped state by itself");
+      if (ctl.qacceptn || ctl.qdeny)
+        tmx_report::error("Q-channel left the stopped state by itself");
       if (env.axi.reads_in_flight() != 0 || env.axi.writes_in_flight() != 0)
         tmx_report::error("AXI traffic in flight while quiesced");
     end
@@ -904,8 +1047,9 @@ class tmx_tests;
     join
     if (!raised) tmx_report::error("qch wake: qactive stayed low with a register write waiting");
     if (write_done >= 0 && woke >= 0 && write_done < woke)
-      tmx_report::error($sformatf("qch wake: write completed at %0d while quiesced (wake at %0d)",
-                                  write_done, woke));
+      tmx_report::error(
+          $sformatf(
+          "qch wake: write completed at %0d while quiesced (wake at %0d)", write_done, woke));
     env.run_and_check("qch wake job");
   endtask
 
@@ -968,8 +1112,8 @@ class tmx_tests;
         env.run_and_check({"latency64 ", output_name});
         cycles = env.irq_cycle - bell;
       end
-      tmx_report::figure({"latency_64x64x64_", output_name, "_cycles"},
-                         real'(cycles), "cycles", "<= 1500", cycles <= 1500);
+      tmx_report::figure({"latency_64x64x64_", output_name, "_cycles"}, real'(cycles), "cycles",
+                         "<= 1500", cycles <= 1500);
     end
   endtask
 
@@ -996,8 +1140,12 @@ class tmx_tests;
     jobs.push_back(job);
     env.submit(jobs, 1'b0);
     if (job.b_stride != 256 || job.b_chunk_stride != 128 * 256 || job.b_blk_stride != 4 * 128 * 256)
-      tmx_report::info($sformatf("util256: B strides %0d/%0d/%0d differ from the packed weights layout",
-                                 job.b_stride, job.b_chunk_stride, job.b_blk_stride));
+      tmx_report::info($sformatf(
+                       "util256: B strides %0d/%0d/%0d differ from the packed weights layout",
+                       job.b_stride,
+                       job.b_chunk_stride,
+                       job.b_blk_stride
+                       ));
     env.doorbell();
     begin
       longint bell = env.axil.last_write_cycle;
@@ -1006,8 +1154,14 @@ class tmx_tests;
     end
     ideal = longint'((256 + env.lanes - 1) / env.lanes) * ((256 + env.lanes - 1) / env.lanes) * ((1024 + 31) / 32);
     utilization = 100.0 * real'(ideal) / real'(cycles);
-    tmx_report::info($sformatf("util256: %0d ideal steps in %0d cycles, peak reads %0d writes %0d",
-                               ideal, cycles, env.axi.peak_reads, env.axi.peak_writes));
-    tmx_report::figure("utilization_256x256x1024_int8_pct", utilization, "%", ">= 90", utilization >= 90.0);
+    tmx_report::info($sformatf(
+                     "util256: %0d ideal steps in %0d cycles, peak reads %0d writes %0d",
+                     ideal,
+                     cycles,
+                     env.axi.peak_reads,
+                     env.axi.peak_writes
+                     ));
+    tmx_report::figure("utilization_256x256x1024_int8_pct", utilization, "%", ">= 90",
+                       utilization >= 90.0);
   endtask
 endclass
