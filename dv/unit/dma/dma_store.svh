@@ -10,6 +10,7 @@ class st_block;
   int unsigned stride;
   bit [7:0] payload[];
   bit done;
+  bit shared;
   longint done_cycle;
   bit stopped;
 
@@ -442,7 +443,7 @@ class dma_store;
         end
       end
     end
-    foreach (blocks[i]) if (blocks[i].done) check_bursts(blocks[i]);
+    foreach (blocks[i]) if (blocks[i].done && !blocks[i].shared) check_bursts(blocks[i]);
 
     // After the drain starts, only the beat already waiting on W may still
     // carry strobes for a stopped job

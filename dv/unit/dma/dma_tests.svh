@@ -104,6 +104,25 @@ class store_tests;
     end
   endfunction
 
+  // Output blocks of one matrix side by side, so rows of neighbouring blocks
+  // share beats: INT8 N = 200 and INT32 N = 200 over three block rows
+  function void tiled_jobs(int first_seq);
+    for (int esize = 1; esize <= 4; esize += 3) begin
+      addr_t base = region_base() + $urandom_range(63);
+      int unsigned stride = 200 * esize + $urandom_range(1) * 8;
+      for (int block_row = 0; block_row < 3; block_row++) begin
+        addr_t row0 = base + addr_t'(block_row) * 40 * stride;
+        st_block left = store.add_block(first_seq + block_row, row0, 40, 128 * esize, stride);
+        st_block right = store.add_block(
+            first_seq + block_row, row0 + 128 * esize, 40, 72 * esize, stride
+        );
+        left.shared  = 1;
+        right.shared = 1;
+      end
+      first_seq += 3;
+    end
+  endfunction
+
   task wait_cycles(int count);
     repeat (count) @(posedge vif.clk);
   endtask
@@ -138,6 +157,12 @@ class store_tests;
     directed_jobs(0);
     wait_done("directed");
     finish_checks("directed");
+  endtask
+
+  task test_tiles();
+    tiled_jobs(0);
+    wait_done("tiles");
+    finish_checks("tiles");
   endtask
 
   task test_random(int jobs);

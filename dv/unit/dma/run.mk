@@ -4,7 +4,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma
 
-VFLAGS := --binary --timing --assert -j 4 --timescale 1ns/1ps --x-assign unique --x-initial unique \
+VFLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Irtl/include -Idv/unit/dma
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -14,7 +14,7 @@ UNIT_SRC := $(addprefix rtl/dma/,$(shell cat rtl/dma/tmx_dma.f)) $(wildcard dv/s
 
 # bench:test:seed
 TESTS := \
-	wr:wr_directed:1 wr:wr_random:1 wr:wr_random:2 wr:wr_random:3 wr:wr_random:4 \
+	wr:wr_directed:1 wr:wr_tiles:1 wr:wr_tiles:2 wr:wr_random:1 wr:wr_random:2 wr:wr_random:3 wr:wr_random:4 \
 	wr:wr_slverr:1 wr:wr_decerr:2 wr:wr_slverr_wstall:1 wr:wr_slverr_wstall:2 \
 	wr:wr_slverr_b2b:1 wr:wr_decerr_b2b:1 wr:wr_abort:1 wr:wr_abort:2 \
 	wr:wr_abort_wstall:1 wr:wr_abort_wstall:2 wr:wr_reset:1 wr:wr_rate:1 \

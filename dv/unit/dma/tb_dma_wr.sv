@@ -82,6 +82,7 @@ module tb_dma_wr;
     case (name)
       "wr_directed": tests.test_directed();
       "wr_random": tests.test_random(12);
+      "wr_tiles": tests.test_tiles();
       "wr_slverr": tests.test_error(2'b10, 0);
       "wr_decerr": tests.test_error(2'b11, 0);
       "wr_slverr_wstall": tests.test_error(2'b10, 1);
