@@ -251,9 +251,122 @@ module tmx_seq_sva #(
   a_final_slot_free :
   assert property (@(posedge clk) !live || !(m_step_valid && step_final) || !drain_busy_sh[step_tj]);
 
-  // The checks below are simulated but not part of the induction proof, which
-  // would need further invariants on the step walker's chunk and gap registers
-`ifndef TMX_SEQ_KEY_ONLY
+  // Invariants on the walkers' own registers, read by hierarchical name
+  wire [1:0] held_par = {u_step.par_reg[1], u_step.par_reg[0]};
+  wire [1:0] held_need = {u_step.need_prm_reg[1], u_step.need_prm_reg[0]};
+  wire [3:0] held_init = {u_step.init_reg[1], u_step.init_reg[0]};
+
+  for (genvar h = 0; h < 2; h++) begin : g_held
+    a_held_parity :
+    assert property (@(posedge clk) !live || !chunk_held[h] ||
+                     (prm_busy_sh[held_par[h]] && prm_busy_reg[held_par[h]] && !blk_end_sh[held_par[h]] &&
+                      (held_need[h] == ((held_init[2*h+:2] == INIT_BIAS) || prm_needed_sh[held_par[h]]))));
+  end
+
+  wire [1:0] held_last = {u_step.last_reg[1], u_step.last_reg[0]};
+  wire walk_half = u_step.half_reg;
+  wire step_blkend = m_step_valid && m_step_tag[T_ROWEND] && m_step_tag[T_BLKEND];
+
+  wire both_held = chunk_held == 2'b11;
+  wire only_walk_held = chunk_held[walk_half] && !chunk_held[!walk_half];
+
+  a_loader_walker_half :
+  assert property (@(posedge clk) !live ||
+                   (load_half == (load_b_next ? (walk_half ^ both_held) : (walk_half ^ only_walk_held))));
+
+  a_walk_order :
+  assert property (@(posedge clk) !live || !chunk_held[!walk_half] || chunk_held[walk_half]);
+
+  a_one_block_end :
+  assert property (@(posedge clk) !live || (chunk_held != 2'b11) || (held_par[0] != held_par[1]) ||
+                   !held_last[walk_half]);
+
+  a_block_end_released :
+  assert property (@(posedge clk) !live || !step_blkend ||
+                   ((!chunk_held[0] || (held_par[0] != step_par)) &&
+                    (!chunk_held[1] || (held_par[1] != step_par))));
+
+  wire prm_state = u_load.state_reg == u_load.LS_PARAM;
+  wire block_state = u_load.state_reg == u_load.LS_BLOCK;
+  wire load_par = u_load.par_reg;
+
+  a_param_state :
+  assert property (@(posedge clk) !live || !prm_state ||
+                   (prm_busy_reg[load_par] && !prm_done_reg[load_par] &&
+                    !(ld_param && (ld_half == load_par)) &&
+                    ((prm_busy_sh[load_par] && !prm_sent_sh[load_par]) ||
+                     (m_blk_valid && (m_blk_par == load_par)))));
+
+  wire load_active = u_load.state_reg != u_load.LS_IDLE;
+  wire load_needs_out = u_load.fmt_d_reg != OUT_INT32;
+  wire chunk_state = (u_load.state_reg == u_load.LS_CHUNK) || (u_load.state_reg == u_load.LS_LOAD_B);
+
+  a_load_need :
+  assert property (@(posedge clk) !live || !load_active ||
+                   (u_load.need_prm_reg == ((u_load.init_reg == INIT_BIAS) || load_needs_out)));
+
+  a_blk_info_job :
+  assert property (@(posedge clk) !live || !m_blk_valid ||
+                   (load_active && !block_state && (m_blk_par == load_par) &&
+                    (m_blk_info[PJ_FMT_D+:FMT_W] == u_load.fmt_d_reg)));
+
+  a_chunk_parity :
+  assert property (@(posedge clk) !live || !(chunk_state || prm_state) ||
+                   (prm_busy_reg[load_par] &&
+                    ((prm_busy_sh[load_par] && !blk_end_sh[load_par] &&
+                      (prm_needed_sh[load_par] == load_needs_out)) ||
+                     (m_blk_valid && (m_blk_par == load_par)))));
+
+  for (genvar h = 0; h < 2; h++) begin : g_ahead
+    a_loader_ahead :
+    assert property (@(posedge clk) !live || !(chunk_state || prm_state) || !chunk_held[h] ||
+                     (held_par[h] != load_par) || !held_last[h] ||
+                     (load_b_next && (load_half == h[0])));
+  end
+
+  a_loader_ahead_step :
+  assert property (@(posedge clk) !live || !(chunk_state || prm_state) || !step_blkend ||
+                   (step_par != load_par));
+
+  a_load_b_chunk :
+  assert property (@(posedge clk) !live || !load_b_next ||
+                   (chunk_held[load_half] && (held_par[load_half] == load_par) &&
+                    (held_last[load_half] == (u_load.c_reg == u_load.c_last_reg))));
+
+  a_loop_bounds :
+  assert property (@(posedge clk) !live || !load_active ||
+                   ((u_load.c_reg <= u_load.c_last_reg) && (u_load.bi_reg <= u_load.bi_last_reg) &&
+                    (u_load.bj_reg <= u_load.bj_last_reg)));
+
+  a_param_pending :
+  assert property (@(posedge clk) !live || !ld_param ||
+                   ((u_load.state_reg == u_load.LS_CHUNK) && (ld_half == load_par) && !m_blk_valid));
+
+  a_blk_pending :
+  assert property (@(posedge clk) !live || !m_blk_valid ||
+                   (prm_busy_reg[m_blk_par] && !prm_done_reg[m_blk_par] && (m_blk_par != load_par || !block_state)));
+
+  // Parameters
+  a_prm_busy_matches :
+  assert property (@(posedge clk) !live || ((prm_busy_sh & ~prm_busy_reg) == 2'b00));
+
+  a_prm_done_matches :
+  assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
+
+  a_step_parameters :
+  assert property (@(posedge clk) !live || !m_step_valid ||
+                   (prm_busy_sh[step_par] && (!step_needs_prm || prm_done_sh[step_par])));
+
+  a_block_parity_free :
+  assert property (@(posedge clk) !live || !m_blk_valid || !prm_busy_sh[m_blk_par]);
+
+  a_param_load_owned :
+  assert property (@(posedge clk) !live || !ld_param ||
+                   (prm_busy_sh[ld_half] && !prm_sent_sh[ld_half]));
+
+  // The spacing checks are simulated but left out of the induction proof,
+  // which would need invariants on the step walker's gap counter
+`ifndef TMX_SEQ_INDUCTION
 
   // Accumulator spacing
   logic [MIN_GAP-1:1] hist_valid;
@@ -277,24 +390,6 @@ module tmx_seq_sva #(
     assert property (@(posedge clk) !live || !m_step_valid || !hist_valid[d] ||
                      (hist_entry[d] != {step_ti, step_tj}));
   end
-
-  // Parameters
-  a_prm_busy_matches :
-  assert property (@(posedge clk) !live || ((prm_busy_sh & ~prm_busy_reg) == 2'b00));
-
-  a_prm_done_matches :
-  assert property (@(posedge clk) !live || ((prm_done_reg & ~prm_done_sh) == 2'b00));
-
-  a_step_parameters :
-  assert property (@(posedge clk) !live || !m_step_valid ||
-                   (prm_busy_sh[step_par] && (!step_needs_prm || prm_done_sh[step_par])));
-
-  a_block_parity_free :
-  assert property (@(posedge clk) !live || !m_blk_valid || !prm_busy_sh[m_blk_par]);
-
-  a_param_load_owned :
-  assert property (@(posedge clk) !live || !ld_param ||
-                   (prm_busy_sh[ld_half] && !prm_sent_sh[ld_half]));
 
 `endif
 
