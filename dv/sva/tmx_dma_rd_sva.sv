@@ -132,6 +132,9 @@ module tmx_dma_rd_sva #(
                    (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= CHUNK_BYTES))
   else $error("tile load larger than the scratchpad tile");
+  a_ld_kind :
+  assert property (s_ld_valid |-> ld_kind <= 3'd2)
+  else $error("load kind without a read stream in this release");
   a_ld_param :
   assert property (s_ld_valid && (ld_kind == 3'd2) |->
                    (ld_rows == 9'd1) && (ld_bytes >= 12'd1) && (ld_bytes <= 16 * BLK))
