@@ -95,9 +95,9 @@ module tmx_unpack (
       assign m_dec_rows[DROW_W*i+:DROW_W] = row_reg;
     end
 
-    // B columns. The slot of a zero term keeps its old operand and a zero term keeps its
-    // sign and exponent, so sparse B costs no operand toggles. The zero flags
-    // load every step and the lane discards what the held fields give.
+    // B columns. A zero term keeps its old slot, sign and exponent, so sparse
+    // B costs no operand toggles. The zero flags load every step and the lane
+    // discards whatever the held fields give.
     for (j = 0; j < LANES; j = j + 1) begin : g_col
       wire [DROW_W-1:0] col_next;
       wire load = s_line_valid && col_mask[j];

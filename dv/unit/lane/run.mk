@@ -12,15 +12,16 @@ RTL := rtl/lib/tmx_cg.v \
 	$(addprefix rtl/array/,$(shell cat rtl/array/tmx_array.f))
 SVA := dv/sva/tmx_unpack_sva.sv dv/sva/tmx_array_sva.sv
 TB := dv/unit/lane/tb_solo_lane.sv dv/unit/lane/tb_lane.sv
+TB_INC := dv/unit/lane/tb_lane_fp8.svh
 
-VFLAGS := --binary --timing --assert --top-module tb_lane -Irtl/include \
+VFLAGS := --binary --timing --assert --top-module tb_lane -Irtl/include -Idv/unit/lane \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j 0 rtl/lint/waivers.vlt
 
 .PHONY: run build
 
 build: $(foreach c,$(CONFIGS),$(OUT)/$(c)/Vtb_lane)
 
-$(OUT)/%/Vtb_lane: $(RTL) $(SVA) $(TB) rtl/include/tmx_defs.vh rtl/include/tmx_dec.vh
+$(OUT)/%/Vtb_lane: $(RTL) $(SVA) $(TB) $(TB_INC) rtl/include/tmx_defs.vh rtl/include/tmx_dec.vh
 	@mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) $($*_PARAMS) --Mdir $(OUT)/$* -o Vtb_lane $(RTL) $(SVA) $(TB) \
 	  > $(OUT)/$*/build.log 2>&1 || { cat $(OUT)/$*/build.log; exit 1; }

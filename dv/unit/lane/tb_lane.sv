@@ -162,47 +162,7 @@ module tb_lane;
     int skips;
   endclass
 
-  // One FP8 operand read straight from the format definition: the value is
-  // sig * 2^scale, and log2 is the exponent of its leading one
-  typedef struct {
-    bit sign;
-    bit zero;
-    bit infinite;
-    bit nan;
-    longint sig;
-    int scale;
-    int log2;
-  } fp8_t;
-
-  function automatic fp8_t fp8_read(bit [7:0] value, bit e5m2);
-    fp8_t   x;
-    int     e;
-    longint m;
-    x.sign = value[7];
-    x.zero = value[6:0] == 0;
-    if (e5m2) begin
-      e = int'(value[6:2]);
-      m = longint'(value[1:0]);
-      x.infinite = (e == 31) && (m == 0);
-      x.nan = (e == 31) && (m != 0);
-      x.sig = (e == 0) ? m : 4 + m;
-      x.scale = (e == 0) ? -14 - 2 : e - 15 - 2;
-    end else begin
-      e = int'(value[6:3]);
-      m = longint'(value[2:0]);
-      x.infinite = 0;
-      x.nan = value[6:0] == 7'h7F;
-      x.sig = (e == 0) ? m : 8 + m;
-      x.scale = (e == 0) ? -6 - 3 : e - 7 - 3;
-    end
-    x.log2 = x.scale;
-    for (longint v = x.sig; v > 1; v = v >> 1) x.log2++;
-    return x;
-  endfunction
-
-  function automatic bit is_fp8(bit [FMT_W-1:0] fmt);
-    return fmt == FMT_E4M3 || fmt == FMT_E5M2;
-  endfunction
+  `include "tb_lane_fp8.svh"
 
   // Reference model: the current sweep's A rows, plain signed dot products
   // for INT8, and for FP8 the group sum of the numerical specification (exact
@@ -218,45 +178,7 @@ module tb_lane;
         for (int t = 0; t < TERMS; t++) sum += longint'($signed(a[t])) * longint'($signed(b[t]));
         gs[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
       end else begin
-        fp8_t x[TERMS];
-        fp8_t y[TERMS];
-        bit nan = 0;
-        bit pos_inf = 0;
-        bit neg_inf = 0;
-        bit live = 0;
-        int top = 0;
-        int low;
-        for (int t = 0; t < TERMS; t++) begin
-          x[t] = fp8_read(a[t], fmt_a == FMT_E5M2);
-          y[t] = fp8_read(b[t], fmt_b == FMT_E5M2);
-          if (x[t].nan || y[t].nan || (x[t].infinite && y[t].zero) || (x[t].zero && y[t].infinite))
-            nan = 1;
-          else if (x[t].infinite || y[t].infinite) begin
-            if (x[t].sign ^ y[t].sign) neg_inf = 1;
-            else pos_inf = 1;
-          end
-          if (!x[t].zero && !y[t].zero) begin
-            if (!live || x[t].log2 + y[t].log2 > top) top = x[t].log2 + y[t].log2;
-            live = 1;
-          end
-        end
-        if (nan || (pos_inf && neg_inf)) gs[GS_SPC+:GS_SPC_W] = SPC_NAN;
-        else if (pos_inf) gs[GS_SPC+:GS_SPC_W] = SPC_PINF;
-        else if (neg_inf) gs[GS_SPC+:GS_SPC_W] = SPC_NINF;
-        else if (live) begin
-          low = top - 14;
-          for (int t = 0; t < TERMS; t++) begin
-            longint magnitude;
-            int shift;
-            if (x[t].zero || y[t].zero) continue;
-            shift = x[t].scale + y[t].scale - low;
-            magnitude = x[t].sig * y[t].sig;
-            magnitude = (shift >= 0) ? magnitude << shift : magnitude >> -shift;
-            sum += (x[t].sign ^ y[t].sign) ? -magnitude : magnitude;
-          end
-          gs[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
-          gs[GS_EXP+:GS_EXP_W]   = GS_EXP_W'(low);
-        end
+        gs = fp8_group_sum(a, b, fmt_a, fmt_b);
       end
       return gs;
     endfunction
@@ -554,8 +476,8 @@ module tb_lane;
     checked += sb_checked - sb_checked_start;
     if (errors == 0 && checked != 0) begin
       passed++;
-      $display("PASS %s (%0d results checked, %0d lane sums non-zero, %0d special)", name, checked,
-               sb_nonzero - sb_nonzero_start, sb_special - sb_special_start);
+      $display("PASS %s (%0d results checked, %0d array sums non-zero, %0d special)", name,
+               checked, sb_nonzero - sb_nonzero_start, sb_special - sb_special_start);
     end else begin
       failed++;
       $display("FAIL %s (%0d errors, %0d results checked)", name, errors, checked);
@@ -961,6 +883,8 @@ module tb_lane;
     for (int s = 0; s < 3; s++) begin
       errors += solo_errors[s];
       checked += solo_checked[s];
+      $display("single lane %0d: %0d steps checked, %0d errors", s, solo_checked[s],
+               solo_errors[s]);
       if (solo_checked[s] < 1000) begin
         errors++;
         $display("single lane %0d checked only %0d steps", s, solo_checked[s]);
