@@ -95,6 +95,9 @@ class tmx_axi_mem;
   longint last_resp_cycle[16];
   longint last_read_cycle[16];
 
+  // Cycles the presented read beat has waited for rready
+  int r_wait;
+
   // Stability checks
   bit ar_pending;
   bit [66:0] ar_payload;
@@ -149,6 +152,7 @@ class tmx_axi_mem;
       last_resp_cycle[i] = 0;
       last_read_cycle[i] = 0;
     end
+    r_wait = 0;
     ar_pending = 1'b0;
     aw_pending = 1'b0;
     w_pending = 1'b0;
@@ -295,7 +299,20 @@ class tmx_axi_mem;
     };
     if (vif.arvalid && vif.arready) accept_read(now);
 
-    // Read data
+    // Read data. The block may hold a beat back for one cycle only.
+    if (vif.rvalid && !vif.rready) begin
+      r_wait++;
+    end else begin
+      if (r_wait >= 2 && current_read != null)
+        fail($sformatf(
+             "rready low for %0d cycles on id %0d beat %h (burst %h)",
+             r_wait,
+             current_read.id,
+             {current_read.address[39:6], 6'd0} + addr_t'(64 * current_read.beat),
+             current_read.address
+             ));
+      r_wait = 0;
+    end
     if (vif.rvalid && vif.rready) begin
       read_beats++;
       current_read.beat++;

@@ -93,7 +93,6 @@ module tmx_tb_top #(
   end
 
   // Port rules checked every cycle
-  int rready_low = 0;
 
   always @(negedge clk) begin
     if (!ctl.rst_n && reset_cycles > 0) begin
@@ -109,17 +108,6 @@ module tmx_tb_top #(
       if ((axil.awvalid || axil.wvalid || axil.arvalid) && !ctl.qactive)
         tmx_report::error("qactive low with an AXI-Lite valid");
       if (!axi.bready) tmx_report::error("m_axi_bready low outside reset");
-      if (axi.rvalid && !axi.rready) begin
-        rready_low++;
-      end else begin
-        if (rready_low >= 2)
-          tmx_report::error(
-              $sformatf(
-              "m_axi_rready low for %0d cycles with data waiting (rid %0d)", rready_low, axi.rid));
-        rready_low = 0;
-      end
-    end else begin
-      rready_low = 0;
     end
   end
 
