@@ -58,7 +58,7 @@ module tmx_dma_wr #(
   localparam integer BURST_W = B_LAST + 1;
 
   localparam integer CMD_DEPTH = 4;
-  localparam integer BEAT_DEPTH = 32;
+  localparam integer BEAT_DEPTH = 16;
   localparam integer BURST_DEPTH = 8;
   localparam integer MAX_WRITES = 4;
   localparam integer SLOT_W = 2;
@@ -134,11 +134,11 @@ module tmx_dma_wr #(
   end
 
   // Store command queue
-  wire              cmd_in_ready;
-  wire              cmd_valid;
-  wire              cmd_ready;
-  wire [SCMD_W-1:0] cmd_data;
-  wire [       2:0] unused_cmd_count;
+  wire                       cmd_in_ready;
+  wire                       cmd_valid;
+  wire                       cmd_ready;
+  wire [         SCMD_W-1:0] cmd_data;
+  wire [$clog2(CMD_DEPTH):0] unused_cmd_count;
 
   assign s_st_ready = rst_n && alive_reg && cmd_in_ready && !flush;
 
@@ -198,10 +198,10 @@ module tmx_dma_wr #(
   );
 
   // Beat buffer
-  wire                     beat_valid;
-  wire                     beat_pop;
-  wire [AXI_DW+AXI_SW-1:0] beat_head;
-  wire [              5:0] unused_beat_count;
+  wire                        beat_valid;
+  wire                        beat_pop;
+  wire [   AXI_DW+AXI_SW-1:0] beat_head;
+  wire [$clog2(BEAT_DEPTH):0] unused_beat_count;
 
   tmx_fifo #(
       .WIDTH(AXI_DW + AXI_SW),
@@ -220,10 +220,10 @@ module tmx_dma_wr #(
   );
 
   // Closed bursts waiting for an address slot
-  wire               burst_valid;
-  wire               burst_pop;
-  wire [BURST_W-1:0] burst_head;
-  wire [        3:0] unused_burst_count;
+  wire                         burst_valid;
+  wire                         burst_pop;
+  wire [          BURST_W-1:0] burst_head;
+  wire [$clog2(BURST_DEPTH):0] unused_burst_count;
 
   tmx_fifo #(
       .WIDTH(BURST_W),
