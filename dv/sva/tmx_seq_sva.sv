@@ -1,6 +1,6 @@
-// Sequencer checks, bound into every tmx_seq instance. The semaphore,
-// ping-pong, spacing and drain properties are single clocked expressions over
-// the shadow state below, so that a formal run can take them as they are.
+// Sequencer checks, bound into every tmx_seq instance. Everything ahead of the
+// FORMAL section is a single clocked expression over the shadow state below
+// and the walkers' registers, so SymbiYosys can prove it by induction as is.
 module tmx_seq_sva #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -364,9 +364,6 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !ld_param ||
                    (prm_busy_sh[ld_half] && !prm_sent_sh[ld_half]));
 
-  // The spacing checks are simulated but left out of the induction proof,
-  // which would need invariants on the step walker's gap counter
-`ifndef TMX_SEQ_INDUCTION
 
   // Accumulator spacing
   logic [MIN_GAP-1:1] hist_valid;
@@ -391,7 +388,6 @@ module tmx_seq_sva #(
                      (hist_entry[d] != {step_ti, step_tj}));
   end
 
-`endif
 
   // What the neighbours must respect, assumed in a formal run
 `ifdef FORMAL
