@@ -63,7 +63,7 @@ class dma_store;
   longint stall_cycles;
   longint drain_cycle = -1;
   int drop_stall;
-  int drop_stall_limit = 64;
+  int drop_stall_limit = 8;
 
   function new(virtual tb_dma_if vif, dma_mem mem, int scmd_width);
     this.vif = vif;

@@ -269,17 +269,19 @@ class store_tests;
   endtask
 
   // One 512-byte row every 16 cycles with a 48-cycle write response and W at
-  // three beats in four
-  task test_rate(int rows);
+  // three beats in four. Rows are 1024 bytes apart, or packed back to back
+  // so that they merge into 16-beat bursts.
+  task test_rate(int rows, bit back_to_back);
     addr_t base = region_base();
-    real   per_row;
+    int unsigned stride = back_to_back ? 512 : 1024;
+    real per_row;
     mem.throttle = 1;
     mem.write_latency_max = 48;
     mem.aw_ready_pct = 100;
     store.row_period = 16;
     store.cmd_valid_pct = 100;
     for (int b = 0; b < rows / 128; b++)
-      void'(store.add_block(b / 2, base + addr_t'(b) * 128 * 1024, 128, 512, 1024));
+      void'(store.add_block(b / 2, base + addr_t'(b) * 128 * 1024, 128, 512, stride));
     wait_done("rate");
     // Rows are offered on a fixed 16-cycle grid, so a path that keeps up ends
     // at most one row period behind it

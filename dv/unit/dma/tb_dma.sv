@@ -137,7 +137,8 @@ module tb_dma #(
       "wr_abort": tests.test_abort(0);
       "wr_abort_wstall": tests.test_abort(1);
       "wr_reset": tests.test_reset();
-      "wr_rate": tests.test_rate(256);
+      "wr_rate": tests.test_rate(256, 0);
+      "wr_rate_packed": tests.test_rate(256, 1);
       "un_mixed": tests.test_mixed(8);
       "un_span": tests.test_span();
       "un_rd_slverr": tests.test_read_error(2'b10);

@@ -91,7 +91,8 @@ module tb_dma_wr;
       "wr_abort": tests.test_abort(0);
       "wr_abort_wstall": tests.test_abort(1);
       "wr_reset": tests.test_reset();
-      "wr_rate": tests.test_rate(256);
+      "wr_rate": tests.test_rate(256, 0);
+      "wr_rate_packed": tests.test_rate(256, 1);
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d blocks stored, %0d write bursts, peak %0d writes in flight, %0d stall cycles",
