@@ -15,7 +15,7 @@ TB := dv/unit/lane/tb_solo_lane.sv dv/unit/lane/tb_lane.sv
 TB_INC := dv/unit/lane/tb_lane_fp8.svh
 
 VFLAGS := --binary --timing --assert --top-module tb_lane -Irtl/include -Idv/unit/lane \
-	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j 0 rtl/lint/waivers.vlt
+	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j 0 -CFLAGS -O1 rtl/lint/waivers.vlt
 
 .PHONY: run build
 
