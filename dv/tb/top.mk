@@ -30,7 +30,7 @@ TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
 .PHONY: all build run summary $(BUILDS)
 
 all:
-	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) build
+	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j2 build
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j$(JOBS) -k run || true
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) summary
 
