@@ -1,5 +1,4 @@
-// Load side of the DMA unit testbench: tile and parameter loads, descriptor
-// reads, scratchpad write acceptance and the expected-line model.
+// Load side of the DMA bench and its line model
 
 class ld_load;
   int seq;

@@ -1,5 +1,4 @@
-// Store side of the DMA unit testbench: block generator, command and row
-// drivers, the tmx_cmd side of the error drain, and the memory check.
+// Store side of the DMA bench, with the tmx_cmd half of the drain
 
 class st_block;
   int seq;

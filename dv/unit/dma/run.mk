@@ -1,5 +1,4 @@
-# DMA unit testbench: the write path alone (tb_dma_wr) and the whole tmx_dma
-# (tb_dma), each test on a fixed seed from random initial state
+# DMA unit testbench, write path alone and whole unit
 BUILD ?= build
 VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma

@@ -1,13 +1,14 @@
-// Signals of the DMA unit as the testbench sees them
-interface tb_dma_if #(
-    parameter integer SCMD_W  = 97,
-    parameter integer LCMD_W  = 101,
-    parameter integer BLK_W   = 7,
-    parameter integer SLICE_W = 3,
-    parameter integer PARAM_W = 128
-) (
+// DMA unit signals at shipped-build widths. The layout build connects the low
+// bits of the row, slice and column fields.
+interface tb_dma_if (
     input logic clk
 );
+  localparam integer SCMD_W = 97;
+  localparam integer LCMD_W = 101;
+  localparam integer BLK_W = 7;
+  localparam integer SLICE_W = 3;
+  localparam integer PARAM_W = 128;
+
   logic rst_n;
   logic flush;
 
