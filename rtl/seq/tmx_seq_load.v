@@ -125,6 +125,7 @@ module tmx_seq_load #(
   wire [DIM_W-1:0] in_m1 = s_job_data[J_M+:DIM_W] - 1'b1;
   wire [DIM_W-1:0] in_n1 = s_job_data[J_N+:DIM_W] - 1'b1;
   wire [KDIM_W-1:0] in_k1 = s_job_data[J_K+:KDIM_W] - 1'b1;
+  wire unused_job = ^{s_job_data[J_OPCODE+:4], s_job_data[J_BKN]};
 
   reg [2:0] state_reg;
   reg [JOB_W-1:0] job_reg;
