@@ -97,6 +97,7 @@ module tmx_dma_rd_spw #(
   wire [        1:0] head_valid                       [0:1];
   wire [        1:0] head_killed;
   wire [        1:0] head_flag                        [0:1];
+  wire [        1:0] head_clash;
 
   assign head[0][0] = a_data[ENT_W-1:0];
   assign head[0][1] = a_data[2*ENT_W-1:ENT_W];
@@ -117,6 +118,12 @@ module tmx_dma_rd_spw #(
             (((row & LANE_MASK) == LANE_MASK) || head[s][h][E_LAST]);
         assign head_flag[s][h] = (s == 0) ? group_end : head[s][h][E_LAST];
       end
+
+      // The last line of a row and the first of the next can share a bank,
+      // and tmx_spm would then refuse port 1, so such a pair goes out alone.
+      wire [LANE_W-1:0] bank0 = head[s][0][E_ROW+:LANE_W] + head[s][0][E_SLICE+:LANE_W];
+      wire [LANE_W-1:0] bank1 = head[s][1][E_ROW+:LANE_W] + head[s][1][E_SLICE+:LANE_W];
+      assign head_clash[s] = (bank0 == bank1);
     end
   endgenerate
 
@@ -130,8 +137,10 @@ module tmx_dma_rd_spw #(
   // Lines each stream can offer, oldest first
   wire first = prio_reg;
   wire second = !prio_reg;
-  wire [1:0] offer_first = (held[first] || head_killed[first]) ? 2'b00 : head_valid[first];
-  wire [1:0] offer_second = (held[second] || head_killed[second]) ? 2'b00 : head_valid[second];
+  wire [1:0] offer_first = (held[first] || head_killed[first]) ? 2'b00 :
+      (head_valid[first] & {~head_clash[first], 1'b1});
+  wire [1:0] offer_second = (held[second] || head_killed[second]) ? 2'b00 :
+      (head_valid[second] & {~head_clash[second], 1'b1});
 
   // Port loading: the first stream fills from port 0 up, the second takes what is left
   reg [1:0] load;
