@@ -105,7 +105,9 @@ module tmx_pmu #(
             state_next = Q_DENIED;
             qdeny_next = 1'b1;
           end else begin
-            // No valid is high, so no register transfer is half done
+            // No valid is high, so tmx_csr has no address or data phase
+            // open. A write or read response can still be waiting for its
+            // ready, and this unit cannot see that.
             state_next  = Q_REQUEST;
             closed_next = 1'b1;
           end
