@@ -32,6 +32,7 @@ class tmx_tests;
       "qchannel_busy_deny": test_qch_busy();
       "qchannel_access_wakes": test_qch_wake();
       "qchannel_doorbell_deny": test_qch_doorbell();
+      "qchannel_random": test_qch_random();
       "latency_64x64x64": test_latency64();
       "utilization_256x256x1024": test_util256();
       default: tmx_report::error($sformatf("unknown test %s", name));
@@ -1081,6 +1082,82 @@ class tmx_tests;
     if (!denied) tmx_report::error("qch doorbell: request neither denied nor accepted");
     ctl.qreqn = 1'b1;
     env.run_and_check("qch doorbell job");
+  endtask
+
+  // Power controller that asks for quiescence at random times and wakes the
+  // block when qactive rises, as an SoC controller would
+  task automatic power_controller(ref bit stop, ref int accepted, ref int denied);
+    while (!stop) begin
+      bit is_accepted = 1'b0;
+      bit is_denied = 1'b0;
+      env.cycles($urandom_range(300));
+      if (stop || !ctl.qacceptn || ctl.qdeny || !ctl.rst_n) continue;
+      ctl.qreqn = 1'b0;
+      for (int i = 0; i < 5000 && !is_accepted && !is_denied; i++) begin
+        @(negedge ctl.clk);
+        is_accepted = !ctl.qacceptn;
+        is_denied   = ctl.qdeny;
+      end
+      @(posedge ctl.clk);
+      #1;
+      if (is_accepted && is_denied) tmx_report::error("qacceptn low and qdeny high together");
+      if (!is_accepted && !is_denied)
+        tmx_report::error("quiesce request neither accepted nor denied");
+      if (is_accepted) begin
+        int hold = $urandom_range(300);
+        accepted++;
+        if (env.axi.reads_in_flight() != 0 || env.axi.writes_in_flight() != 0)
+          tmx_report::error("quiesce accepted with AXI bursts outstanding");
+        for (int i = 0; i < hold; i++) begin
+          @(negedge ctl.clk);
+          if (env.axi.vif.arvalid || env.axi.vif.awvalid || env.axi.vif.wvalid)
+            tmx_report::error("AXI request while quiesced");
+          if (env.axil.vif.awready || env.axil.vif.wready || env.axil.vif.arready)
+            tmx_report::error("register port ready while quiesced");
+          if (ctl.qactive) break;
+        end
+        @(posedge ctl.clk);
+        #1;
+        ctl.qreqn = 1'b1;
+        for (int i = 0; i < 5000 && !ctl.qacceptn; i++) begin
+          @(posedge ctl.clk);
+          #1;
+        end
+        if (!ctl.qacceptn) tmx_report::error("no exit from quiescence");
+      end else begin
+        denied++;
+        env.cycles($urandom_range(20));
+        ctl.qreqn = 1'b1;
+        for (int i = 0; i < 5000 && ctl.qdeny; i++) begin
+          @(posedge ctl.clk);
+          #1;
+        end
+        if (ctl.qdeny) tmx_report::error("qdeny stuck after the request was withdrawn");
+      end
+    end
+  endtask
+
+  task automatic test_qch_random();
+    bit stop = 1'b0;
+    int accepted = 0;
+    int denied = 0;
+    memory_mode_from_plusargs();
+    start(6);
+    fork
+      power_controller(stop, accepted, denied);
+    join_none
+    for (int b = 0; b < 8; b++) begin
+      tmx_gemm_job jobs[$];
+      int count = 1 + $urandom_range(3);
+      for (int i = 0; i < count; i++) jobs.push_back(env.random_job());
+      batch($sformatf("qchannel batch %0d", b), jobs);
+      env.cycles($urandom_range(400));
+    end
+    stop = 1'b1;
+    env.cycles(400);
+    tmx_report::info($sformatf("qchannel random: %0d accepted, %0d denied", accepted, denied));
+    if (accepted == 0 || denied == 0)
+      tmx_report::error("qchannel random: the run did not see both an accept and a deny");
   endtask
 
   // 64x64x64 INT8 from doorbell to interrupt
