@@ -25,6 +25,8 @@ class tmx_tests;
       "two_blocks_params": test_params();
       "abort_restart": test_abort();
       "slverr_restart": test_slverr();
+      "abort_during_error": test_abort_during_error();
+      "enable_toggle": test_enable_toggle();
       "err_overlap_predecessor": test_error_overlap();
       "reset_mid_traffic": test_reset_mid();
       "reset_first_cycle": test_reset_first();
@@ -774,6 +776,74 @@ class tmx_tests;
       env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
       env.run_and_check($sformatf("slverr %0d restart", round));
     end
+  endtask
+
+  // Abort shortly after a read error: the drain ends as an abort either way
+  task automatic test_abort_during_error();
+    tmx_gemm_job jobs[$];
+    memory_mode_from_plusargs();
+    env.axi.drain_expected = 1'b1;
+    start(8);
+    for (int round = 0; round < 3; round++) begin
+      tmx_gemm_job job;
+      addr_t target;
+      bit found = 1'b0;
+      bit seen;
+      bit [31:0] status;
+      jobs.delete();
+      job = shaped(2 * env.blk, env.blk + 3, 2 * env.chunk_bytes, OUT_INT8, INIT_BIAS);
+      jobs.push_back(job);
+      jobs.push_back(shaped(env.blk, 9, 50, OUT_INT32));
+      jobs[0].irq = 1'b0;
+      jobs[1].irq = 1'b1;
+      env.submit(jobs, 1'b0);
+      target = job.a_address + addr_t'(longint'(env.blk / 2 + 3) * job.a_stride + env.chunk_bytes);
+      env.axi.read_errors[target[39:6]] = 2'b10;
+      env.axi.error_bursts.delete();
+      env.doorbell();
+      for (int i = 0; i < 200000 && env.axi.error_bursts.size() == 0; i++) env.cycles(1);
+      env.cycles($urandom_range(40));
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT);
+      for (int tries = 0; tries < 8 && !found; tries++) begin
+        env.wait_irq(100000, seen);
+        if (!seen) break;
+        env.axil.read(REG_IRQ_STATUS, status);
+        env.axil.write(REG_IRQ_STATUS, status);
+        found = (status & IRQ_ABORT) != 0;
+      end
+      if (!found) tmx_report::error($sformatf("abort during error %0d: no ABORT interrupt", round));
+      settle_halt($sformatf("abort during error %0d", round), ERR_ABORT);
+      env.axi.read_errors.delete();
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+      env.run_and_check($sformatf("abort during error %0d restart", round));
+    end
+  endtask
+
+  // ENABLE cleared and set again at random while batches run
+  task automatic test_enable_toggle();
+    bit stop = 1'b0;
+    int toggles = 0;
+    memory_mode_from_plusargs();
+    start(7);
+    fork
+      while (!stop) begin
+        env.cycles(50 + $urandom_range(600));
+        if (stop) break;
+        env.axil.write(REG_CTRL, 0);
+        env.cycles($urandom_range(400));
+        env.axil.write(REG_CTRL, CTRL_ENABLE);
+        toggles++;
+      end
+    join_none
+    for (int b = 0; b < 6; b++) begin
+      tmx_gemm_job jobs[$];
+      int count = 2 + $urandom_range(3);
+      for (int i = 0; i < count; i++) jobs.push_back(env.random_job());
+      batch($sformatf("enable toggle batch %0d", b), jobs);
+    end
+    stop = 1'b1;
+    env.cycles(1200);
+    tmx_report::info($sformatf("enable toggle: %0d toggles", toggles));
   endtask
 
   // Error on the first load of a job that overlaps the last block of its predecessor
