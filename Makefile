@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal synth pnr clean
 
 all: lint elab test
 
@@ -47,6 +47,11 @@ test-unit:
 
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
+
+# SymbiYosys proofs
+formal:
+	@mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/seq dv/formal/tmx_seq.sby
 
 # OpenROAD flow: synthesis of the shipped build, layout of the layout build
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -1,0 +1,28 @@
+# Ping-pong and semaphore safety of tmx_seq by k-induction, both builds
+[tasks]
+layout
+ship
+
+[options]
+mode prove
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+layout: read_slang -D FORMAL -G LANES=2 -G SPM_KB=16 --top tmx_seq tmx_fifo.v tmx_seq.v tmx_seq_load.v tmx_seq_step.v tmx_seq_sva.sv
+ship: read_slang -D FORMAL -G LANES=8 -G SPM_KB=128 --top tmx_seq tmx_fifo.v tmx_seq.v tmx_seq_load.v tmx_seq_step.v tmx_seq_sva.sv
+prep -top tmx_seq
+flatten
+memory_map
+opt -fast
+
+[files]
+rtl/include/tmx_defs.vh
+rtl/include/tmx_dec.vh
+rtl/lib/tmx_fifo.v
+rtl/seq/tmx_seq.v
+rtl/seq/tmx_seq_load.v
+rtl/seq/tmx_seq_step.v
+dv/sva/tmx_seq_sva.sv
