@@ -54,6 +54,9 @@ class dma_load;
   int dsc_valid_pct = 20;
 
   bit trace;
+  int late_reads;
+  int late_lines;
+  int late_line_limit = 16;
   int errors;
   int lines_seen;
   int reports;
@@ -199,6 +202,19 @@ class dma_load;
     end
   endtask
 
+  // Reports of a stopped job stop with its lines
+  function void check_report(ld_load load, string kind);
+    if (load != null && store.job_stopped(
+            load.seq
+        ) && store.cycle > store.drain_cycle + late_line_limit)
+      fail($sformatf(
+           "%s report for stopped job %0d %0d cycles into the drain",
+           kind,
+           load.job,
+           store.cycle - store.drain_cycle
+           ));
+  endfunction
+
   function void complete(ld_load load);
     if (trace)
       $display(
@@ -213,6 +229,24 @@ class dma_load;
       abandon();
       vif.ld_valid <= 0;
       return;
+    end
+
+    // Once the drain starts, a stopped job issues no new read and its data
+    // is dropped. One address already presented may still be taken.
+    if (vif.arvalid && vif.arready && store.draining && store.cycle > store.drain_cycle + 1) begin
+      foreach (loads[i]) begin
+        if (store.job_stopped(
+                loads[i].seq
+            ) && vif.araddr + 63 >= loads[i].address && vif.araddr <= loads[i].row_address(
+                loads[i].rows - 1
+            ) + loads[i].bytes - 1) begin
+          late_reads++;
+          if (late_reads == 2)
+            fail($sformatf(
+                 "read at %h for stopped job %0d after the drain began", vif.araddr, loads[i].job));
+          break;
+        end
+      end
     end
 
     // Every read beat holds bytes of a load or of a descriptor
@@ -270,6 +304,17 @@ class dma_load;
         end else begin
           bit [255:0] want = expected_line(load, row, slice);
           load.written[row*64+slice] = 1;
+          if (store.job_stopped(
+                  load.seq
+              ) && store.cycle > store.drain_cycle + late_line_limit) begin
+            late_lines++;
+            if (late_lines == 1)
+              fail($sformatf(
+                   "line of stopped job %0d written %0d cycles into the drain",
+                   load.job,
+                   store.cycle - store.drain_cycle
+                   ));
+          end
           if (data != want)
             fail($sformatf(
                  "job %0d kind %0d row %0d slice %0d (row at %h): got %h, expected %h",
@@ -291,6 +336,7 @@ class dma_load;
     if (vif.agrp_valid) begin
       ld_load load = active[2*vif.agrp_half];
       reports++;
+      check_report(load, "A group");
       if (load == null) begin
         fail($sformatf("A group report for idle half %0d", vif.agrp_half));
       end else begin
@@ -309,6 +355,7 @@ class dma_load;
     if (vif.bdone_valid) begin
       ld_load load = active[2*vif.bdone_half+1];
       reports++;
+      check_report(load, "B done");
       if (load == null) fail($sformatf("B done for idle half %0d", vif.bdone_half));
       else if (!load.rows_written(0, load.rows - 1))
         fail($sformatf("job %0d: B reported before all lines were written", load.job));
@@ -333,6 +380,7 @@ class dma_load;
     if (vif.pdone_valid) begin
       ld_load load = active_param[vif.pdone_par];
       reports++;
+      check_report(load, "parameter done");
       if (load == null) fail($sformatf("parameter done for idle parity %0d", vif.pdone_par));
       else if (load.records != load.bytes / 16)
         fail($sformatf("parameter done after %0d of %0d records", load.records, load.bytes / 16));
