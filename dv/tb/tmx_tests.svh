@@ -18,6 +18,7 @@ class tmx_tests;
       "reject_unsupported": test_reject();
       "ring_wrap": test_ring_wrap();
       "fence_chain": test_fence_chain();
+      "address_carry": test_address_carry();
       "ring_control": test_ring_control();
       "int8_edge_block": test_edge_block();
       "int8_sparse_zeros": test_sparse();
@@ -233,6 +234,38 @@ class tmx_tests;
     jobs.delete();
     jobs.push_back(shaped(6, 10, 33, OUT_INT8, INIT_BIAS, ACT_CLAMP));
     batch("after a dropped slot", jobs);
+  endtask
+
+  // Operands and outputs across a 4 GB boundary, wide strides and a long K
+  task automatic test_address_carry();
+    tmx_gemm_job jobs[$];
+    tmx_gemm_job job;
+    memory_mode_from_plusargs();
+    start(8);
+    env.next_free = 40'h13_FFFE_0000 + addr_t'($urandom_range(255) * 64);
+    job = shaped(env.blk + 5, env.blk + 3, 2 * env.chunk_bytes + 7, OUT_INT32, INIT_BIAS);
+    job.a_pad = 20000 + $urandom_range(5000);
+    job.b_pad = 3000 + $urandom_range(100);
+    job.d_pad = 9000 + $urandom_range(100);
+    job.irq = 1'b0;
+    jobs.push_back(job);
+    job = shaped(20, 24, 12 * env.chunk_bytes + 19, OUT_INT8, INIT_BIAS, ACT_RELU);
+    job.irq = 1'b0;
+    jobs.push_back(job);
+    batch("across 4 GB", jobs);
+
+    // Output rows that straddle the boundary itself; the area there holds
+    // background data that the model knows as well
+    jobs.delete();
+    job = shaped(6, 50, 40, OUT_INT32, INIT_ZERO);
+    job.d_pad = 13;
+    job.irq = 1'b1;
+    env.place(job);
+    job.d_address = 40'h14_FFFF_FF00 + addr_t'($urandom_range(63));
+    env.write_descriptor(job, env.tail);
+    env.tail = env.advance(env.tail);
+    env.doorbell();
+    env.run_and_check("output across 4 GB");
   endtask
 
   // A job that reads what the previous one wrote, ordered by its fence bit
