@@ -1,5 +1,5 @@
-// DMA unit: the read path (descriptors, load streams, realigners) and the
-// write path (output rows to strobed bursts) share the AXI4 master. Read and
+// The DMA unit joins the read path (descriptors, load streams, realigners)
+// and the write path (output rows to strobed bursts) on the AXI4 master. Read and
 // write error responses are merged here into one report for the oldest
 // failing job, and that job stops reads at once, ahead of the drain that
 // tmx_cmd starts in answer.
@@ -200,7 +200,7 @@ module tmx_dma #(
   reg failed_reg;
   reg [JOB_W-1:0] failed_job_reg;
 
-  // Stopped jobs: from the drained job or the oldest reported failure on,
+  // Jobs stop from the drained job or the oldest reported failure on,
   // whichever is older
   wire [JOB_W-1:0] drain_age = drain_job - oldest_job;
   wire [JOB_W-1:0] failed_age = failed_job_reg - oldest_job;

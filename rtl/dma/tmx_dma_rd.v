@@ -152,7 +152,7 @@ module tmx_dma_rd #(
   localparam integer X_BEATS = X_STRIDE + 32;  // beats of a span
   localparam integer XCMD_W = X_BEATS + 16;
 
-  // Line entry: data, row, slice, bytes, row end, last, job, half
+  // Line entry of data, row, slice, bytes, row end, last, job and half
   localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1;
   localparam integer INFO_W = JOB_W + AXI_AW;
 
@@ -571,8 +571,8 @@ module tmx_dma_rd #(
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
 
-  // Read data. Stream queues are sized so that only a full A or B queue,
-  // which means the scratchpad refused lines, holds a beat back.
+  // Read data. Only a full A or B queue, after refused or shared scratchpad
+  // ports, holds a beat back.
   wire [STREAMS-1:0] r_stream;
   assign r_stream[SA] = (m_axi_rid == AXI_ID_A);
   assign r_stream[SB] = (m_axi_rid == AXI_ID_B);

@@ -1,4 +1,4 @@
-// Parameter records: each 32-byte line carries two 16-byte column records.
+// Parameter records, two 16-byte column records from each 32-byte line.
 module tmx_dma_rd_prm #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,

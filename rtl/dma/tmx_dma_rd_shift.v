@@ -1,4 +1,5 @@
-// Byte extractor: one 32-byte line from a two-beat window, zero past the end.
+// Byte extractor that cuts one 32-byte line from a two-beat window, with zeros
+// past the end.
 module tmx_dma_rd_shift #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128

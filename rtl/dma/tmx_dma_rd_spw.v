@@ -142,7 +142,7 @@ module tmx_dma_rd_spw #(
   wire [1:0] offer_second = (held[second] || head_killed[second]) ? 2'b00 :
       (head_valid[second] & {~head_clash[second], 1'b1});
 
-  // Port loading: the first stream fills from port 0 up, the second takes what is left
+  // The first stream fills the ports from port 0 up, the second takes what is left
   reg [1:0] load;
   reg [1:0] load_src;
   reg [1:0] load_head;
