@@ -155,12 +155,14 @@ bind tmx_array tmx_array_sva #(
 );
 
 bind tmx_lane tmx_lane_sva #(
-    .A_W(MULTS * (DEC_SLOT_W + DEC_TERM_W) + E8M0_W + 1),
-    .B_W(MULTS * (DEC_SLOT_W + DEC_TERM_W) + E8M0_W + 2)
+    .A_W(MULTS * DEC_SLOT_W + 1),
+    .B_W(MULTS * (DEC_SLOT_W + KEY_W + 3) + SCALE_W + 3)
 ) u_lane_sva (
-    .clk    (clk),
-    .a_load (a_load),
-    .b_load (b_load),
-    .a_state({a_reg, a_terms_reg, a_scale_reg, signed_a_reg}),
-    .b_state({b_reg, b_terms_reg, b_scale_reg, signed_b_reg, float_reg})
+    .clk(clk),
+    .a_load(a_load),
+    .b_load(b_load),
+    .a_state({a_reg, signed_a_reg}),
+    .b_state({
+      b_reg, key_reg, sign_reg, nan_reg, inf_reg, scale_reg, scale_nan_reg, signed_b_reg, float_reg
+    })
 );

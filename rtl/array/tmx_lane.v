@@ -1,9 +1,10 @@
 // One lane of the grid: MULTS multipliers and one carry-save adder tree that
-// sum a 32-term group per step. Stage 1 forms the products and, for floating
-// point, the product exponents and their maximum E. Stage 2 aligns each FP8
-// product into the 16-bit window whose top bit weighs 2^(E+1), truncating
-// what falls below it, and starts the tree. Stage 3 finishes the tree and
-// adds sum and carry.
+// sum a 32-term group per step. The product exponents, zero and special flags
+// are formed from the broadcast rows and columns on the way into the operand
+// registers. Stage 1 multiplies and finds the largest product exponent E.
+// Stage 2 aligns each FP8 product into the 16-bit window whose top bit weighs
+// 2^(E+1), truncating what falls below it, and starts the tree. Stage 3
+// finishes the tree and adds sum and carry.
 // Operands sit in the lane's own registers, so a skipped or masked lane holds
 // its multiplier inputs while the broadcast rows and columns move on.
 module tmx_lane (
@@ -61,10 +62,12 @@ module tmx_lane (
   // Operand registers
   reg [MULTS*DEC_SLOT_W-1:0] a_reg;
   reg [MULTS*DEC_SLOT_W-1:0] b_reg;
-  reg [MULTS*DEC_TERM_W-1:0] a_terms_reg;
-  reg [MULTS*DEC_TERM_W-1:0] b_terms_reg;
-  reg [E8M0_W-1:0] a_scale_reg;
-  reg [E8M0_W-1:0] b_scale_reg;
+  reg [MULTS*KEY_W-1:0] key_reg;
+  reg [MULTS-1:0] sign_reg;
+  reg [MULTS-1:0] nan_reg;
+  reg [MULTS-1:0] inf_reg;
+  reg [SCALE_W-1:0] scale_reg;
+  reg scale_nan_reg;
   reg signed_a_reg;
   reg signed_b_reg;
   reg float_reg;
@@ -89,23 +92,44 @@ module tmx_lane (
   reg [GS_EXP_W-1:0] exp_reg;
   reg [GS_SPC_W-1:0] spc_reg;
 
+  wire [MULTS*KEY_W-1:0] key_next;
+  wire [MULTS-1:0] sign_next;
+  wire [MULTS-1:0] nan_next;
+  wire [MULTS-1:0] inf_next;
   wire [MULTS*PROD_W-1:0] prod_next;
-  wire [MULTS-1:0] prod_sign_next;
   wire [MULTS*PEXP_W-1:0] prod_exp_next;
-  wire [MULTS*KEY_W-1:0] keys;
   wire [KEY_W-1:0] max_key;
-  wire [MULTS-1:0] term_nan;
-  wire [MULTS-1:0] term_pos_inf;
-  wire [MULTS-1:0] term_neg_inf;
   wire [MULTS*LANE_SUM_W-1:0] aligned;
   wire [MID_ROWS*LANE_SUM_W-1:0] mid_next;
   wire [2*LANE_SUM_W-1:0] tree_next;
 
+  // Term pairs. A term with a zero operand stays out of the maximum and
+  // gives a zero product whatever its operands hold. The key is the product
+  // exponent in offset binary under a valid bit, so an unsigned maximum works.
+  genvar m;
+  generate
+    for (m = 0; m < MULTS; m = m + 1) begin : g_term
+      wire [DEC_TERM_W-1:0] a_term = s_a_terms[DEC_TERM_W*m+:DEC_TERM_W];
+      wire [DEC_TERM_W-1:0] b_term = s_b_terms[DEC_TERM_W*m+:DEC_TERM_W];
+      wire zero = a_term[DT_ZERO] || b_term[DT_ZERO];
+      wire [PEXP_W-1:0] exp_sum = {a_term[DT_EXP+DEC_EXP_W-1], a_term[DT_EXP+:DEC_EXP_W]} +
+          {b_term[DT_EXP+DEC_EXP_W-1], b_term[DT_EXP+:DEC_EXP_W]};
+      wire nan = a_term[DT_NAN] || b_term[DT_NAN] || (a_term[DT_INF] && b_term[DT_ZERO]) ||
+          (a_term[DT_ZERO] && b_term[DT_INF]);
+
+      assign key_next[KEY_W*m+:KEY_W] = zero ? {KEY_W{1'b0}} :
+          {1'b1, ~exp_sum[PEXP_W-1], exp_sum[PEXP_W-2:0]};
+      assign sign_next[m] = a_term[DT_SIGN] ^ b_term[DT_SIGN];
+      assign nan_next[m] = nan;
+      assign inf_next[m] = (a_term[DT_INF] || b_term[DT_INF]) && !nan;
+    end
+  endgenerate
+
+  // Operand registers. Every A load comes with a B load, and the A terms must
+  // be current on every B load, as the held rows of tmx_unpack are.
   always @(posedge clk) begin
     if (a_load) begin
       a_reg <= s_a;
-      a_terms_reg <= s_a_terms;
-      a_scale_reg <= s_a_scale;
       signed_a_reg <= s_signed_a;
     end
   end
@@ -113,45 +137,30 @@ module tmx_lane (
   always @(posedge clk) begin
     if (b_load) begin
       b_reg <= s_b;
-      b_terms_reg <= s_b_terms;
-      b_scale_reg <= s_b_scale;
+      key_reg <= key_next;
+      sign_reg <= sign_next;
+      nan_reg <= nan_next;
+      inf_reg <= inf_next;
+      scale_reg <= {2'b00, s_a_scale} + {2'b00, s_b_scale} - {1'b0, E8M0_ONE, 1'b0};
+      scale_nan_reg <= (s_a_scale == E8M0_NAN) || (s_b_scale == E8M0_NAN);
       signed_b_reg <= s_signed_b;
       float_reg <= s_float;
     end
   end
 
-  // Multipliers and product exponents. Each multiplier is 9x9 signed, so one
-  // array serves signed INT8 and unsigned significands. A term with a zero
-  // operand gives a zero product whatever its operands hold, and stays out of
-  // the maximum.
-  genvar m;
+  // Multipliers. Each is 9x9 signed, so one array serves signed INT8 and
+  // unsigned significands.
   generate
     for (m = 0; m < MULTS; m = m + 1) begin : g_mult
       wire [DEC_SLOT_W-1:0] a = a_reg[DEC_SLOT_W*m+:DEC_SLOT_W];
       wire [DEC_SLOT_W-1:0] b = b_reg[DEC_SLOT_W*m+:DEC_SLOT_W];
-      wire [DEC_TERM_W-1:0] a_term = a_terms_reg[DEC_TERM_W*m+:DEC_TERM_W];
-      wire [DEC_TERM_W-1:0] b_term = b_terms_reg[DEC_TERM_W*m+:DEC_TERM_W];
       wire signed [DEC_SLOT_W:0] a_ext = $signed({signed_a_reg & a[DEC_SLOT_W-1], a});
       wire signed [DEC_SLOT_W:0] b_ext = $signed({signed_b_reg & b[DEC_SLOT_W-1], b});
       wire signed [PROD_W-1:0] product = a_ext * b_ext;
-      wire zero = a_term[DT_ZERO] || b_term[DT_ZERO];
-      wire [PEXP_W-1:0] exp_sum = {a_term[DT_EXP+DEC_EXP_W-1], a_term[DT_EXP+:DEC_EXP_W]} +
-          {b_term[DT_EXP+DEC_EXP_W-1], b_term[DT_EXP+:DEC_EXP_W]};
-      wire nan = a_term[DT_NAN] || b_term[DT_NAN] || (a_term[DT_INF] && b_term[DT_ZERO]) ||
-          (a_term[DT_ZERO] && b_term[DT_INF]);
-      wire infinite = (a_term[DT_INF] || b_term[DT_INF]) && !nan;
-      wire sign = a_term[DT_SIGN] ^ b_term[DT_SIGN];
+      wire [KEY_W-1:0] key = key_reg[KEY_W*m+:KEY_W];
 
-      assign prod_next[PROD_W*m+:PROD_W] = zero ? {PROD_W{1'b0}} : $unsigned(product);
-      assign prod_sign_next[m] = sign;
-      assign prod_exp_next[PEXP_W*m+:PEXP_W] = exp_sum;
-
-      // Offset binary with a valid bit on top, so an unsigned maximum works
-      assign keys[KEY_W*m+:KEY_W] = zero ? {KEY_W{1'b0}} :
-          {1'b1, ~exp_sum[PEXP_W-1], exp_sum[PEXP_W-2:0]};
-      assign term_nan[m] = nan;
-      assign term_pos_inf[m] = infinite && !sign;
-      assign term_neg_inf[m] = infinite && sign;
+      assign prod_next[PROD_W*m+:PROD_W] = key[KEY_W-1] ? $unsigned(product) : {PROD_W{1'b0}};
+      assign prod_exp_next[PEXP_W*m+:PEXP_W] = {~key[PEXP_W-1], key[PEXP_W-2:0]};
     end
   endgenerate
 
@@ -159,23 +168,24 @@ module tmx_lane (
       .ROWS (MULTS),
       .WIDTH(KEY_W)
   ) u_max (
-      .s_values(keys),
+      .s_values(key_reg),
       .m_max   (max_key)
   );
 
-  wire scale_nan = (a_scale_reg == E8M0_NAN) || (b_scale_reg == E8M0_NAN);
-  wire group_nan = (|term_nan) || ((|term_pos_inf) && (|term_neg_inf)) || scale_nan;
+  wire [MULTS-1:0] pos_inf = inf_reg & ~sign_reg;
+  wire [MULTS-1:0] neg_inf = inf_reg & sign_reg;
+  wire group_nan = (|nan_reg) || ((|pos_inf) && (|neg_inf)) || scale_nan_reg;
 
   always @(posedge clk) begin
     if (mult_load) begin
       prod_reg <= prod_next;
-      prod_sign_reg <= prod_sign_next;
+      prod_sign_reg <= sign_reg;
       prod_exp_reg <= prod_exp_next;
       max_exp_reg <= {~max_key[PEXP_W-1], max_key[PEXP_W-2:0]};
       live_mult_reg <= max_key[KEY_W-1];
-      spc_mult_reg <= group_nan ? SPC_NAN : (|term_pos_inf) ? SPC_PINF :
-          (|term_neg_inf) ? SPC_NINF : SPC_FINITE;
-      scale_mult_reg <= {2'b00, a_scale_reg} + {2'b00, b_scale_reg} - {1'b0, E8M0_ONE, 1'b0};
+      spc_mult_reg <= group_nan ? SPC_NAN : (|pos_inf) ? SPC_PINF : (|neg_inf) ? SPC_NINF :
+          SPC_FINITE;
+      scale_mult_reg <= scale_reg;
       float_mult_reg <= float_reg;
     end
   end

@@ -114,13 +114,15 @@ module tb_lane;
     for (gi = 0; gi < LANES; gi = gi + 1) begin : g_mon_row
       for (gj = 0; gj < LANES; gj = gj + 1) begin : g_mon_col
         localparam integer L = gi * LANES + gj;
-        localparam integer OPERANDS_W = 2 * DEC_SLOTS * (DEC_SLOT_W + DEC_TERM_W) + 3;
+        localparam integer OPERANDS_W = DEC_SLOTS * (2 * DEC_SLOT_W + DEC_EXP_W + 5) + 3;
         localparam integer PIPELINE_W = DEC_SLOTS * (2 * DEC_SLOT_W + DEC_EXP_W + 4) + 9 * LANE_SUM_W;
         wire [OPERANDS_W-1:0] operands = {
           u_array.g_row[gi].g_col[gj].u_lane.a_reg,
           u_array.g_row[gi].g_col[gj].u_lane.b_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.a_terms_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.b_terms_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.key_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.sign_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.nan_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.inf_reg,
           u_array.g_row[gi].g_col[gj].u_lane.signed_a_reg,
           u_array.g_row[gi].g_col[gj].u_lane.signed_b_reg,
           u_array.g_row[gi].g_col[gj].u_lane.float_reg

@@ -185,9 +185,9 @@ module tb_solo_lane #(
             end
           end
         end else begin
-          // Not loaded, so the lane must ignore it
+          // A slots are not loaded, so the lane must ignore them. The A terms
+          // stay, because every B load takes them.
           a = {OP_W{1'b1}} ^ a;
-          a_terms = ~a_terms;
           signed_a = !signed_a;
         end
         signed_b = float_mode ? 1'b0 : sb;
@@ -219,7 +219,6 @@ module tb_solo_lane #(
       end else begin
         a = OP_W'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
         b = ~a;
-        a_terms = ~a_terms;
         b_terms = ~b_terms;
       end
     end
