@@ -76,153 +76,154 @@ module tmx_top #(
     input wire test_en
 );
 
-`include "tmx_defs.vh"
+  `include "tmx_defs.vh"
 
   // Configuration and status
-  wire                          cfg_enable;
-  wire [          AXI_AW-1:0]   cfg_ring_base;
-  wire [          RING_W-1:0]   cfg_ring_size;
-  wire [          RING_W-1:0]   cfg_tail;
-  wire [                15:0]   cfg_idle_delay;
-  wire                          ctl_abort;
-  wire                          ctl_restart;
-  wire                          head_wr_valid;
-  wire [          RING_W-1:0]   head_wr_data;
-  wire                          cfg_commit;
-  wire [          RING_W-1:0]   ring_head;
-  wire                          cmd_busy;
-  wire                          cmd_halted;
-  wire                          ev_done;
-  wire                          ev_error;
-  wire                          ev_abort;
-  wire [           ERR_W-1:0]   err_code;
-  wire [          RING_W-1:0]   err_index;
-  wire [          AXI_AW-1:0]   err_addr;
+  wire                           cfg_enable;
+  wire [             AXI_AW-1:0] cfg_ring_base;
+  wire [             RING_W-1:0] cfg_ring_size;
+  wire [             RING_W-1:0] cfg_tail;
+  wire [                   15:0] cfg_idle_delay;
+  wire                           ctl_abort;
+  wire                           ctl_restart;
+  wire                           head_wr_valid;
+  wire [             RING_W-1:0] head_wr_data;
+  wire                           cfg_commit;
+  wire [             RING_W-1:0] ring_head;
+  wire                           cmd_busy;
+  wire                           cmd_halted;
+  wire                           ev_done;
+  wire                           ev_error;
+  wire                           ev_abort;
+  wire [              ERR_W-1:0] err_code;
+  wire [             RING_W-1:0] err_index;
+  wire [             AXI_AW-1:0] err_addr;
 
   // Descriptor reads
-  wire                          dsc_req_valid;
-  wire                          dsc_req_ready;
-  wire [          AXI_AW-1:0]   dsc_req_addr;
-  wire                          dsc_rsp_valid;
-  wire [          DESC_W-1:0]   dsc_rsp_data;
-  wire [                 1:0]   dsc_rsp_resp;
+  wire                           dsc_req_valid;
+  wire                           dsc_req_ready;
+  wire [             AXI_AW-1:0] dsc_req_addr;
+  wire                           dsc_rsp_valid;
+  wire [             DESC_W-1:0] dsc_rsp_data;
+  wire [                    1:0] dsc_rsp_resp;
 
   // Jobs
-  wire                          job_valid;
-  wire                          job_ready;
-  wire [          JOBD_W-1:0]   job_data;
-  wire                          job_done_valid;
-  wire [           JOB_W-1:0]   job_done_job;
+  wire                           job_valid;
+  wire                           job_ready;
+  wire [             JOBD_W-1:0] job_data;
+  wire                           job_done_valid;
+  wire [              JOB_W-1:0] job_done_job;
 
   // Error drain
-  wire                          dma_err_valid;
-  wire [           ERR_W-1:0]   dma_err_code;
-  wire [           JOB_W-1:0]   dma_err_job;
-  wire [          AXI_AW-1:0]   dma_err_addr;
-  wire                          drain_active;
-  wire [           JOB_W-1:0]   drain_job;
-  wire [           JOB_W-1:0]   oldest_job;
-  wire                          dma_quiet;
-  wire                          flush;
+  wire                           dma_err_valid;
+  wire [              ERR_W-1:0] dma_err_code;
+  wire [              JOB_W-1:0] dma_err_job;
+  wire [             AXI_AW-1:0] dma_err_addr;
+  wire                           drain_active;
+  wire [              JOB_W-1:0] drain_job;
+  wire [              JOB_W-1:0] oldest_job;
+  wire                           dma_quiet;
+  wire                           flush;
 
   // Loads
-  wire                          ld_valid;
-  wire                          ld_ready;
-  wire [          LCMD_W-1:0]   ld_cmd;
-  wire                          ld_bdone_valid;
-  wire                          ld_bdone_half;
-  wire                          ld_agrp_valid;
-  wire                          ld_agrp_half;
-  wire                          ld_pdone_valid;
-  wire                          ld_pdone_par;
+  wire                           ld_valid;
+  wire                           ld_ready;
+  wire [             LCMD_W-1:0] ld_cmd;
+  wire                           ld_bdone_valid;
+  wire                           ld_bdone_half;
+  wire                           ld_agrp_valid;
+  wire                           ld_agrp_half;
+  wire                           ld_pdone_valid;
+  wire                           ld_pdone_par;
 
   // Stores
-  wire                          st_valid;
-  wire                          st_ready;
-  wire [          SCMD_W-1:0]   st_cmd;
-  wire                          st_done_valid;
-  wire [           JOB_W-1:0]   st_done_job;
+  wire                           st_valid;
+  wire                           st_ready;
+  wire [             SCMD_W-1:0] st_cmd;
+  wire                           st_done_valid;
+  wire [              JOB_W-1:0] st_done_job;
 
   // Scratchpad writes
-  wire [                 1:0]   spw_valid;
-  wire [                 1:0]   spw_ready;
-  wire [                 1:0]   spw_half;
-  wire [                 1:0]   spw_opb;
-  wire [         2*BLK_W-1:0]   spw_row;
-  wire [       2*SLICE_W-1:0]   spw_slice;
-  wire [        2*LINE_W-1:0]   spw_data;
+  wire [                    1:0] spw_valid;
+  wire [                    1:0] spw_ready;
+  wire [                    1:0] spw_half;
+  wire [                    1:0] spw_opb;
+  wire [            2*BLK_W-1:0] spw_row;
+  wire [          2*SLICE_W-1:0] spw_slice;
+  wire [           2*LINE_W-1:0] spw_data;
 
   // Per-column parameters
-  wire                          prm_valid;
-  wire                          prm_par;
-  wire [           BLK_W-1:0]   prm_col;
-  wire [         PARAM_W-1:0]   prm_data;
-  wire                          prm_free_valid;
-  wire                          prm_free_par;
+  wire                           prm_valid;
+  wire                           prm_par;
+  wire [              BLK_W-1:0] prm_col;
+  wire [            PARAM_W-1:0] prm_data;
+  wire                           prm_free_valid;
+  wire                           prm_free_par;
 
   // Block info for post
-  wire                          blk_valid;
-  wire                          blk_par;
-  wire [          PJOB_W-1:0]   blk_info;
+  wire                           blk_valid;
+  wire                           blk_par;
+  wire [             PJOB_W-1:0] blk_info;
 
   // Step issue
-  wire                          step_valid;
-  wire                          step_half;
-  wire                          step_aload;
-  wire [         SLICE_W-1:0]   step_k;
-  wire [           TAG_W-1:0]   step_tag;
+  wire                           step_valid;
+  wire                           step_half;
+  wire                           step_aload;
+  wire [            SLICE_W-1:0] step_k;
+  wire [              TAG_W-1:0] step_tag;
 
   // Scratchpad lines
-  wire                          line_valid;
-  wire                          line_aload;
-  wire [    LANES*LINE_W-1:0]   line_a;
-  wire [    LANES*LINE_W-1:0]   line_b;
-  wire [           TAG_W-1:0]   line_tag;
+  wire                           line_valid;
+  wire                           line_aload;
+  wire [       LANES*LINE_W-1:0] line_a;
+  wire [       LANES*LINE_W-1:0] line_b;
+  wire [              TAG_W-1:0] line_tag;
 
   // Decoded operands
-  wire                          dec_valid;
-  wire                          dec_aload;
-  wire [    LANES*DROW_W-1:0]   dec_rows;
-  wire [    LANES*DROW_W-1:0]   dec_cols;
-  wire [           TAG_W-1:0]   dec_tag;
+  wire                           dec_valid;
+  wire                           dec_aload;
+  wire [       LANES*DROW_W-1:0] dec_rows;
+  wire [       LANES*DROW_W-1:0] dec_cols;
+  wire [              TAG_W-1:0] dec_tag;
 
   // Group sums
-  wire                          gs_valid;
-  wire [           TAG_W-1:0]   gs_tag;
+  wire                           gs_valid;
+  wire [              TAG_W-1:0] gs_tag;
   wire [NLANE*GS_SLOTS*GS_W-1:0] gs_data;
-  wire                          skip_valid;
-  wire [                 7:0]   skip_count;
+  wire                           skip_valid;
+  wire [                    7:0] skip_count;
 
   // Drain
-  wire [             SUB-1:0]   drain_free;
-  wire                          drn_valid;
-  wire                          drn_ready;
-  wire [       2*LANES*32-1:0]  drn_data;
-  wire [           BLK_W-1:0]   drn_col;
+  wire [                SUB-1:0] drain_free;
+  wire                           drn_valid;
+  wire                           drn_ready;
+  wire [         2*LANES*32-1:0] drn_data;
+  wire [              BLK_W-1:0] drn_col;
   wire [  $clog2(2*LANES+1)-1:0] drn_count;
-  wire                          drn_rowend;
-  wire                          drn_blkend;
-  wire                          drn_par;
+  wire                           drn_rowend;
+  wire                           drn_blkend;
+  wire                           drn_par;
 
   // Output rows
-  wire                          out_valid;
-  wire                          out_ready;
-  wire [          AXI_DW-1:0]   out_data;
-  wire [                 6:0]   out_bytes;
-  wire                          out_last;
+  wire                           out_valid;
+  wire                           out_ready;
+  wire [             AXI_DW-1:0] out_data;
+  wire [                    6:0] out_bytes;
+  wire                           out_last;
 
   // Power management
-  wire [           NLANE-1:0]   lane_en;
-  wire                          sram_sleep;
-  wire                          fetch_stop;
-  wire                          port_closed;
-  wire                          quiesced;
-  wire                          cmd_idle;
-  wire                          work_pending;
-  wire                          seq_idle;
+  wire [              NLANE-1:0] lane_en;
+  wire                           sram_sleep;
+  wire                           fetch_stop;
+  wire                           port_closed;
+  wire                           axil_busy;
+  wire                           quiesced;
+  wire                           cmd_idle;
+  wire                           work_pending;
+  wire                           seq_idle;
 
   // Counters
-  wire [    STALL_CAUSES-1:0]   stall;
+  wire [       STALL_CAUSES-1:0] stall;
 
   tmx_csr #(
       .LANES (LANES),
@@ -250,6 +251,8 @@ module tmx_top #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .port_closed   (port_closed),
+      .axil_busy     (axil_busy),
+      .drain_active  (drain_active),
       .cfg_enable    (cfg_enable),
       .cfg_ring_base (cfg_ring_base),
       .cfg_ring_size (cfg_ring_size),
@@ -280,49 +283,49 @@ module tmx_top #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_cmd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_enable    (cfg_enable),
-      .cfg_ring_base (cfg_ring_base),
-      .cfg_ring_size (cfg_ring_size),
-      .cfg_tail      (cfg_tail),
-      .ctl_abort     (ctl_abort),
-      .ctl_restart   (ctl_restart),
-      .head_wr_valid (head_wr_valid),
-      .head_wr_data  (head_wr_data),
-      .cfg_commit    (cfg_commit),
-      .ring_head     (ring_head),
-      .cmd_busy      (cmd_busy),
-      .cmd_halted    (cmd_halted),
-      .ev_done       (ev_done),
-      .ev_error      (ev_error),
-      .ev_abort      (ev_abort),
-      .err_code      (err_code),
-      .err_index     (err_index),
-      .err_addr      (err_addr),
-      .m_dsc_valid   (dsc_req_valid),
-      .m_dsc_ready   (dsc_req_ready),
-      .m_dsc_addr    (dsc_req_addr),
-      .s_dsc_valid   (dsc_rsp_valid),
-      .s_dsc_data    (dsc_rsp_data),
-      .s_dsc_resp    (dsc_rsp_resp),
-      .m_job_valid   (job_valid),
-      .m_job_ready   (job_ready),
-      .m_job_data    (job_data),
-      .s_done_valid  (job_done_valid),
-      .s_done_job    (job_done_job),
-      .s_err_valid   (dma_err_valid),
-      .s_err_code    (dma_err_code),
-      .s_err_job     (dma_err_job),
-      .s_err_addr    (dma_err_addr),
-      .drain_active  (drain_active),
-      .drain_job     (drain_job),
-      .oldest_job    (oldest_job),
-      .dma_quiet     (dma_quiet),
-      .flush         (flush),
-      .fetch_stop    (fetch_stop),
-      .cmd_idle      (cmd_idle),
-      .work_pending  (work_pending)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_enable   (cfg_enable),
+      .cfg_ring_base(cfg_ring_base),
+      .cfg_ring_size(cfg_ring_size),
+      .cfg_tail     (cfg_tail),
+      .ctl_abort    (ctl_abort),
+      .ctl_restart  (ctl_restart),
+      .head_wr_valid(head_wr_valid),
+      .head_wr_data (head_wr_data),
+      .cfg_commit   (cfg_commit),
+      .ring_head    (ring_head),
+      .cmd_busy     (cmd_busy),
+      .cmd_halted   (cmd_halted),
+      .ev_done      (ev_done),
+      .ev_error     (ev_error),
+      .ev_abort     (ev_abort),
+      .err_code     (err_code),
+      .err_index    (err_index),
+      .err_addr     (err_addr),
+      .m_dsc_valid  (dsc_req_valid),
+      .m_dsc_ready  (dsc_req_ready),
+      .m_dsc_addr   (dsc_req_addr),
+      .s_dsc_valid  (dsc_rsp_valid),
+      .s_dsc_data   (dsc_rsp_data),
+      .s_dsc_resp   (dsc_rsp_resp),
+      .m_job_valid  (job_valid),
+      .m_job_ready  (job_ready),
+      .m_job_data   (job_data),
+      .s_done_valid (job_done_valid),
+      .s_done_job   (job_done_job),
+      .s_err_valid  (dma_err_valid),
+      .s_err_code   (dma_err_code),
+      .s_err_job    (dma_err_job),
+      .s_err_addr   (dma_err_addr),
+      .drain_active (drain_active),
+      .drain_job    (drain_job),
+      .oldest_job   (oldest_job),
+      .dma_quiet    (dma_quiet),
+      .flush        (flush),
+      .fetch_stop   (fetch_stop),
+      .cmd_idle     (cmd_idle),
+      .work_pending (work_pending)
   );
 
   tmx_seq #(
@@ -457,28 +460,28 @@ module tmx_top #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_spm (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .sleep        (sram_sleep),
-      .s_step_valid (step_valid),
-      .s_step_half  (step_half),
-      .s_step_aload (step_aload),
-      .s_step_k     (step_k),
-      .s_step_tag   (step_tag),
-      .m_line_valid (line_valid),
-      .m_line_aload (line_aload),
-      .m_line_a     (line_a),
-      .m_line_b     (line_b),
-      .m_line_tag   (line_tag),
-      .s_spw_valid  (spw_valid),
-      .s_spw_ready  (spw_ready),
-      .s_spw_half   (spw_half),
-      .s_spw_opb    (spw_opb),
-      .s_spw_row    (spw_row),
-      .s_spw_slice  (spw_slice),
-      .s_spw_data   (spw_data),
-      .stall_bank   (stall[STALL_BANK])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .sleep       (sram_sleep),
+      .s_step_valid(step_valid),
+      .s_step_half (step_half),
+      .s_step_aload(step_aload),
+      .s_step_k    (step_k),
+      .s_step_tag  (step_tag),
+      .m_line_valid(line_valid),
+      .m_line_aload(line_aload),
+      .m_line_a    (line_a),
+      .m_line_b    (line_b),
+      .m_line_tag  (line_tag),
+      .s_spw_valid (spw_valid),
+      .s_spw_ready (spw_ready),
+      .s_spw_half  (spw_half),
+      .s_spw_opb   (spw_opb),
+      .s_spw_row   (spw_row),
+      .s_spw_slice (spw_slice),
+      .s_spw_data  (spw_data),
+      .stall_bank  (stall[STALL_BANK])
   );
 
   tmx_unpack #(
@@ -590,6 +593,7 @@ module tmx_top #(
       .qdeny         (qdeny),
       .qactive       (qactive),
       .axil_request  (s_axil_awvalid | s_axil_wvalid | s_axil_arvalid),
+      .axil_busy     (axil_busy),
       .cmd_idle      (cmd_idle),
       .work_pending  (work_pending),
       .seq_idle      (seq_idle),

@@ -29,6 +29,8 @@ module tmx_csr #(
     s_axil_rdata,
     s_axil_rresp,
     port_closed,
+    axil_busy,
+    drain_active,
     cfg_enable,
     cfg_ring_base,
     cfg_ring_size,
@@ -81,6 +83,8 @@ module tmx_csr #(
   output wire [1:0] s_axil_rresp;
 
   input wire port_closed;
+  output wire axil_busy;
+  input wire drain_active;
 
   output wire cfg_enable;
   output wire [AXI_AW-1:0] cfg_ring_base;
@@ -200,6 +204,7 @@ module tmx_csr #(
   assign s_axil_bresp   = AXI_RESP_OKAY;
   assign s_axil_arready = read_ready;
   assign s_axil_rvalid  = rvalid_reg && rst_n;
+  assign axil_busy      = bvalid_reg || rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = AXI_RESP_OKAY;
 
@@ -398,13 +403,12 @@ module tmx_csr #(
   endgenerate
 
   // Read mux
-  wire                 pending = (ring_head != tail_reg);
-  // STATUS.DRAINING reads 0 because no drain status reaches this unit.
-  wire    [      31:0] status_value = {27'd0, 1'b0, pending, quiesced, cmd_halted, cmd_busy};
-  wire    [WORD_W-1:0] read_word = s_axil_araddr[AXIL_AW-1:2];
-  wire    [WORD_W-1:0] stall_word = REG_CNT_STALL[AXIL_AW-1:2];
-  reg     [      31:0] read_value;
-  integer              i;
+  wire pending = (ring_head != tail_reg);
+  wire [31:0] status_value = {27'd0, drain_active, pending, quiesced, cmd_halted, cmd_busy};
+  wire [WORD_W-1:0] read_word = s_axil_araddr[AXIL_AW-1:2];
+  wire [WORD_W-1:0] stall_word = REG_CNT_STALL[AXIL_AW-1:2];
+  reg [31:0] read_value;
+  integer i;
 
   always @(*) begin
     read_value = 32'd0;

@@ -14,6 +14,7 @@ module tmx_pmu #(
     qdeny,
     qactive,
     axil_request,
+    axil_busy,
     cmd_idle,
     work_pending,
     seq_idle,
@@ -39,6 +40,7 @@ module tmx_pmu #(
   output wire qactive;
 
   input wire axil_request;
+  input wire axil_busy;
   input wire cmd_idle;
   input wire work_pending;
   input wire seq_idle;
@@ -89,7 +91,7 @@ module tmx_pmu #(
   reg                quiesce_sleep_next;
 
   wire               busy = !cmd_idle || work_pending;
-  wire               drained = cmd_idle && dma_quiet && seq_idle;
+  wire               drained = cmd_idle && dma_quiet && seq_idle && !axil_busy;
 
   // Q-channel
   always @(*) begin
@@ -106,8 +108,8 @@ module tmx_pmu #(
             qdeny_next = 1'b1;
           end else begin
             // No valid is high, so tmx_csr has no address or data phase
-            // open. A write or read response can still be waiting for its
-            // ready, and this unit cannot see that.
+            // open. A response still waiting for its ready holds the
+            // accept back through axil_busy.
             state_next  = Q_REQUEST;
             closed_next = 1'b1;
           end
