@@ -234,8 +234,18 @@ class tmx_gemm_job;
     return value;
   endfunction
 
+  static function real rms(tmx_data_kind_e kind);
+    case (kind)
+      DATA_SMALL: return 2.0;
+      DATA_SPARSE: return 90.0;
+      DATA_EXTREME: return 100.0;
+      default: return 74.0;
+    endcase
+  endfunction
+
   function void make_params();
-    int typical = $clog2(int'($sqrt(real'(k)) * 55.0) + 1);
+    real magnitude = rms(a_data) * rms(b_data) * $sqrt(real'(k));
+    int  typical = $clog2(int'(magnitude / 64.0) + 1);
     bias  = new[n];
     mult  = new[n];
     shift = new[n];
@@ -251,7 +261,7 @@ class tmx_gemm_job;
       // A power-of-two multiplier lands some results exactly on a rounding tie
       if ($urandom_range(9) < 4) begin
         int power = $urandom_range(16);
-        int extra = typical + $urandom_range(4) - 3;
+        int extra = typical + $urandom_range(2) - 1;
         if (extra < 1) extra = 1;
         mult[col]  = ($urandom_range(3) == 0) ? -(1 << power) : (1 << power);
         shift[col] = power + extra;

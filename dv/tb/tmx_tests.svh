@@ -273,18 +273,9 @@ class tmx_tests;
     memory_mode_from_plusargs();
     start(8);
     for (int round = 0; round < 3; round++) begin
-      tmx_gemm_job first = shaped(
-          env.blk + 3,
-          40 + $urandom_range(
-              40
-          ),
-          50 + $urandom_range(
-              100
-          ),
-          OUT_INT8,
-          INIT_BIAS,
-          ACT_NONE
-      );
+      int columns = 40 + $urandom_range(40);
+      int depth = 50 + $urandom_range(100);
+      tmx_gemm_job first = shaped(env.blk + 3, columns, depth, OUT_INT8, INIT_BIAS, ACT_NONE);
       tmx_gemm_job second = shaped(
           env.blk + 3, 5 + $urandom_range(30), first.n, OUT_INT32, INIT_ZERO
       );
@@ -516,26 +507,13 @@ class tmx_tests;
     for (int b = 0; b < 7; b++) begin
       tmx_gemm_job jobs[$];
       int count = 1 + $urandom_range(1);
-      for (int i = 0; i < count; i++)
-      jobs.push_back(shaped(
-                     1 + $urandom_range(
-                         20
-                     ),
-                     1 + $urandom_range(
-                         20
-                     ),
-                     1 + $urandom_range(
-                         150
-                     ),
-                     $urandom_range(
-                         1
-                     ),
-                     $urandom_range(
-                         1
-                     ),
-                     $urandom_range(
-                         2)
-                     ));
+      for (int i = 0; i < count; i++) begin
+        int rows = 1 + $urandom_range(20);
+        int columns = 1 + $urandom_range(20);
+        int depth = 1 + $urandom_range(150);
+        jobs.push_back(
+            shaped(rows, columns, depth, $urandom_range(1), $urandom_range(1), $urandom_range(2)));
+      end
       batch($sformatf("wrap %0d", b), jobs);
     end
   endtask
@@ -562,24 +540,11 @@ class tmx_tests;
     memory_mode_from_plusargs();
     start(8);
     for (int i = 0; i < 4; i++) begin
+      int rows = env.blk / 2 + $urandom_range(env.blk);
+      int columns = env.blk / 2 + $urandom_range(env.blk);
+      int depth = 32 + $urandom_range(2 * env.chunk_bytes);
       tmx_gemm_job job = shaped(
-          env.blk / 2 + $urandom_range(
-              env.blk
-          ),
-          env.blk / 2 + $urandom_range(
-              env.blk
-          ),
-          32 + $urandom_range(
-              2 * env.chunk_bytes
-          ),
-          $urandom_range(
-              1
-          ),
-          $urandom_range(
-              1
-          ),
-          $urandom_range(
-              2)
+          rows, columns, depth, $urandom_range(1), $urandom_range(1), $urandom_range(2)
       );
       job.a_data = DATA_SPARSE;
       job.b_data = (i % 2 == 0) ? DATA_SPARSE : DATA_EXTREME;
@@ -627,19 +592,15 @@ class tmx_tests;
     for (int round = 0; round < 3; round++) begin
       tmx_gemm_job jobs[$];
       for (int i = 0; i < 2; i++) begin
-        tmx_gemm_job job = shaped(
-            env.blk - $urandom_range(
-                3
-            ),
-            2 * env.blk,
-            env.chunk_bytes - $urandom_range(
-                40
-            ),
-            OUT_INT8,
-            INIT_BIAS,
-            $urandom_range(
-                2)
-        );
+        int rows = env.blk - $urandom_range(3);
+        int depth = env.chunk_bytes - $urandom_range(40);
+        tmx_gemm_job job = shaped(rows, 2 * env.blk, depth, OUT_INT8, INIT_BIAS, $urandom_range(2));
+        // Small operands put many results on rounding ties
+        if (i == 0) begin
+          job.a_data = DATA_SMALL;
+          job.b_data = DATA_SMALL;
+          job.make_params();
+        end
         // Second block columns get a distinct parameter set
         for (int col = env.blk; col < 2 * env.blk; col++) begin
           job.bias[col] = job.bias[col] ^ 32'h0000_5A5A;
