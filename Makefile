@@ -23,12 +23,15 @@ lint-verilator:
 	  $(VERILATOR) --lint-only $(VFLAGS_COMMON) -F rtl/tmx_$$b.f || exit 1; \
 	done
 
-# slang: the shared header constants are unused in most modules; Verilator
-# still reports a module's own unused parameters
+# slang fails on any warning except unused parameters and nets. The shared
+# header constants are unused in most modules, and the only unused nets are
+# the unused_* sinks that mark deliberately unused bits for Verilator, whose
+# -Wall run reports every other unused signal and parameter.
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "slang $$b"; \
-	  $(SLANG) --top tmx_top -Irtl/include -F rtl/tmx_$$b.f -Weverything -Wno-unused-parameter --quiet || exit 1; \
+	  $(SLANG) --top tmx_top -Irtl/include -F rtl/tmx_$$b.f -Weverything -Werror -Wno-unused-parameter -Wno-unused-net \
+	    -Wno-unused-but-set-net --quiet || exit 1; \
 	done
 
 # Yosys elaboration checks
