@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Draw the mutation lines once and write the mutant table.
+
+Lines are drawn with shuf from a fixed random source, half from control units
+and half from datapath units, and each line gets the first operator of a fixed
+list (rotated by the row number) that applies to it. Later draws only add rows.
+"""
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+CONTROL = ["csr", "cmd", "seq", "dma", "pmu"]
+DATAPATH = ["spm", "unpack", "array", "acc", "post"]
+
+# (name, pattern, replacement), applied to the first match on the line
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r"(?<![<=!>])<(?![<=])", "<="),
+    ("ge-gt", r">=", ">"),
+    ("add-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub-add", r"(?<=\s)-(?=\s)", "+"),
+    ("band-bor", r"(?<=\s)&(?=\s)", "|"),
+    ("bit-flip", r"1'b0", "1'b1"),
+    ("bit-flip1", r"1'b1", "1'b0"),
+    ("not-drop", r"!(?=[A-Za-z_(])", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|localparam|parameter|input|output|wire\s|reg\s|genvar|integer|`|module|endmodule|\)|\(|assert|cover)")
+# elaboration-time lines: loop headers and generate conditions
+ELAB = re.compile(r"\bfor\s*\(|begin\s*:\s*g_")
+
+
+def candidates(root, units):
+    rows = []
+    for unit in units:
+        for path in sorted((root / "rtl" / unit).glob("*.v")):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                code = text.split("//")[0]
+                if not code.strip() or SKIP.match(text) or ELAB.search(code):
+                    continue
+                if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                    rows.append((unit, path.relative_to(root).as_posix(), number, text))
+    return rows
+
+
+def shuffle(items, seed):
+    listing = "\n".join(str(index) for index in range(len(items))) + "\n"
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 1048576"],
+                            capture_output=True, check=True).stdout
+    pathlib.Path("/tmp/tmx_shuf_source").write_bytes(source)
+    out = subprocess.run(["shuf", "--random-source=/tmp/tmx_shuf_source"],
+                         input=listing, capture_output=True, text=True, check=True).stdout
+    return [items[int(line)] for line in out.split()]
+
+
+def mutate(text, row):
+    code = text.split("//")[0]
+    for offset in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(row + offset) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            new = code[: match.start()] + replacement + code[match.end():]
+            return name, new.rstrip()
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="tuloma")
+    parser.add_argument("--out", default="dv/mutants/table.tsv")
+    parser.add_argument("--tests", default="dv/mutants/tests.tsv")
+    args = parser.parse_args()
+    root = pathlib.Path(args.root)
+    out = root / args.out
+    if out.exists():
+        sys.exit(f"{out} exists: the table is drawn once, later draws only add rows")
+    tests = dict(line.split("\t")[:2] for line in (root / args.tests).read_text().splitlines()
+                 if line and not line.startswith("#"))
+    half = args.count // 2
+    picked = []
+    for units, share in ((CONTROL, half), (DATAPATH, args.count - half)):
+        picked += shuffle(candidates(root, units), args.seed)[:share]
+    lines = ["id\tunit\tfile\tline\toperator\told\tnew\ttest"]
+    for row, (unit, path, number, text) in enumerate(picked, 1):
+        name, new = mutate(text, row)
+        lines.append("\t".join([f"m{row:02d}", unit, path, str(number), name,
+                                text.split("//")[0].strip(), new.strip(), tests[unit]]))
+    out.write_text("\n".join(lines) + "\n")
+    print(f"wrote {len(picked)} rows to {out}")
+
+
+if __name__ == "__main__":
+    main()
