@@ -133,11 +133,23 @@ module tmx_dma_wr #(
     end
   end
 
+  // Jobs stop at their own write error, ahead of the drain that tmx_cmd
+  // starts in answer, so a later job's block cannot report done in between.
+  // The first stopped job is the older of the local stop and the drain.
+  reg stop_valid_reg;
+  reg [JOB_W-1:0] stop_job_reg;
+
+  wire [JOB_W-1:0] stop_age = stop_job_reg - oldest_job;
+  wire [JOB_W-1:0] drain_age = drain_job - oldest_job;
+  wire stop_any = drain_active || stop_valid_reg;
+  wire [JOB_W-1:0] first_job = (drain_active && (!stop_valid_reg || (drain_age <= stop_age))) ?
+      drain_job : stop_job_reg;
+
   // Store command queue
-  wire                       cmd_in_ready;
-  wire                       cmd_valid;
-  wire                       cmd_ready;
-  wire [         SCMD_W-1:0] cmd_data;
+  wire cmd_in_ready;
+  wire cmd_valid;
+  wire cmd_ready;
+  wire [SCMD_W-1:0] cmd_data;
   wire [$clog2(CMD_DEPTH):0] unused_cmd_count;
 
   assign s_st_ready = rst_n && alive_reg && cmd_in_ready && !flush;
@@ -192,8 +204,8 @@ module tmx_dma_wr #(
       .m_burst_valid(burst_in_valid),
       .m_burst_ready(burst_in_ready),
       .m_burst      (burst_in),
-      .drain_active (drain_active),
-      .drain_job    (drain_job),
+      .drain_active (stop_any),
+      .drain_job    (first_job),
       .oldest_job   (oldest_job)
   );
 
@@ -241,7 +253,7 @@ module tmx_dma_wr #(
       .count  (unused_burst_count)
   );
 
-  wire burst_drop = is_dropped(drain_active, burst_head[B_JOB+:JOB_W], drain_job, oldest_job);
+  wire burst_drop = is_dropped(stop_any, burst_head[B_JOB+:JOB_W], first_job, oldest_job);
 
   // Bursts in flight, from address issue to write response
   reg [BEAT_AW-1:0] slot_addr_reg[0:MAX_WRITES-1];
@@ -303,7 +315,7 @@ module tmx_dma_wr #(
 
   // Write data channel
   wire [SLOT_W-1:0] data_slot = data_ptr_reg[SLOT_W-1:0];
-  wire data_drop = is_dropped(drain_active, slot_job_reg[data_slot], drain_job, oldest_job);
+  wire data_drop = is_dropped(stop_any, slot_job_reg[data_slot], first_job, oldest_job);
 
   reg w_valid_reg;
   reg [AXI_DW-1:0] w_data_reg;
@@ -367,10 +379,9 @@ module tmx_dma_wr #(
   // Write responses
   wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE) && (in_flight != 0);
   wire [JOB_W-1:0] resp_job = slot_job_reg[resp_slot];
-  wire resp_drop = is_dropped(drain_active, resp_job, drain_job, oldest_job);
+  wire resp_drop = is_dropped(stop_any, resp_job, first_job, oldest_job);
   wire resp_error = m_axi_bresp[1];
 
-  reg [(1<<JOB_W)-1:0] job_failed_reg;
   reg err_valid_reg;
   reg [ERR_W-1:0] err_code_reg;
   reg [JOB_W-1:0] err_job_reg;
@@ -387,7 +398,8 @@ module tmx_dma_wr #(
       issue_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
       resp_ptr_reg   <= {(SLOT_W + 1) {1'b0}};
       slot_last_reg  <= {MAX_WRITES{1'b0}};
-      job_failed_reg <= {(1 << JOB_W) {1'b0}};
+      stop_valid_reg <= 1'b0;
+      stop_job_reg   <= {JOB_W{1'b0}};
       err_valid_reg  <= 1'b0;
       err_code_reg   <= ERR_NONE;
       err_job_reg    <= {JOB_W{1'b0}};
@@ -403,18 +415,17 @@ module tmx_dma_wr #(
       end
       if (b_take) begin
         resp_ptr_reg <= resp_ptr_reg + 1'b1;
-        if (resp_error) begin
-          job_failed_reg[resp_job] <= 1'b1;
-        end
 
         // Only the first error of a job still running is reported
-        if (resp_error && !resp_drop && !job_failed_reg[resp_job]) begin
-          err_valid_reg <= 1'b1;
-          err_code_reg  <= (m_axi_bresp == AXI_RESP_DECERR) ? ERR_WR_DECERR : ERR_WR_SLVERR;
-          err_job_reg   <= resp_job;
-          err_addr_reg  <= {slot_addr_reg[resp_slot], 6'd0};
+        if (resp_error && !resp_drop) begin
+          err_valid_reg  <= 1'b1;
+          err_code_reg   <= (m_axi_bresp == AXI_RESP_DECERR) ? ERR_WR_DECERR : ERR_WR_SLVERR;
+          err_job_reg    <= resp_job;
+          err_addr_reg   <= {slot_addr_reg[resp_slot], 6'd0};
+          stop_valid_reg <= 1'b1;
+          stop_job_reg   <= resp_job;
         end
-        if (!resp_error && slot_last_reg[resp_slot] && !resp_drop && !job_failed_reg[resp_job]) begin
+        if (!resp_error && slot_last_reg[resp_slot] && !resp_drop) begin
           done_valid_reg <= 1'b1;
           done_job_reg   <= resp_job;
         end

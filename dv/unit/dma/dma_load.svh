@@ -13,6 +13,7 @@ class ld_load;
   int groups;
   int records;
   bit done;
+  longint stop_cycle = -1;
 
   function addr_t row_address(int row);
     return address + addr_t'(row) * stride;
@@ -96,6 +97,23 @@ class dma_load;
     loads.push_back(load);
     if (seq >= store.next_seq) store.next_seq = seq + 1;
     return load;
+  endfunction
+
+  function void mark_stops(int first_seq, longint at);
+    foreach (loads[i])
+    if (loads[i].seq >= first_seq && !loads[i].done && loads[i].stop_cycle < 0)
+      loads[i].stop_cycle = at;
+  endfunction
+
+  // Stopped for longer than the given number of cycles
+  function bit stopped_for(ld_load load, int slack);
+    return store.job_stopped(load.seq) && load.stop_cycle >= 0 &&
+        store.cycle > load.stop_cycle + slack;
+  endfunction
+
+  function bit in_load(ld_load load, addr_t beat);
+    addr_t last = load.row_address(load.rows - 1) + addr_t'(load.bytes) - 1;
+    return beat + 63 >= load.address && beat <= last;
   endfunction
 
   function bit pending(int seq);
@@ -204,15 +222,8 @@ class dma_load;
 
   // Reports of a stopped job stop with its lines
   function void check_report(ld_load load, string kind);
-    if (load != null && store.job_stopped(
-            load.seq
-        ) && store.cycle > store.drain_cycle + late_line_limit)
-      fail($sformatf(
-           "%s report for stopped job %0d %0d cycles into the drain",
-           kind,
-           load.job,
-           store.cycle - store.drain_cycle
-           ));
+    if (load != null && stopped_for(load, late_line_limit))
+      fail($sformatf("%s report for stopped job %0d late in the drain", kind, load.job));
   endfunction
 
   function void complete(ld_load load);
@@ -233,15 +244,11 @@ class dma_load;
 
     // Once the drain starts, a stopped job issues no new read and its data
     // is dropped. One address already presented may still be taken.
-    if (vif.arvalid && vif.arready && store.draining && store.cycle > store.drain_cycle + 1) begin
+    if (vif.arvalid && vif.arready && store.draining) begin
       foreach (loads[i]) begin
-        if (store.job_stopped(
-                loads[i].seq
-            ) && vif.araddr + 63 >= loads[i].address && vif.araddr <= loads[i].row_address(
-                loads[i].rows - 1
-            ) + loads[i].bytes - 1) begin
+        if (stopped_for(loads[i], 1) && in_load(loads[i], vif.araddr)) begin
           late_reads++;
-          if (late_reads == 2)
+          if (late_reads > store.stop_events)
             fail($sformatf(
                  "read at %h for stopped job %0d after the drain began", vif.araddr, loads[i].job));
           break;
@@ -304,16 +311,10 @@ class dma_load;
         end else begin
           bit [255:0] want = expected_line(load, row, slice);
           load.written[row*64+slice] = 1;
-          if (store.job_stopped(
-                  load.seq
-              ) && store.cycle > store.drain_cycle + late_line_limit) begin
+          if (stopped_for(load, late_line_limit)) begin
             late_lines++;
             if (late_lines == 1)
-              fail($sformatf(
-                   "line of stopped job %0d written %0d cycles into the drain",
-                   load.job,
-                   store.cycle - store.drain_cycle
-                   ));
+              fail($sformatf("line of stopped job %0d written late in the drain", load.job));
           end
           if (data != want)
             fail($sformatf(

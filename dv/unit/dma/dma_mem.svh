@@ -33,6 +33,7 @@ class dma_mem;
   addr_t aw_log[$];
   longint aw_cycle[$];
   bit zero_beats_ok;
+  bit write_error_given;
 
   // Timing and backpressure
   int aw_ready_pct = 70;
@@ -142,6 +143,7 @@ class dma_mem;
     writes_open = 0;
     reads_open = 0;
     reads_open_data = 0;
+    write_error_given = 0;
     w_beat = 0;
   endfunction
 
@@ -207,7 +209,9 @@ class dma_mem;
         addr_t base = burst.address + 64 * w_beat;
         if (vif.wlast != (w_beat == burst.len))
           violation($sformatf("wlast %0d on beat %0d of len %0d", vif.wlast, w_beat, burst.len));
-        if (vif.wstrb == 0 && !zero_beats_ok)
+        // The write path stops a job at its own error response, before the
+        // drain starts
+        if (vif.wstrb == 0 && !zero_beats_ok && !write_error_given)
           violation($sformatf("beat at %h with no strobes", base));
         if (burst.resp == 2'b00) begin
           for (int b = 0; b < 64; b++) begin
@@ -236,6 +240,7 @@ class dma_mem;
       mem_burst burst = b_queue.pop_front();
       writes_open--;
       if (burst.resp != 2'b00) begin
+        write_error_given = 1;
         write_error_addr.push_back(burst.address);
         write_error_resp.push_back(burst.resp);
       end

@@ -11,6 +11,7 @@ class st_block;
   bit done;
   bit shared;
   longint done_cycle;
+  longint stop_cycle = -1;
   bit stopped;
 
   function addr_t row_address(int row);
@@ -61,6 +62,7 @@ class dma_store;
   int expected_error_code2 = -1;
   longint stall_cycles;
   longint drain_cycle = -1;
+  int stop_events;
   int drop_stall;
   int drop_stall_limit = 8;
 
@@ -132,11 +134,12 @@ class dma_store;
     for (int i = cmd_index; i < blocks.size(); i++) blocks[i].stopped = 1;
     for (int i = data_index; i < blocks.size(); i++) blocks[i].stopped = 1;
     foreach (blocks[i]) if (!blocks[i].done) blocks[i].stopped = 1;
-    cmd_index  = blocks.size();
+    cmd_index = blocks.size();
     data_index = blocks.size();
-    data_row   = 0;
-    data_byte  = 0;
-    draining   = 0;
+    data_row = 0;
+    data_byte = 0;
+    draining = 0;
+    mem.write_error_given = 0;
   endfunction
 
   function void retire();
@@ -220,7 +223,8 @@ class dma_store;
     if (vif.st_done_valid) begin
       int found = -1;
       foreach (blocks[i]) begin
-        if (found < 0 && !blocks[i].done && !blocks[i].stopped && !job_stopped(blocks[i].seq))
+        // A done computed before the block saw the drain may still arrive
+        if (found < 0 && !blocks[i].done && !blocks[i].stopped && !stopped_for(blocks[i], 1))
           found = i;
       end
       if (found < 0) begin
@@ -270,8 +274,10 @@ class dma_store;
         draining = 1;
         drain_cycle = cycle;
         drain_seq = seq;
+        mark_stops(cycle);
       end else if (seq < drain_seq) begin
         drain_seq = seq;
+        mark_stops(cycle);
       end
     end
 
@@ -339,6 +345,21 @@ class dma_store;
         vif.out_valid <= 0;
       end
     end
+  endfunction
+
+  // Record when each block and load of a stopped job became stopped, for a
+  // drain and for every widening of it
+  function void mark_stops(longint at);
+    stop_events++;
+    foreach (blocks[i])
+    if (blocks[i].seq >= drain_seq && !blocks[i].done && blocks[i].stop_cycle < 0)
+      blocks[i].stop_cycle = at;
+    if (load != null) load.mark_stops(drain_seq, at);
+  endfunction
+
+  // Stopped for longer than the given number of cycles
+  function bit stopped_for(st_block block, int slack);
+    return job_stopped(block.seq) && block.stop_cycle >= 0 && cycle > block.stop_cycle + slack;
   endfunction
 
   function bit block_written(st_block block);
@@ -454,7 +475,9 @@ class dma_store;
           for (int r = 0; r < blocks[i].rows; r++) begin
             for (int b = 0; b < blocks[i].bytes; b++) begin
               addr_t address = blocks[i].row_address(r) + addr_t'(b);
-              if (mem.written_at.exists(address) && mem.written_at[address] > drain_cycle + 1) begin
+              if (mem.written_at.exists(
+                      address
+                  ) && mem.written_at[address] > blocks[i].stop_cycle + 1) begin
                 bit [33:0] beat = address[39:6];
                 if (!(beat inside {late_beats})) late_beats.push_back(beat);
               end
@@ -463,9 +486,9 @@ class dma_store;
         end
       end
       foreach (mem.aw_log[i]) begin
-        if (mem.aw_cycle[i] > drain_cycle + 1) begin
+        begin
           foreach (blocks[k]) begin
-            if (blocks[k].stopped && !blocks[k].done &&
+            if (blocks[k].stopped && !blocks[k].done && mem.aw_cycle[i] > blocks[k].stop_cycle + 1 &&
                 mem.aw_log[i] + 63 >= blocks[k].address &&
                 mem.aw_log[i] <= blocks[k].row_address(
                     blocks[k].rows - 1
@@ -478,10 +501,11 @@ class dma_store;
       end
       $display("drain at cycle %0d: %0d beats and %0d bursts of stopped jobs after it",
                drain_cycle, late_beats.size(), late_bursts);
-      // Only an address already presented may still be taken
-      if (late_bursts > 1)
+      // Only an address already presented may still be taken, once per
+      // start or widening of the drain
+      if (late_bursts > stop_events)
         fail($sformatf("%0d bursts of stopped jobs issued after the drain began", late_bursts));
-      if (late_beats.size() > 1)
+      if (late_beats.size() > stop_events)
         fail($sformatf(
              "%0d beats of stopped jobs written with strobes after the drain began",
              late_beats.size()

@@ -184,7 +184,7 @@ class store_tests;
     if (mode == 0) begin
       random_jobs(0, 6);
     end else begin
-      stalled_jobs(6, mode == 1 ? 300 : 64);
+      stalled_jobs(6, (mode == 1) ? 300 : 64);
       if (mode != 1) begin
         mem.w_ready_pct = 100;
         mem.b_valid_pct = 100;
@@ -208,6 +208,7 @@ class store_tests;
     mem.add_fault(later.row_address(0), later.row_address(0), 2'b10, 1);
     store.expected_error_job  = victim_seq;
     store.expected_error_code = (resp == 2'b11) ? 7 : 6;
+
     wait_done("error drain");
     if (victim.done) store.fail("the block that got the error was reported stored");
     if (store.error_reports != 1) store.fail($sformatf("%0d error reports", store.error_reports));
@@ -222,7 +223,7 @@ class store_tests;
 
     // A clean job after the flush, in fresh memory
     store.expected_error_job = -1;
-    random_jobs(victim_seq, 1);
+    random_jobs(store.oldest_seq, 1);
     wait_done("clean job after flush");
     finish_checks("error");
   endtask
@@ -236,6 +237,7 @@ class store_tests;
     store.draining = 1;
     store.drain_cycle = store.cycle + 1;
     store.drain_seq = store.oldest_seq;
+    store.mark_stops(store.cycle + 1);
     wait_done("abort drain");
     if (store.flushes != 1) store.fail("no flush after the abort");
     random_jobs(store.oldest_seq, 2);

@@ -91,7 +91,8 @@ class unit_tests extends store_tests;
         store.fail($sformatf("older job %0d block not stored", store.blocks[i].seq));
       // Stores of later jobs do not wait for this job's loads on this bench
       if (store.blocks[i].seq > victim_seq && store.blocks[i].done &&
-          store.blocks[i].done_cycle > store.drain_cycle)
+          store.blocks[i].stop_cycle >= 0 &&
+          store.blocks[i].done_cycle > store.blocks[i].stop_cycle + 1)
         store.fail($sformatf("later job %0d reported done in the drain", store.blocks[i].seq));
     end
     store.expected_error_job = -1;
@@ -100,23 +101,26 @@ class unit_tests extends store_tests;
     finish_checks("read error");
   endtask
 
-  // Read error on a later job and write error on an earlier one, in either
-  // order: the drain ends at the earlier job
-  task test_two_errors();
-    ld_load  read_victim;
+  // A read error and a write error on two jobs, arriving in either order:
+  // the drain ends at the earlier job. With read_first the read error hits
+  // the earlier job.
+  task test_two_errors(bit read_first);
+    ld_load read_victim;
     st_block write_victim;
+    int read_seq = read_first ? 1 : 3;
+    int write_seq = read_first ? 3 : 1;
     mixed_jobs(0, 6);
     foreach (load.loads[i])
-      if (load.loads[i].seq == 3 && load.loads[i].kind == 0 && read_victim == null)
+      if (load.loads[i].seq == read_seq && load.loads[i].kind == 0 && read_victim == null)
         read_victim = load.loads[i];
-    foreach (store.blocks[i]) if (store.blocks[i].seq == 1) write_victim = store.blocks[i];
-    mem.add_fault(read_victim.row_address(0), read_victim.row_address(0), 2'b10, 0);
-    mem.add_fault(write_victim.row_address(write_victim.rows - 1), write_victim.row_address(
-                  write_victim.rows - 1), 2'b11, 1);
+    foreach (store.blocks[i]) if (store.blocks[i].seq == write_seq) write_victim = store.blocks[i];
+    mem.add_fault(read_victim.row_address(read_victim.rows - 1), read_victim.row_address(
+                  read_victim.rows - 1), 2'b10, 0);
+    mem.add_fault(write_victim.row_address(0), write_victim.row_address(0), 2'b11, 1);
     store.expected_error_job   = 1;
-    store.expected_error_code  = 7;
+    store.expected_error_code  = read_first ? 4 : 7;
     store.expected_error_job2  = 3;
-    store.expected_error_code2 = 4;
+    store.expected_error_code2 = read_first ? 7 : 4;
     wait_done("two errors");
     if (store.error_reports < 1 || store.error_reports > 2)
       store.fail($sformatf("%0d error reports", store.error_reports));
@@ -132,6 +136,7 @@ class unit_tests extends store_tests;
     store.draining = 1;
     store.drain_cycle = store.cycle + 1;
     store.drain_seq = store.oldest_seq;
+    store.mark_stops(store.cycle + 1);
     wait_done("abort drain");
     if (store.flushes != 1) store.fail("no flush after the abort");
     mixed_jobs(store.oldest_seq, 2);

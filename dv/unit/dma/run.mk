@@ -19,7 +19,7 @@ TESTS := \
 	wr:wr_abort_wstall:1 wr:wr_abort_wstall:2 wr:wr_reset:1 wr:wr_rate:1 wr:wr_rate_packed:1 \
 	unit:un_mixed:1 unit:un_mixed:2 unit:un_mixed:3 unit:un_span:1 \
 	unit:un_rd_slverr:1 unit:un_rd_decerr:2 unit:un_abort:1 unit:un_reset:1 \
-	unit:un_two_errors:1 unit:un_two_errors:2 \
+	unit:un_two_errors:1 unit:un_two_errors:2 unit:un_two_errors_rd:1 unit:un_two_errors_rd:2 \
 	unit:wr_directed:1 unit:wr_random:5 unit:wr_slverr_wstall:3 unit:wr_abort:3 unit:wr_rate:1 unit:wr_rate_packed:1 \
 	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6
 

@@ -144,7 +144,8 @@ module tb_dma #(
       "un_rd_slverr": tests.test_read_error(2'b10);
       "un_rd_decerr": tests.test_read_error(2'b11);
       "un_abort": tests.test_unit_abort();
-      "un_two_errors": tests.test_two_errors();
+      "un_two_errors": tests.test_two_errors(0);
+      "un_two_errors_rd": tests.test_two_errors(1);
       "un_reset": tests.test_unit_reset();
       default: store.fail({"unknown test ", name});
     endcase
