@@ -84,6 +84,18 @@ module tmx_unpack_sva (
       reg [DEC_GRP_TERMS-1:0] col_fp8_zero;
 
       for (t = 0; t < DEC_GRP_TERMS; t = t + 1) begin : g_term
+        // A zero B term keeps its old operand
+        wire [DEC_SLOT_W-1:0] col_slot = col[DR_SLOT+DEC_SLOT_W*t+:DEC_SLOT_W];
+        reg  [DEC_SLOT_W-1:0] col_slot_last;
+
+        always @(posedge clk) begin
+          col_slot_last <= col_slot;
+        end
+
+        a_col_zero_held :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_dec_valid && col_mask[i] && col_zero[t] |-> col_slot == col_slot_last);
+
         assign row_zero[t] = row[DR_TERM+DEC_TERM_W*t+DT_ZERO];
         assign col_zero[t] = col[DR_TERM+DEC_TERM_W*t+DT_ZERO];
         assign row_slot_clear[t] = !row_zero[t] ||
