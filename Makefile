@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -55,6 +55,10 @@ test-top:
 formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/seq dv/formal/tmx_seq.sby
+
+# Mutants of dv/mutants/table.tsv, each on a copy of the sources
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs 4
 
 # OpenROAD flow: synthesis of the shipped build, layout of the layout build
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the sources and run its test.
+
+A mutant is killed when its test fails, including by the testbench's cycle
+watchdog. A mutant that does not build, or whose line has changed, leaves the
+table. A wall-clock time-out is reported and counts as neither.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+UNIT_BUILD = {
+    "lane": ["build"],
+    "acc": ["build"],
+    "dma": ["{b}/unit/dma/wr/Vtb", "{b}/unit/dma/unit/Vtb", "{b}/unit/dma/layout/Vtb"],
+}
+TIMEOUT = 1500
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    head = lines[0].split("\t")
+    return [dict(zip(head, line.split("\t"))) for line in lines[1:] if line]
+
+
+def run(cmd, cwd, log):
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(cmd) + "\n")
+        out.flush()
+        try:
+            return subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def top_args(root, name):
+    for line in (root / "dv/tb/tests.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == name:
+            return fields
+    raise SystemExit(f"test {name} is not in dv/tb/tests.txt")
+
+
+def mutate(root, work, row):
+    src = work / "src"
+    if src.exists():
+        shutil.rmtree(src)
+    src.mkdir(parents=True)
+    for item in ("rtl", "dv", "Makefile"):
+        if (root / item).is_dir():
+            shutil.copytree(root / item, src / item)
+        else:
+            shutil.copy(root / item, src / item)
+    path = src / row["file"]
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    code = lines[index].split("//")[0].strip() if index < len(lines) else ""
+    if code != row["old"]:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("\n".join(lines))
+    return src
+
+
+def check(root, work_root, row):
+    work = work_root / row["id"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "log.txt"
+    log.write_text("")
+    src = mutate(root, work, row)
+    if src is None:
+        return "line-gone"
+    build = "b"
+    kind, what = row["test"].split(":", 1)
+    if kind == "unit":
+        mk = f"dv/unit/{what}/run.mk"
+        targets = [t.format(b=build) for t in UNIT_BUILD[what]]
+        rc = run(["make", "-f", mk, f"BUILD={build}"] + targets, src, log)
+        if rc is None:
+            return "timeout"
+        if rc != 0:
+            return "no-build"
+        rc = run(["make", "-f", mk, f"BUILD={build}", "run"], src, log)
+        return "timeout" if rc is None else ("killed" if rc != 0 else "survived")
+    rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
+              f"{build}/tb/layout/obj/Vtmx_tb_top"], src, log)
+    if rc is None:
+        return "timeout"
+    if rc != 0:
+        return "no-build"
+    runs = src / build / "tb" / "runs"
+    runs.mkdir(parents=True, exist_ok=True)
+    for name in what.split(","):
+        fields = top_args(root, name)
+        cmd = ["../layout/obj/Vtmx_tb_top", f"+TEST={fields[2]}", f"+verilator+seed+{fields[3]}",
+               "+verilator+rand+reset+2"] + [a for a in fields[4:] if a != "+VECTORS"]
+        with open(log, "a") as out:
+            out.write("$ " + " ".join(cmd) + "\n")
+        try:
+            result = subprocess.run(cmd, cwd=runs, capture_output=True, text=True, timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+        with open(log, "a") as out:
+            out.write(result.stdout[-4000:])
+        if result.returncode != 0 or "TEST PASSED" not in result.stdout:
+            return "killed"
+    return "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    root = pathlib.Path.cwd()
+    rows = read_table(root / args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    waived = {}
+    if (root / args.waivers).exists():
+        for line in (root / args.waivers).read_text().splitlines():
+            if line and not line.startswith("#"):
+                ident, reason = line.split("\t", 1)
+                waived[ident] = reason
+    work_root = root / args.build
+    work_root.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = dict(zip([row["id"] for row in rows],
+                           pool.map(lambda row: check(root, work_root, row), rows)))
+    report = ["id\tunit\tresult"]
+    bad = 0
+    for row in rows:
+        status = results[row["id"]]
+        if status == "survived" and row["id"] in waived:
+            status = "survived (waived: " + waived[row["id"]] + ")"
+        elif status in ("survived", "timeout"):
+            bad += 1
+        report.append(f"{row['id']}\t{row['unit']}\t{status}")
+        print(f"{row['id']} {row['unit']:7s} {status}")
+    (work_root / "results.tsv").write_text("\n".join(report) + "\n")
+    killed = sum(1 for s in results.values() if s == "killed")
+    print(f"mutants: {killed} killed, {bad} survived or timed out, "
+          f"{sum(1 for s in results.values() if s in ('no-build', 'line-gone'))} left the table")
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()
