@@ -205,9 +205,10 @@ class tmx_tests;
     env.axil.write(REG_CTRL, CTRL_ENABLE);
     expected = env.predict();
 
-    // A head write while the ring runs is ignored
+    // A head write and a restart while the ring runs are ignored
     env.cycles(50);
     env.axil.write(REG_RING_HEAD, 32'h4);
+    env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
     env.axil.poll(REG_RING_HEAD, 32'hFFFF, expected.head, 400, value, ok);
     if (!ok)
       tmx_report::error($sformatf("ring control: head %0d, expected %0d", value, expected.head));
