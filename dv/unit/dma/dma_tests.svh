@@ -268,6 +268,21 @@ class store_tests;
     vif.rst_n <= 1;
     wait_done("after reset");
     finish_checks("reset");
+
+    // Reset again while idle, with the next command offered from the first
+    // reset cycle on
+    vif.rst_n <= 0;
+    mem.writes.delete();
+    store.blocks.delete();
+    store.cmd_index  = 0;
+    store.data_index = 0;
+    store.oldest_seq = 0;
+    store.next_seq   = 0;
+    random_jobs(0, 1);
+    wait_cycles(3);
+    vif.rst_n <= 1;
+    wait_done("after idle reset");
+    finish_checks("idle reset");
   endtask
 
   // One 512-byte row every 16 cycles with a 48-cycle write response and W at
