@@ -839,6 +839,7 @@ class tmx_tests;
     stop = 1'b1;
     env.cycles(1200);
     tmx_report::info($sformatf("enable toggle: %0d toggles", toggles));
+    if (toggles == 0) tmx_report::error("enable toggle: ENABLE was never cleared during the run");
   endtask
 
   // Error on the first load of a job that overlaps the last block of its predecessor
