@@ -182,6 +182,10 @@ module tmx_dma_wr_sva #(
   a_reset_closed :
   assert property (@(posedge clk) !rst_n |-> !s_st_ready && !s_out_ready);
 
+  // bready follows reset exactly
+  a_bready :
+  assert property (@(posedge clk) m_axi_bready == rst_n);
+
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 

@@ -123,16 +123,6 @@ module tmx_dma_wr #(
     end
   endfunction
 
-  // Ports stay closed during reset and in the first cycle after it
-  reg alive_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      alive_reg <= 1'b0;
-    end else begin
-      alive_reg <= 1'b1;
-    end
-  end
-
   // Jobs stop at their own write error, ahead of the drain that tmx_cmd
   // starts in answer, so a later job's block cannot report done in between.
   // The first stopped job is the older of the local stop and the drain.
@@ -152,7 +142,7 @@ module tmx_dma_wr #(
   wire [SCMD_W-1:0] cmd_data;
   wire [$clog2(CMD_DEPTH):0] unused_cmd_count;
 
-  assign s_st_ready = rst_n && alive_reg && cmd_in_ready && !flush;
+  assign s_st_ready = rst_n && cmd_in_ready && !flush;
 
   tmx_fifo #(
       .WIDTH(SCMD_W),
@@ -161,7 +151,7 @@ module tmx_dma_wr #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(s_st_valid && alive_reg),
+      .s_valid(s_st_valid),
       .s_ready(cmd_in_ready),
       .s_data (s_st_cmd),
       .m_valid(cmd_valid),
@@ -180,7 +170,7 @@ module tmx_dma_wr #(
   wire               burst_in_ready;
   wire [BURST_W-1:0] burst_in;
 
-  assign s_out_ready = rst_n && alive_reg && out_ready;
+  assign s_out_ready = rst_n && out_ready;
 
   tmx_dma_wr_pack #(
       .LANES (LANES),
@@ -192,7 +182,7 @@ module tmx_dma_wr #(
       .s_cmd_valid  (cmd_valid),
       .s_cmd_ready  (cmd_ready),
       .s_cmd        (cmd_data),
-      .s_out_valid  (s_out_valid && alive_reg),
+      .s_out_valid  (s_out_valid),
       .s_out_ready  (out_ready),
       .s_out_data   (s_out_data),
       .s_out_bytes  (s_out_bytes),
@@ -277,8 +267,7 @@ module tmx_dma_wr #(
   wire aw_take = aw_valid_reg && m_axi_awready;
   wire [SLOT_W:0] committed = in_flight + {{SLOT_W{1'b0}}, aw_valid_reg};
   wire aw_room = (committed < MAX_WRITES[SLOT_W:0]);
-  wire                 aw_load = alive_reg && burst_valid && !burst_drop &&
-                                 (!aw_valid_reg || m_axi_awready) && aw_room;
+  wire aw_load = burst_valid && !burst_drop && (!aw_valid_reg || m_axi_awready) && aw_room;
 
   // A burst of a stopped job that never got its address is not sent. It and
   // its beats wait for the flush, and every burst behind it is stopped too.
