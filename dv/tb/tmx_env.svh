@@ -31,6 +31,10 @@ class tmx_cov;
   int fmt_d;
   int init;
   int act;
+  int b_layout;
+  bit d_gap;
+  bit a_aligned;
+  bit d_aligned;
 
   covergroup cg_job;
     cp_m: coverpoint m_class {
@@ -55,8 +59,19 @@ class tmx_cov;
     cx_m_n: cross cp_m, cp_n;
   endgroup
 
+  // Memory layout of the operands and the output
+  covergroup cg_layout;
+    cp_b_layout: coverpoint b_layout {bins plain = {0}; bins packed_tiles = {1}; bins other = {2};}
+    cp_d_gap: coverpoint d_gap {bins dense_rows = {0}; bins padded_rows = {1};}
+    cp_a_aligned: coverpoint a_aligned {bins unaligned = {0}; bins aligned = {1};}
+    cp_d_aligned: coverpoint d_aligned {bins unaligned = {0}; bins aligned = {1};}
+    cp_fmt_d: coverpoint fmt_d {bins int32 = {OUT_INT32}; bins int8 = {OUT_INT8};}
+    cx_gap_fmt: cross cp_d_gap, cp_fmt_d;
+  endgroup
+
   function new();
     cg_job = new();
+    cg_layout = new();
   endfunction
 
   static function int edge_class(int unsigned value, int blk);
@@ -77,7 +92,15 @@ class tmx_cov;
     fmt_d = desc.fmt_d;
     init  = desc.init;
     act   = desc.act;
+    if (desc.b_chunk_stride == chunk_bytes && desc.b_blk_stride == blk * desc.b_stride)
+      b_layout = 0;
+    else if (desc.b_stride == chunk_bytes) b_layout = 1;
+    else b_layout = 2;
+    d_gap = desc.d_stride > desc.n * desc.esize();
+    a_aligned = desc.a[5:0] == 0;
+    d_aligned = desc.d[5:0] == 0;
     cg_job.sample();
+    cg_layout.sample();
   endfunction
 endclass
 
