@@ -50,11 +50,10 @@ def mutate(root, work, row):
     if src.exists():
         shutil.rmtree(src)
     src.mkdir(parents=True)
-    for item in ("rtl", "dv", "Makefile"):
-        if (root / item).is_dir():
-            shutil.copytree(root / item, src / item)
-        else:
-            shutil.copy(root / item, src / item)
+    # committed sources only, so edits in progress never change a row
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=root,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(src)], input=archive, check=True)
     path = src / row["file"]
     lines = path.read_text().split("\n")
     index = int(row["line"]) - 1
