@@ -86,10 +86,12 @@ K-contiguous) sits in bank ``(r + l) mod LANES`` of its operand group at
 address ``(r div LANES)·SLICES + l``. Bank groups are ordered half 0 A, half 0
 B, half 1 A, half 1 B. A step with slice ``k`` therefore reads every A bank at
 address ``ti·SLICES + k`` and every B bank at ``tj·SLICES + k``, rotated by
-``k mod LANES``. tmx_spm owns this mapping. The DMA writes lines by half,
-operand, row and slice on two write ports, and a port is not ready while its
-bank is read by compute or taken by the other port (port 0 wins). Each cycle
-in which a write waits for a compute read counts as a bank stall.
+``k mod LANES``. tmx_spm owns this mapping. The DMA writes lines by half, row
+and slice on four write ports. Ports 0 and 1 reach only the A banks and ports
+2 and 3 only the B banks, so the A and B streams never wait on each other. A
+port is not ready while its bank is read by compute or taken by the lower port
+of its pair. Each cycle in which a write waits for a compute read counts as a
+bank stall.
 
 Loads and semaphores
 --------------------

@@ -144,13 +144,12 @@ module tmx_top #(
   wire [              JOB_W-1:0] st_done_job;
 
   // Scratchpad writes
-  wire [                    1:0] spw_valid;
-  wire [                    1:0] spw_ready;
-  wire [                    1:0] spw_half;
-  wire [                    1:0] spw_opb;
-  wire [            2*BLK_W-1:0] spw_row;
-  wire [          2*SLICE_W-1:0] spw_slice;
-  wire [           2*LINE_W-1:0] spw_data;
+  wire [                    3:0] spw_valid;
+  wire [                    3:0] spw_ready;
+  wire [                    3:0] spw_half;
+  wire [            4*BLK_W-1:0] spw_row;
+  wire [          4*SLICE_W-1:0] spw_slice;
+  wire [           4*LINE_W-1:0] spw_data;
 
   // Per-column parameters
   wire                           prm_valid;
@@ -428,7 +427,6 @@ module tmx_top #(
       .m_spw_valid     (spw_valid),
       .m_spw_ready     (spw_ready),
       .m_spw_half      (spw_half),
-      .m_spw_opb       (spw_opb),
       .m_spw_row       (spw_row),
       .m_spw_slice     (spw_slice),
       .m_spw_data      (spw_data),
@@ -477,7 +475,6 @@ module tmx_top #(
       .s_spw_valid (spw_valid),
       .s_spw_ready (spw_ready),
       .s_spw_half  (spw_half),
-      .s_spw_opb   (spw_opb),
       .s_spw_row   (spw_row),
       .s_spw_slice (spw_slice),
       .s_spw_data  (spw_data),

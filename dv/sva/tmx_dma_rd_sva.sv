@@ -19,13 +19,12 @@ module tmx_dma_rd_sva #(
     input wire m_axi_rvalid,
     input wire m_axi_rready,
     input wire [3:0] m_axi_rid,
-    input wire [1:0] m_spw_valid,
-    input wire [1:0] m_spw_ready,
-    input wire [1:0] m_spw_half,
-    input wire [1:0] m_spw_opb,
-    input wire [2*BLK_W-1:0] m_spw_row,
-    input wire [2*SLICE_W-1:0] m_spw_slice,
-    input wire [511:0] m_spw_data,
+    input wire [3:0] m_spw_valid,
+    input wire [3:0] m_spw_ready,
+    input wire [3:0] m_spw_half,
+    input wire [4*BLK_W-1:0] m_spw_row,
+    input wire [4*SLICE_W-1:0] m_spw_slice,
+    input wire [1023:0] m_spw_data,
     input wire [4:0] outstanding,
     input wire [4:0] p_reserved,
     input wire [4:0] p_grant_beats,
@@ -103,7 +102,7 @@ module tmx_dma_rd_sva #(
   // Scratchpad writes: whole lines inside the tile, stable until taken
   genvar p;
   generate
-    for (p = 0; p < 2; p = p + 1) begin : g_port
+    for (p = 0; p < 4; p = p + 1) begin : g_port
       a_spw_bounds :
       assert property (m_spw_valid[p] |-> m_spw_slice[SLICE_W*p+:SLICE_W] < SLICES)
       else $error("scratchpad write outside the tile");
@@ -115,8 +114,6 @@ module tmx_dma_rd_sva #(
           m_spw_data[256*p+:256]
       ) && $stable(
           m_spw_half[p]
-      ) && $stable(
-          m_spw_opb[p]
       ) && $stable(
           m_spw_row[BLK_W*p+:BLK_W]
       ) && $stable(
@@ -232,9 +229,9 @@ module tmx_dma_rd_spw_sva (
     input wire [2:0] owed1,
     input wire [2:0] owed2,
     input wire [2:0] owed3,
-    input wire defer,
-    input wire parked_valid_reg,
-    input wire port_flag1
+    input wire [1:0] defer,
+    input wire [1:0] parked_valid_reg,
+    input wire [3:0] port_flag
 );
 
   default clocking cb @(posedge clk);
@@ -242,11 +239,16 @@ module tmx_dma_rd_spw_sva (
   default disable iff (!rst_n || flush); a_owed_room :
   assert property ((owed0 < 3'd7) && (owed1 < 3'd7) && (owed2 < 3'd7) && (owed3 < 3'd7))
   else $error("report queue about to overflow");
-  a_one_parked :
-  assert property (defer && port_flag1 |-> !parked_valid_reg)
-  else $error("second report parked before the first was released");
-  c_parked :
-  cover property (parked_valid_reg);
+  genvar s;
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_stream
+      a_one_parked :
+      assert property (defer[s] && port_flag[2*s+1] |-> !parked_valid_reg[s])
+      else $error("second report parked before the first was released");
+      c_parked :
+      cover property (parked_valid_reg[s]);
+    end
+  endgenerate
 
 endmodule
 
@@ -260,7 +262,7 @@ bind tmx_dma_rd_spw tmx_dma_rd_spw_sva u_tmx_dma_rd_spw_sva (
     .owed3           (owed_reg[3]),
     .defer           (defer),
     .parked_valid_reg(parked_valid_reg),
-    .port_flag1      (port_flag_reg[1])
+    .port_flag       (port_flag_reg)
 );
 
 bind tmx_dma_rd tmx_dma_rd_sva #(
@@ -286,7 +288,6 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
     .m_spw_valid  (m_spw_valid),
     .m_spw_ready  (m_spw_ready),
     .m_spw_half   (m_spw_half),
-    .m_spw_opb    (m_spw_opb),
     .m_spw_row    (m_spw_row),
     .m_spw_slice  (m_spw_slice),
     .m_spw_data   (m_spw_data),

@@ -20,7 +20,6 @@ module tmx_spm_sva #(
     s_spw_valid,
     s_spw_ready,
     s_spw_half,
-    s_spw_opb,
     s_spw_row,
     s_spw_slice,
     s_spw_data,
@@ -29,7 +28,7 @@ module tmx_spm_sva #(
 
   `include "tmx_defs.vh"
 
-  localparam integer PORTS = 2;
+  localparam integer PORTS = 4;
   localparam integer SHADOW_LINES = 4 * BLK * SLICES;
 
   input logic clk;
@@ -49,7 +48,6 @@ module tmx_spm_sva #(
   input logic [PORTS-1:0] s_spw_valid;
   input logic [PORTS-1:0] s_spw_ready;
   input logic [PORTS-1:0] s_spw_half;
-  input logic [PORTS-1:0] s_spw_opb;
   input logic [PORTS*BLK_W-1:0] s_spw_row;
   input logic [PORTS*SLICE_W-1:0] s_spw_slice;
   input logic [PORTS*LINE_W-1:0] s_spw_data;
@@ -66,6 +64,8 @@ module tmx_spm_sva #(
     bank_of = ((half ? 2 : 0) + (opb ? 1 : 0)) * LANES + ((row + slice) % LANES);
   endfunction
 
+  // Ports 0 and 1 carry A lines, ports 2 and 3 carry B lines
+  wire [PORTS-1:0] port_opb = 4'b1100;
   wire [PORTS-1:0] accept = s_spw_valid & s_spw_ready;
   wire [SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
   wire [SUB_W-1:0] step_tj = s_step_tag[T_TJ+:SUB_W];
@@ -85,7 +85,7 @@ module tmx_spm_sva #(
     for (int p = 0; p < PORTS; p++) begin
       write_bank[p] = bank_of(
         s_spw_half[p],
-        s_spw_opb[p],
+        port_opb[p],
         int'(s_spw_row[p*BLK_W+:BLK_W]),
         int'(s_spw_slice[p*SLICE_W+:SLICE_W])
       );
@@ -103,8 +103,6 @@ module tmx_spm_sva #(
         $stable(
         s_spw_half[p]
     ) && $stable(
-        s_spw_opb[p]
-    ) && $stable(
         s_spw_row[p*BLK_W+:BLK_W]
     ) && $stable(
         s_spw_slice[p*SLICE_W+:SLICE_W]
@@ -119,22 +117,32 @@ module tmx_spm_sva #(
     assert property (@(posedge clk) sleep |-> !accept[p]);
   end
 
-  a_one_writer :
-  assert property (@(posedge clk) !(rst_n && (&accept) && (write_bank[0] == write_bank[1])));
+  // Each pair shares its operand's banks, and the lower port wins
+  for (genvar q = 0; q < PORTS; q += 2) begin : g_pair
+    a_one_writer :
+    assert property (@(posedge clk)
+        !(rst_n && accept[q] && accept[q+1] && (write_bank[q] == write_bank[q+1])));
 
-  a_port0_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      s_spw_valid[0] && !sleep && !read_banks[write_bank[0]] |-> s_spw_ready[0]);
+    a_first_progress :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        s_spw_valid[q] && !sleep && !read_banks[write_bank[q]] |-> s_spw_ready[q]);
 
-  a_port1_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      s_spw_valid[1] && !sleep && !read_banks[write_bank[1]] &&
-      !(s_spw_valid[0] && write_bank[0] == write_bank[1]) |-> s_spw_ready[1]);
+    a_second_progress :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+        s_spw_valid[q+1] && !sleep && !read_banks[write_bank[q+1]] &&
+        !(s_spw_valid[q] && write_bank[q] == write_bank[q+1]) |-> s_spw_ready[q+1]);
+  end
+
+  logic stall_expect;
+  always_comb begin
+    stall_expect = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (s_spw_valid[p] && read_banks[write_bank[p]]) stall_expect = 1'b1;
+    end
+  end
 
   a_stall_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      stall_bank == ((s_spw_valid[0] && read_banks[write_bank[0]]) ||
-                     (s_spw_valid[1] && read_banks[write_bank[1]])));
+  assert property (@(posedge clk) disable iff (!rst_n || flush) stall_bank == stall_expect);
 
   // Step timing
   a_no_step_asleep :
@@ -165,7 +173,7 @@ module tmx_spm_sva #(
           integer
           index = line_index(
               s_spw_half[p],
-              s_spw_opb[p],
+              port_opb[p],
               int'(s_spw_row[p*BLK_W+:BLK_W]),
               int'(s_spw_slice[p*SLICE_W+:SLICE_W])
           );

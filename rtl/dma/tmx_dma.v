@@ -61,7 +61,6 @@ module tmx_dma #(
     m_spw_valid,
     m_spw_ready,
     m_spw_half,
-    m_spw_opb,
     m_spw_row,
     m_spw_slice,
     m_spw_data,
@@ -150,13 +149,12 @@ module tmx_dma #(
   output wire m_ld_pdone_par;
 
   // Scratchpad writes
-  output wire [1:0] m_spw_valid;
-  input wire [1:0] m_spw_ready;
-  output wire [1:0] m_spw_half;
-  output wire [1:0] m_spw_opb;
-  output wire [2*BLK_W-1:0] m_spw_row;
-  output wire [2*SLICE_W-1:0] m_spw_slice;
-  output wire [2*LINE_W-1:0] m_spw_data;
+  output wire [3:0] m_spw_valid;
+  input wire [3:0] m_spw_ready;
+  output wire [3:0] m_spw_half;
+  output wire [4*BLK_W-1:0] m_spw_row;
+  output wire [4*SLICE_W-1:0] m_spw_slice;
+  output wire [4*LINE_W-1:0] m_spw_data;
 
   // Parameter records
   output wire m_prm_valid;
@@ -281,7 +279,6 @@ module tmx_dma #(
       .m_spw_valid     (m_spw_valid),
       .m_spw_ready     (m_spw_ready),
       .m_spw_half      (m_spw_half),
-      .m_spw_opb       (m_spw_opb),
       .m_spw_row       (m_spw_row),
       .m_spw_slice     (m_spw_slice),
       .m_spw_data      (m_spw_data),

@@ -47,7 +47,6 @@ module tmx_dma_rd #(
     m_spw_valid,
     m_spw_ready,
     m_spw_half,
-    m_spw_opb,
     m_spw_row,
     m_spw_slice,
     m_spw_data,
@@ -109,13 +108,12 @@ module tmx_dma_rd #(
   output wire m_ld_pdone_par;
 
   // Scratchpad writes
-  output wire [1:0] m_spw_valid;
-  input wire [1:0] m_spw_ready;
-  output wire [1:0] m_spw_half;
-  output wire [1:0] m_spw_opb;
-  output wire [2*BLK_W-1:0] m_spw_row;
-  output wire [2*SLICE_W-1:0] m_spw_slice;
-  output wire [2*LINE_W-1:0] m_spw_data;
+  output wire [3:0] m_spw_valid;
+  input wire [3:0] m_spw_ready;
+  output wire [3:0] m_spw_half;
+  output wire [4*BLK_W-1:0] m_spw_row;
+  output wire [4*SLICE_W-1:0] m_spw_slice;
+  output wire [4*LINE_W-1:0] m_spw_data;
 
   // Parameter records
   output wire m_prm_valid;
@@ -571,8 +569,8 @@ module tmx_dma_rd #(
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
 
-  // Read data. Only a full A or B queue, after refused or shared scratchpad
-  // ports, holds a beat back.
+  // Read data. Only a full A or B queue, after refused scratchpad ports,
+  // holds a beat back.
   wire [STREAMS-1:0] r_stream;
   assign r_stream[SA] = (m_axi_rid == AXI_ID_A);
   assign r_stream[SB] = (m_axi_rid == AXI_ID_B);
@@ -642,7 +640,6 @@ module tmx_dma_rd #(
       .m_spw_valid     (m_spw_valid),
       .m_spw_ready     (m_spw_ready),
       .m_spw_half      (m_spw_half),
-      .m_spw_opb       (m_spw_opb),
       .m_spw_row       (m_spw_row),
       .m_spw_slice     (m_spw_slice),
       .m_spw_data      (m_spw_data),

@@ -1,4 +1,4 @@
-// Four-entry line queue that takes and gives up to two entries per cycle.
+// Eight-entry line queue that takes and gives up to two entries per cycle.
 module tmx_dma_rd_lbuf #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -27,36 +27,40 @@ module tmx_dma_rd_lbuf #(
   output wire [2*WIDTH-1:0] m_data;
   input wire [1:0] m_pop;
 
-  localparam integer DEPTH = 4;
+  localparam integer DEPTH = 8;
+  localparam integer IDX_W = 3;
+  localparam [IDX_W:0] ROOM_MAX = DEPTH[IDX_W:0] - 4'd2;
 
   reg  [WIDTH-1:0] mem_reg                                            [0:DEPTH-1];
-  reg  [      2:0] wr_ptr_reg;
-  reg  [      2:0] rd_ptr_reg;
+  reg  [  IDX_W:0] wr_ptr_reg;
+  reg  [  IDX_W:0] rd_ptr_reg;
 
-  wire [      2:0] count = wr_ptr_reg - rd_ptr_reg;
+  wire [  IDX_W:0] count = wr_ptr_reg - rd_ptr_reg;
   wire [      1:0] push_count = {1'b0, s_push[0]} + {1'b0, s_push[1]};
   wire [      1:0] pop_count = {1'b0, m_pop[0]} + {1'b0, m_pop[1]};
-  wire [      1:0] rd_next = rd_ptr_reg[1:0] + 2'd1;
-  wire [      1:0] wr_next = wr_ptr_reg[1:0] + 2'd1;
+  wire [IDX_W-1:0] rd_next = rd_ptr_reg[IDX_W-1:0] + 1'b1;
+  wire [IDX_W-1:0] wr_next = wr_ptr_reg[IDX_W-1:0] + 1'b1;
 
-  // Room is judged on the registered count, so a pop never frees space in its own cycle
-  assign s_room  = (count <= 3'd2);
-  assign m_valid = {count >= 3'd2, count != 3'd0};
-  assign m_data  = {mem_reg[rd_next], mem_reg[rd_ptr_reg[1:0]]};
+  // Room is judged on the registered count, so a pop never frees space in
+  // its own cycle. The queue is deep enough that two lines a cycle still
+  // flow after a write port has been held for a cycle.
+  assign s_room  = (count <= ROOM_MAX);
+  assign m_valid = {count >= 4'd2, count != 4'd0};
+  assign m_data  = {mem_reg[rd_next], mem_reg[rd_ptr_reg[IDX_W-1:0]]};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      wr_ptr_reg <= 3'd0;
-      rd_ptr_reg <= 3'd0;
+      wr_ptr_reg <= {(IDX_W + 1) {1'b0}};
+      rd_ptr_reg <= {(IDX_W + 1) {1'b0}};
     end else begin
-      wr_ptr_reg <= wr_ptr_reg + {1'b0, push_count};
-      rd_ptr_reg <= rd_ptr_reg + {1'b0, pop_count};
+      wr_ptr_reg <= wr_ptr_reg + {{(IDX_W - 1) {1'b0}}, push_count};
+      rd_ptr_reg <= rd_ptr_reg + {{(IDX_W - 1) {1'b0}}, pop_count};
     end
   end
 
   always @(posedge clk) begin
     if (s_push[0]) begin
-      mem_reg[wr_ptr_reg[1:0]] <= s_data[WIDTH-1:0];
+      mem_reg[wr_ptr_reg[IDX_W-1:0]] <= s_data[WIDTH-1:0];
     end
     if (s_push[1]) begin
       mem_reg[wr_next] <= s_data[2*WIDTH-1:WIDTH];

@@ -1,8 +1,9 @@
 // Operand scratchpad. Each half holds one A tile and one B tile in LANES
 // single-port banks per operand, with line l of row r in bank (r + l) mod LANES,
 // so the LANES lines of a step come from LANES different banks and are rotated
-// back into lane order on the way out. Compute reads win every bank conflict
-// and a DMA write to a bank being read waits on its port.
+// back into lane order on the way out. Write ports 0 and 1 reach only the A
+// banks and ports 2 and 3 only the B banks. Compute reads win every bank
+// conflict and a DMA write to a bank being read waits on its port.
 module tmx_spm #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -24,7 +25,6 @@ module tmx_spm #(
     s_spw_valid,
     s_spw_ready,
     s_spw_half,
-    s_spw_opb,
     s_spw_row,
     s_spw_slice,
     s_spw_data,
@@ -34,7 +34,7 @@ module tmx_spm #(
   `include "tmx_defs.vh"
 
   localparam integer GROUPS = 4;
-  localparam integer PORTS = 2;
+  localparam integer PORTS = 4;
   localparam integer ROW_HI_W = BLK_W - LANE_W;
 
   input wire clk;
@@ -57,7 +57,6 @@ module tmx_spm #(
   input wire [PORTS-1:0] s_spw_valid;
   output wire [PORTS-1:0] s_spw_ready;
   input wire [PORTS-1:0] s_spw_half;
-  input wire [PORTS-1:0] s_spw_opb;
   input wire [PORTS*BLK_W-1:0] s_spw_row;
   input wire [PORTS*SLICE_W-1:0] s_spw_slice;
   input wire [PORTS*LINE_W-1:0] s_spw_data;
@@ -91,7 +90,7 @@ module tmx_spm #(
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       wire [BLK_W-1:0] row = s_spw_row[p*BLK_W+:BLK_W];
       wire [SLICE_W-1:0] slice = s_spw_slice[p*SLICE_W+:SLICE_W];
-      wire [1:0] group = {s_spw_half[p], s_spw_opb[p]};
+      wire [1:0] group = {s_spw_half[p], p >= 2};
       wire [ROW_HI_W-1:0] row_high = row[BLK_W-1:LANE_W];
       wire [LANE_W-1:0] bank_local = row[LANE_W-1:0] + slice[LANE_W-1:0];
 
@@ -101,15 +100,18 @@ module tmx_spm #(
     end
   endgenerate
 
-  // Port 0 wins a bank it shares with port 1
-  wire same_bank = write_bank[0+:SPM_BANK_W] == write_bank[SPM_BANK_W+:SPM_BANK_W];
+  // Within each pair the lower port wins a bank both want
+  wire same_bank_a = write_bank[0+:SPM_BANK_W] == write_bank[SPM_BANK_W+:SPM_BANK_W];
+  wire same_bank_b = write_bank[2*SPM_BANK_W+:SPM_BANK_W] == write_bank[3*SPM_BANK_W+:SPM_BANK_W];
 
   // We also refuse writes while the banks sleep, so that a line that arrives
   // before the wake-up waits instead of being dropped by the macro.
   wire port_open = rst_n && !flush && !sleep;
 
   assign s_spw_ready[0] = port_open && !write_blocked[0];
-  assign s_spw_ready[1] = port_open && !write_blocked[1] && !(s_spw_valid[0] && same_bank);
+  assign s_spw_ready[1] = port_open && !write_blocked[1] && !(s_spw_valid[0] && same_bank_a);
+  assign s_spw_ready[2] = port_open && !write_blocked[2];
+  assign s_spw_ready[3] = port_open && !write_blocked[3] && !(s_spw_valid[2] && same_bank_b);
   assign write_grant = s_spw_valid & s_spw_ready;
   assign stall_bank = |(s_spw_valid & write_blocked);
 
@@ -121,13 +123,17 @@ module tmx_spm #(
       localparam [SPM_BANK_W-1:0] BANK = g;
       localparam integer GROUP = g / LANES;
 
+      localparam integer FIRST = 2 * (GROUP % 2);
+
+      // Only the pair of ports of this bank's operand can write it
       wire read = group_read[GROUP];
-      wire write0 = write_grant[0] && (write_bank[0+:SPM_BANK_W] == BANK);
-      wire write1 = write_grant[1] && (write_bank[SPM_BANK_W+:SPM_BANK_W] == BANK);
+      wire write0 = write_grant[FIRST] && (write_bank[FIRST*SPM_BANK_W+:SPM_BANK_W] == BANK);
+      wire write1 = write_grant[FIRST+1] && (write_bank[(FIRST+1)*SPM_BANK_W+:SPM_BANK_W] == BANK);
       wire [SPM_AW-1:0] read_addr = (GROUP % 2 == 1) ? addr_b : addr_a;
       wire [SPM_AW-1:0] addr = read ? read_addr :
-          write0 ? write_addr[0+:SPM_AW] : write_addr[SPM_AW+:SPM_AW];
-      wire [LINE_W-1:0] wdata = write0 ? s_spw_data[0+:LINE_W] : s_spw_data[LINE_W+:LINE_W];
+          write0 ? write_addr[FIRST*SPM_AW+:SPM_AW] : write_addr[(FIRST+1)*SPM_AW+:SPM_AW];
+      wire [LINE_W-1:0] wdata = write0 ? s_spw_data[FIRST*LINE_W+:LINE_W] :
+          s_spw_data[(FIRST+1)*LINE_W+:LINE_W];
 
       tmx_ram_1rw #(
           .DEPTH(SPM_LINES),

@@ -281,8 +281,8 @@ class dma_load;
       cmd_index++;
     end
 
-    // Scratchpad lines on both ports
-    for (int p = 0; p < 2; p++) begin
+    // Scratchpad lines, A on ports 0 and 1 and B on ports 2 and 3
+    for (int p = 0; p < 4; p++) begin
       if (vif.spw_valid[p] && vif.spw_ready[p]) begin
         int row = (vif.spw_row >> (p * blk_w)) & ((1 << blk_w) - 1);
         int slice = (vif.spw_slice >> (p * slice_w)) & ((1 << slice_w) - 1);
@@ -408,8 +408,8 @@ class dma_load;
   endfunction
 
   function void drive();
-    bit [1:0] ready;
-    for (int p = 0; p < 2; p++) ready[p] = chance(spw_ready_pct);
+    bit [3:0] ready;
+    for (int p = 0; p < 4; p++) ready[p] = chance(spw_ready_pct);
     vif.spw_ready <= ready;
 
     if (!(vif.ld_valid && !vif.ld_ready)) begin
