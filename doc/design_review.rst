@@ -72,8 +72,8 @@ First review
      - Data corruption
      - A skipping lane still hands the accumulator a zero group sum with its
        init and final marks.
-     - ``zero_groups_first_last``, and the zero-skip target job with every
-       result checked
+     - ``zero_groups_first_last``, and ``zero_groups`` of the lane unit
+       testbench
    * - 7
      - The scale store held one line per row, so a step that needs the scales
        of 8 columns took 8 cycles, which puts MXFP4 at about 12%
@@ -117,7 +117,8 @@ First review
      - Build
      - Banks scale as ``4·LANES``, so the layout build has 8 banks of 64 ×
        256 bits, one macro each.
-     - ``pnr_layout`` (not run)
+     - ``make elab`` checks that each of the 8 banks maps to one
+       ``fakeram7_64x256`` macro; ``make pnr`` not run
 
 Second review
 -------------
@@ -156,7 +157,7 @@ were accepted.
      - Build
      - The block edge is ``max(32, SPM_KB)``, which gives the layout build
        32 × 32 blocks and 128-byte chunks. MX output itself is not built yet.
-     - None yet (MX output not built)
+     - Planned in the test plan (MX output not built)
    * - 4
      - In MX convolution a 32-term group could hold channels of two kernel
        taps and so mix two block scales.
@@ -165,11 +166,11 @@ were accepted.
        filled with zeros. Weights and their scales are packed the same way,
        and activation scales are fetched with the same im2col walk. The rule
        is in the interface specification and the test plan.
-     - None yet (convolution not built)
+     - Planned in the test plan (convolution not built)
    * - 5
      - When an A group is zero the lane skips it, but the B operands still
        change every step and keep the multipliers switching.
      - Power target miss
      - The B operands are isolated at each lane while its group is skipped,
        and zero A terms are loaded as zero once per sweep.
-     - ``lane_skip_isolation`` (lane unit testbench)
+     - ``skip_isolation`` (lane unit testbench)

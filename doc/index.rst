@@ -5,6 +5,6 @@ Tuloma-MXU
    :maxdepth: 2
 
    interface
-   numerics
    microarchitecture
    design_review
+   test_plan
