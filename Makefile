@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal mutants synth synth-lane pnr clean
 
 all: lint elab test
 
@@ -72,6 +72,15 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS) LANES=8 SPM_KB=128 synth
+
+# One shipped-build lane alone, then its slow-corner timing
+synth-lane:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_lane DESIGN_NICKNAME=tmx_lane \
+	  VERILOG_TOP_PARAMS="LANES 8 SPM_KB 128 MULTS 32" synth
+	NETLIST=$(BUILD)/flow/results/asap7/tmx_lane/base/1_2_yosys.v \
+	  sta -no_splash -exit syn/sta_lane.tcl | tee $(BUILD)/flow/tmx_lane_sta.log
+	@grep -q "slack (MET)" $(BUILD)/flow/tmx_lane_sta.log
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
