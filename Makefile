@@ -80,7 +80,7 @@ synth-lane:
 	  VERILOG_TOP_PARAMS="LANES 8 SPM_KB 128 MULTS 32" synth
 	NETLIST=$(BUILD)/flow/results/asap7/tmx_lane/base/1_2_yosys.v \
 	  sta -no_splash -exit syn/sta_lane.tcl | tee $(BUILD)/flow/tmx_lane_sta.log
-	@grep -q "slack (MET)" $(BUILD)/flow/tmx_lane_sta.log
+	@grep -q "slack (MET)" $(BUILD)/flow/tmx_lane_sta.log && ! grep -q "VIOLATED" $(BUILD)/flow/tmx_lane_sta.log
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
