@@ -69,6 +69,26 @@ def mutate(text, row):
     return None, None
 
 
+def add_rows(root, out, args):
+    """Append one new row per unit, on lines not yet in the table."""
+    tests = dict(line.split("\t")[:2] for line in (root / args.tests).read_text().splitlines()
+                 if line and not line.startswith("#"))
+    lines = out.read_text().splitlines()
+    taken = {(line.split("\t")[2], line.split("\t")[3]) for line in lines[1:]}
+    row = max(int(line.split("\t")[0][1:]) for line in lines[1:]) + 1
+    for unit in args.add:
+        pool = [c for c in shuffle(candidates(root, [unit]), f"{args.seed}-add{row}")
+                if (c[1], str(c[2])) not in taken]
+        _, path, number, text = pool[0]
+        name, new = mutate(text, row)
+        lines.append("\t".join([f"m{row:02d}", unit, path, str(number), name,
+                                 text.split("//")[0].strip(), new.strip(), tests[unit]]))
+        taken.add((path, str(number)))
+        row += 1
+    out.write_text("\n".join(lines) + "\n")
+    print(f"added {len(args.add)} rows to {out}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=".")
@@ -76,11 +96,16 @@ def main():
     parser.add_argument("--seed", default="tuloma")
     parser.add_argument("--out", default="dv/mutants/table.tsv")
     parser.add_argument("--tests", default="dv/mutants/tests.tsv")
+    parser.add_argument("--add", nargs="*", default=None, metavar="UNIT",
+                        help="add one row per named unit to the existing table")
     args = parser.parse_args()
     root = pathlib.Path(args.root)
     out = root / args.out
-    if out.exists():
+    if out.exists() and args.add is None:
         sys.exit(f"{out} exists: the table is drawn once, later draws only add rows")
+    if args.add is not None:
+        add_rows(root, out, args)
+        return
     tests = dict(line.split("\t")[:2] for line in (root / args.tests).read_text().splitlines()
                  if line and not line.startswith("#"))
     half = args.count // 2
