@@ -41,10 +41,9 @@ elab:
 	  echo "yosys elab $$b"; \
 	  B=$$b $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl || exit 1; \
 	done
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, cannot check the macro mapping"; exit 1; }
 	@for b in $(BUILDS); do \
 	  echo "yosys macro mapping $$b"; \
-	  B=$$b FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(BUILD)/elab/$${b}_macros.log -c syn/macros.tcl || exit 1; \
+	  B=$$b $(YOSYS) -q -l $(BUILD)/elab/$${b}_macros.log -c syn/macros.tcl || exit 1; \
 	done
 
 # Tests
