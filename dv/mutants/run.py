@@ -37,22 +37,11 @@ def run(cmd, cwd, log):
             return None
 
 
-def top_args(root, name):
-    for line in (root / "dv/tb/tests.txt").read_text().splitlines():
-        fields = line.split()
-        if fields and fields[0] == name:
-            return fields
-    raise SystemExit(f"test {name} is not in dv/tb/tests.txt")
-
-
-def mutate(root, work, row):
+def mutate(archive, work, row):
     src = work / "src"
     if src.exists():
         shutil.rmtree(src)
     src.mkdir(parents=True)
-    # committed sources only, so edits in progress never change a row
-    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=root,
-                             capture_output=True, check=True).stdout
     subprocess.run(["tar", "-x", "-C", str(src)], input=archive, check=True)
     path = src / row["file"]
     lines = path.read_text().split("\n")
@@ -65,12 +54,12 @@ def mutate(root, work, row):
     return src
 
 
-def check(root, work_root, row):
+def check(archive, work_root, row):
     work = work_root / row["id"]
     work.mkdir(parents=True, exist_ok=True)
     log = work / "log.txt"
     log.write_text("")
-    src = mutate(root, work, row)
+    src = mutate(archive, work, row)
     if src is None:
         return "line-gone"
     build = "b"
@@ -91,21 +80,17 @@ def check(root, work_root, row):
         return "timeout"
     if rc != 0:
         return "no-build"
+    # the test list's own run rule decides pass or fail, as in make test
     runs = src / build / "tb" / "runs"
-    runs.mkdir(parents=True, exist_ok=True)
     for name in what.split(","):
-        fields = top_args(root, name)
-        cmd = ["../layout/obj/Vtmx_tb_top", f"+TEST={fields[2]}", f"+verilator+seed+{fields[3]}",
-               "+verilator+rand+reset+2"] + [a for a in fields[4:] if a != "+VECTORS"]
-        with open(log, "a") as out:
-            out.write("$ " + " ".join(cmd) + "\n")
-        try:
-            result = subprocess.run(cmd, cwd=runs, capture_output=True, text=True, timeout=TIMEOUT)
-        except subprocess.TimeoutExpired:
+        rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
+                  f"TIMEOUT={TIMEOUT}", f"{build}/tb/runs/{name}.result"], src, log)
+        result = runs / f"{name}.result"
+        if rc is None or not result.exists():
+            return "timeout" if rc is None else "no-build"
+        if "wall-clock timeout" in (runs / f"{name}.log").read_text():
             return "timeout"
-        with open(log, "a") as out:
-            out.write(result.stdout[-4000:])
-        if result.returncode != 0 or "TEST PASSED" not in result.stdout:
+        if not result.read_text().startswith("PASS"):
             return "killed"
     return "survived"
 
@@ -130,9 +115,12 @@ def main():
                 waived[ident] = reason
     work_root = root / args.build
     work_root.mkdir(parents=True, exist_ok=True)
+    # committed sources only, so edits in progress never change a row
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=root,
+                             capture_output=True, check=True).stdout
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = dict(zip([row["id"] for row in rows],
-                           pool.map(lambda row: check(root, work_root, row), rows)))
+                           pool.map(lambda row: check(archive, work_root, row), rows)))
     report = ["id\tunit\tresult"]
     bad = 0
     for row in rows:
