@@ -115,6 +115,44 @@ once tmx_post has released it (``m_prm_free``), and compute may start a block
 once its parameters are in. Parameters are loaded only when the job needs
 them (bias start value, or an output format other than INT32).
 
+MX scales
+---------
+
+For MX operands tmx_seq sends two more load commands per chunk, ``LD_SCALE_A``
+and ``LD_SCALE_B``, to the same half as the tiles. Each names the first scale
+byte of the tile, the rows (columns of B), the scale bytes per row in the
+chunk and the row stride, with ``LF_PAIR`` set for FP4, whose K slices hold two
+32-element blocks. The DMA reads them on the scale stream (AXI ID 3), gathers
+``LANES`` rows and writes scale store lines on the ``ssw`` port: half, operand,
+row group, slice and one ``SCL_LINE_W``-bit line laid out as
+``rtl/include/tmx_defs.vh`` describes. Slices past the end of K are written
+as zeros without a read. When every line of one scale command is accepted the
+DMA pulses ``m_ld_sdone`` with the half. For MX jobs the B side of a half is
+complete only after ``m_ld_bdone`` and two ``m_ld_sdone`` pulses, so every
+scale of a half is in before its first step.
+
+tmx_spm reads the B scale line ``{tj, k}`` on every step and the A scale line
+``{ti, k}`` on A-load steps, in the same cycle as the operand banks, and drives
+them on ``m_scale_a`` and ``m_scale_b`` with the lines. tmx_unpack places the
+row's bytes in the scale fields of its decoded groups, and puts the E8M0 value
+127 there for formats without scales. The scale store of a half is never
+written while compute may read it, because both scale loads belong to the
+B-side semaphore.
+
+Prior C
+-------
+
+A job with the prior C start value loads C into the accumulator before each
+block. tmx_seq sends an ``LD_PRIOR`` command (rows of the block, bytes per
+row, ``c_stride``, ``LF_C16`` for FP16 accumulation) no earlier than
+``PRIOR_GAP`` cycles after the last step of every earlier block, and issues no
+step of the block before the DMA pulses ``m_ld_cdone``. The DMA sends whole
+256-bit lines of each C row on the ``pc`` port (row, line index, ``c16``), and
+tmx_acc writes their values into the entries of the block through its RAM
+write ports, which no step uses during that time. The first update of each
+entry then carries ``T_INIT`` with ``T_INITSEL`` = ``INIT_PRIOR`` and starts
+from the stored value.
+
 Accumulator and drain
 ---------------------
 
@@ -145,6 +183,16 @@ output byte, the rows, the bytes per row and the row stride. The DMA takes the
 rows from tmx_post in order, aligns them to their addresses with strobes and
 reports ``m_st_done`` with the job once every write response of the block is
 back. tmx_seq reports a job done to tmx_cmd when all its blocks are stored.
+
+MX output scales travel on their own stream. For every output row of a block
+tmx_post sends one record on ``m_sout`` with the row's scale bytes (one per
+32-column block) and their count, in row order. The store command carries
+``S_SCALE``, the address of the block's first scale byte and the scale row
+stride. tmx_dma accepts scale records into a buffer of its own and never
+makes the data stream wait for a scale record or the reverse, so the two
+streams cannot block each other. It writes the scales of a sub-tile row with
+one burst where their span allows and counts their write responses in the
+block's ``m_st_done``.
 
 Jobs, errors and flush
 ----------------------

@@ -135,6 +135,9 @@ module tmx_top #(
   wire                           ld_agrp_half;
   wire                           ld_pdone_valid;
   wire                           ld_pdone_par;
+  wire                           ld_sdone_valid;
+  wire                           ld_sdone_half;
+  wire                           ld_cdone_valid;
 
   // Stores
   wire                           st_valid;
@@ -150,6 +153,25 @@ module tmx_top #(
   wire [            4*BLK_W-1:0] spw_row;
   wire [          4*SLICE_W-1:0] spw_slice;
   wire [           4*LINE_W-1:0] spw_data;
+
+  // Scale store writes and scales of a step
+  wire                           ssw_valid;
+  wire                           ssw_ready;
+  wire                           ssw_half;
+  wire                           ssw_op;
+  wire [              SUB_W-1:0] ssw_grp;
+  wire [            SLICE_W-1:0] ssw_slice;
+  wire [         SCL_LINE_W-1:0] ssw_data;
+  wire [         SCL_LINE_W-1:0] scale_a;
+  wire [         SCL_LINE_W-1:0] scale_b;
+
+  // Prior C lines
+  wire                           pc_valid;
+  wire                           pc_ready;
+  wire [              BLK_W-1:0] pc_row;
+  wire [          PC_LINE_W-1:0] pc_line;
+  wire                           pc_c16;
+  wire [             LINE_W-1:0] pc_data;
 
   // Per-column parameters
   wire                           prm_valid;
@@ -209,6 +231,10 @@ module tmx_top #(
   wire [             AXI_DW-1:0] out_data;
   wire [                    6:0] out_bytes;
   wire                           out_last;
+  wire                           sout_valid;
+  wire                           sout_ready;
+  wire [             SOUT_W-1:0] sout_data;
+  wire [         SOUT_CNT_W-1:0] sout_count;
 
   // Power management
   wire [              NLANE-1:0] lane_en;
@@ -348,6 +374,9 @@ module tmx_top #(
       .s_ld_agrp_half  (ld_agrp_half),
       .s_ld_pdone_valid(ld_pdone_valid),
       .s_ld_pdone_par  (ld_pdone_par),
+      .s_ld_sdone_valid(ld_sdone_valid),
+      .s_ld_sdone_half (ld_sdone_half),
+      .s_ld_cdone_valid(ld_cdone_valid),
       .m_st_valid      (st_valid),
       .m_st_ready      (st_ready),
       .m_st_cmd        (st_cmd),
@@ -424,12 +453,28 @@ module tmx_top #(
       .m_ld_agrp_half  (ld_agrp_half),
       .m_ld_pdone_valid(ld_pdone_valid),
       .m_ld_pdone_par  (ld_pdone_par),
+      .m_ld_sdone_valid(ld_sdone_valid),
+      .m_ld_sdone_half (ld_sdone_half),
+      .m_ld_cdone_valid(ld_cdone_valid),
       .m_spw_valid     (spw_valid),
       .m_spw_ready     (spw_ready),
       .m_spw_half      (spw_half),
       .m_spw_row       (spw_row),
       .m_spw_slice     (spw_slice),
       .m_spw_data      (spw_data),
+      .m_ssw_valid     (ssw_valid),
+      .m_ssw_ready     (ssw_ready),
+      .m_ssw_half      (ssw_half),
+      .m_ssw_op        (ssw_op),
+      .m_ssw_grp       (ssw_grp),
+      .m_ssw_slice     (ssw_slice),
+      .m_ssw_data      (ssw_data),
+      .m_pc_valid      (pc_valid),
+      .m_pc_ready      (pc_ready),
+      .m_pc_row        (pc_row),
+      .m_pc_line       (pc_line),
+      .m_pc_c16        (pc_c16),
+      .m_pc_data       (pc_data),
       .m_prm_valid     (prm_valid),
       .m_prm_par       (prm_par),
       .m_prm_col       (prm_col),
@@ -444,6 +489,10 @@ module tmx_top #(
       .s_out_data      (out_data),
       .s_out_bytes     (out_bytes),
       .s_out_last      (out_last),
+      .s_sout_valid    (sout_valid),
+      .s_sout_ready    (sout_ready),
+      .s_sout_data     (sout_data),
+      .s_sout_count    (sout_count),
       .m_err_valid     (dma_err_valid),
       .m_err_code      (dma_err_code),
       .m_err_job       (dma_err_job),
@@ -478,6 +527,15 @@ module tmx_top #(
       .s_spw_row   (spw_row),
       .s_spw_slice (spw_slice),
       .s_spw_data  (spw_data),
+      .s_ssw_valid (ssw_valid),
+      .s_ssw_ready (ssw_ready),
+      .s_ssw_half  (ssw_half),
+      .s_ssw_op    (ssw_op),
+      .s_ssw_grp   (ssw_grp),
+      .s_ssw_slice (ssw_slice),
+      .s_ssw_data  (ssw_data),
+      .m_scale_a   (scale_a),
+      .m_scale_b   (scale_b),
       .stall_bank  (stall[STALL_BANK])
   );
 
@@ -493,6 +551,8 @@ module tmx_top #(
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (line_tag),
+      .s_scale_a   (scale_a),
+      .s_scale_b   (scale_b),
       .m_dec_valid (dec_valid),
       .m_dec_aload (dec_aload),
       .m_dec_rows  (dec_rows),
@@ -536,6 +596,12 @@ module tmx_top #(
       .s_prm_par   (prm_par),
       .s_prm_col   (prm_col),
       .s_prm_data  (prm_data),
+      .s_pc_valid  (pc_valid),
+      .s_pc_ready  (pc_ready),
+      .s_pc_row    (pc_row),
+      .s_pc_line   (pc_line),
+      .s_pc_c16    (pc_c16),
+      .s_pc_data   (pc_data),
       .m_drain_free(drain_free),
       .m_drn_valid (drn_valid),
       .m_drn_ready (drn_ready),
@@ -574,6 +640,10 @@ module tmx_top #(
       .m_out_data      (out_data),
       .m_out_bytes     (out_bytes),
       .m_out_last      (out_last),
+      .m_sout_valid    (sout_valid),
+      .m_sout_ready    (sout_ready),
+      .m_sout_data     (sout_data),
+      .m_sout_count    (sout_count),
       .m_prm_free_valid(prm_free_valid),
       .m_prm_free_par  (prm_free_par),
       .stall_store     (stall[STALL_STORE])

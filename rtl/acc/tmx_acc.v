@@ -15,6 +15,12 @@ module tmx_acc (
     s_prm_par,
     s_prm_col,
     s_prm_data,
+    s_pc_valid,
+    s_pc_ready,
+    s_pc_row,
+    s_pc_line,
+    s_pc_c16,
+    s_pc_data,
     m_drain_free,
     m_drn_valid,
     m_drn_ready,
@@ -64,6 +70,13 @@ module tmx_acc (
   input wire s_prm_par;
   input wire [BLK_W-1:0] s_prm_col;
   input wire [PARAM_W-1:0] s_prm_data;
+
+  input wire s_pc_valid;
+  output wire s_pc_ready;
+  input wire [BLK_W-1:0] s_pc_row;
+  input wire [PC_LINE_W-1:0] s_pc_line;
+  input wire s_pc_c16;
+  input wire [LINE_W-1:0] s_pc_data;
 
   output wire [SUB-1:0] m_drain_free;
   output wire m_drn_valid;
@@ -285,5 +298,9 @@ module tmx_acc (
       .m_drn_blkend(m_drn_blkend),
       .m_drn_par   (m_drn_par)
   );
+
+  // Prior C, not built yet
+  assign s_pc_ready = 1'b0;
+  wire unused_pc = ^{s_pc_valid, s_pc_row, s_pc_line, s_pc_c16, s_pc_data};
 
 endmodule

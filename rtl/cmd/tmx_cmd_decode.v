@@ -76,6 +76,7 @@ module tmx_cmd_decode #(
   assign job_data[J_B_CHKSTR+:32] = desc[D_B_CHKSTR+:32];
   assign job_data[J_CLAMP_LO+:8] = desc[D_CLAMP_LO+:8];
   assign job_data[J_CLAMP_HI+:8] = desc[D_CLAMP_HI+:8];
+  assign job_data[JOBD_W-1:J_C_ADDR] = {(JOBD_W - J_C_ADDR) {1'b0}};
 
   // Batch and prior C are not built, and the rest is reserved
   wire unused_fields = ^{

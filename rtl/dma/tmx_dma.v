@@ -58,12 +58,28 @@ module tmx_dma #(
     m_ld_agrp_half,
     m_ld_pdone_valid,
     m_ld_pdone_par,
+    m_ld_sdone_valid,
+    m_ld_sdone_half,
+    m_ld_cdone_valid,
     m_spw_valid,
     m_spw_ready,
     m_spw_half,
     m_spw_row,
     m_spw_slice,
     m_spw_data,
+    m_ssw_valid,
+    m_ssw_ready,
+    m_ssw_half,
+    m_ssw_op,
+    m_ssw_grp,
+    m_ssw_slice,
+    m_ssw_data,
+    m_pc_valid,
+    m_pc_ready,
+    m_pc_row,
+    m_pc_line,
+    m_pc_c16,
+    m_pc_data,
     m_prm_valid,
     m_prm_par,
     m_prm_col,
@@ -78,6 +94,10 @@ module tmx_dma #(
     s_out_data,
     s_out_bytes,
     s_out_last,
+    s_sout_valid,
+    s_sout_ready,
+    s_sout_data,
+    s_sout_count,
     m_err_valid,
     m_err_code,
     m_err_job,
@@ -148,6 +168,10 @@ module tmx_dma #(
   output wire m_ld_pdone_valid;
   output wire m_ld_pdone_par;
 
+  output wire m_ld_sdone_valid;
+  output wire m_ld_sdone_half;
+  output wire m_ld_cdone_valid;
+
   // Scratchpad writes
   output wire [3:0] m_spw_valid;
   input wire [3:0] m_spw_ready;
@@ -155,6 +179,19 @@ module tmx_dma #(
   output wire [4*BLK_W-1:0] m_spw_row;
   output wire [4*SLICE_W-1:0] m_spw_slice;
   output wire [4*LINE_W-1:0] m_spw_data;
+  output wire m_ssw_valid;
+  input wire m_ssw_ready;
+  output wire m_ssw_half;
+  output wire m_ssw_op;
+  output wire [SUB_W-1:0] m_ssw_grp;
+  output wire [SLICE_W-1:0] m_ssw_slice;
+  output wire [SCL_LINE_W-1:0] m_ssw_data;
+  output wire m_pc_valid;
+  input wire m_pc_ready;
+  output wire [BLK_W-1:0] m_pc_row;
+  output wire [PC_LINE_W-1:0] m_pc_line;
+  output wire m_pc_c16;
+  output wire [LINE_W-1:0] m_pc_data;
 
   // Parameter records
   output wire m_prm_valid;
@@ -173,6 +210,10 @@ module tmx_dma #(
   input wire [AXI_DW-1:0] s_out_data;
   input wire [6:0] s_out_bytes;
   input wire s_out_last;
+  input wire s_sout_valid;
+  output wire s_sout_ready;
+  input wire [SOUT_W-1:0] s_sout_data;
+  input wire [SOUT_CNT_W-1:0] s_sout_count;
 
   // Errors and drain
   output reg m_err_valid;
@@ -339,5 +380,23 @@ module tmx_dma #(
   );
 
   assign quiet = rd_quiet && wr_quiet;
+
+  // Scale and prior C streams, not built yet
+  assign m_ld_sdone_valid = 1'b0;
+  assign m_ld_sdone_half = 1'b0;
+  assign m_ld_cdone_valid = 1'b0;
+  assign m_ssw_valid = 1'b0;
+  assign m_ssw_half = 1'b0;
+  assign m_ssw_op = 1'b0;
+  assign m_ssw_grp = {SUB_W{1'b0}};
+  assign m_ssw_slice = {SLICE_W{1'b0}};
+  assign m_ssw_data = {SCL_LINE_W{1'b0}};
+  assign m_pc_valid = 1'b0;
+  assign m_pc_row = {BLK_W{1'b0}};
+  assign m_pc_line = {PC_LINE_W{1'b0}};
+  assign m_pc_c16 = 1'b0;
+  assign m_pc_data = {LINE_W{1'b0}};
+  assign s_sout_ready = 1'b0;
+  wire unused_new = ^{m_ssw_ready, m_pc_ready, s_sout_valid, s_sout_data, s_sout_count};
 
 endmodule

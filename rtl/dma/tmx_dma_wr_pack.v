@@ -100,7 +100,7 @@ module tmx_dma_wr_pack #(
   wire               can_act = pend_free && m_beat_ready;
 
   // Rows end with s_out_last, so the byte count is only checked by SVA
-  wire               unused_bytes = ^s_cmd[S_BYTES+:LBYTES_W];
+  wire               unused_bytes = ^{s_cmd[S_BYTES+:LBYTES_W], s_cmd[SCMD_W-1:S_SCALE]};
 
   assign s_cmd_ready = (state_reg == ST_IDLE) && !flush;
   wire cmd_take = s_cmd_valid && s_cmd_ready;

@@ -2,11 +2,23 @@
 //
 // A decoded row holds one 32-byte line of A (or of B, as a column) in three
 // parts: the multiplier operand slots, the per-term flags and the per-group
-// flags. Slot s carries byte s of the line. INT8 slots are two's complement.
-// FP8 slots carry the significand with its leading one at bit 3 (1.mmm for
-// E4M3, 1.mm0 for E5M2, subnormals normalized) and zeros above. FP4 will put
-// the two significands of byte s in the two nibbles of slot s, and a 16-bit
-// term t will own the quad of slots 4t to 4t+3.
+// flags. The layout depends on the operand format of the step.
+//
+// INT8: slot s carries byte s (term s) in two's complement.
+// FP8: slot s carries the significand of term s with its leading one at bit 3
+// (1.mmm for E4M3, 1.mm0 for E5M2, subnormals normalized) and zeros above.
+// FP4: slot s carries terms 2s (bits 3:0) and 2s+1 (bits 7:4), each nibble a
+// significand 1.m with its leading one at nibble bit 1 and zeros above it, so
+// group 0 (terms 0 to 31) sits in slots 0 to 15 and group 1 in slots 16 to 31.
+// FP16 and BF16: a step takes one half of the slice (T_KHALF), which is the
+// eight elements 8h to 8h+7, and term t owns the quad of slots 4t to 4t+3. An
+// FP16 significand (11 bits, leading one at bit 10) splits into lo = bits 7:0
+// and hi = bits 10:8 (zero-extended). Rows of A carry (lo, lo, hi, hi) in slots
+// 4t to 4t+3 and columns of B carry (lo, hi, lo, hi), so multiplier 4t+q forms
+// lo*lo, lo*hi, hi*lo and hi*hi with weights 2^0, 2^8, 2^8 and 2^16. A BF16
+// significand (8 bits, leading one at bit 7) sits in slot 4t, and slots 4t+1
+// to 4t+3 carry zero in both operands. Terms 8 to 63 are flagged zero.
+// Slots and terms that a format does not use carry zero and zero flags.
 localparam integer DEC_SLOTS = 32;  // multipliers per lane
 localparam integer DEC_SLOT_W = 8;  // multiplier operand bits
 localparam integer DEC_TERMS = 64;  // terms per step at most (FP4)
@@ -32,10 +44,11 @@ localparam integer DT_ZERO = DT_SIGN + 1;
 localparam integer DT_INF = DT_ZERO + 1;
 localparam integer DT_NAN = DT_INF + 1;
 
-// Group fields. Group g covers terms 32g to 32g+31. The special flag is set
-// when a term of the group is an infinity or a NaN. Formats without block
-// scales carry the E8M0 value 127 (a scale of one), and an unused group is
-// flagged all-zero.
+// Group fields. Group g covers terms 32g to 32g+31 (terms 0 to 7 for 16-bit
+// formats). The special flag is set when a term of the group is an infinity
+// or a NaN. The scale is the block's E8M0 byte from the scale store, for
+// group 1 only on FP4 steps. Formats without block scales carry the E8M0 value
+// 127 (a scale of one), and an unused group is flagged all-zero.
 localparam integer DG_ZERO = 0;
 localparam integer DG_SPC = 1;
 localparam integer DG_SCALE = 2;
@@ -49,10 +62,14 @@ localparam integer LANE_SUM_W = 24;
 // Group sums leave the array with lane l = i * LANES + j, slot s at
 // m_gs_data[(l * GS_SLOTS + s) * GS_W +: GS_W]. A lane masked off by the step
 // tag, or skipped, delivers an exact zero in both slots. An INT8 sum has
-// exponent 0. A finite FP8 sum has exponent E - 14 plus both E8M0 scales less
-// 127 each, where E is the largest product exponent among terms with no zero
-// operand, and a group without such a term gives mantissa and exponent 0. A
-// special sum has mantissa and exponent 0.
+// exponent 0. A finite floating-point sum is S * 2^X with S the signed window
+// sum of the numerical specification and X = E + 2 - W plus both E8M0 scales
+// less 127 each, where E is the largest product exponent among terms with no
+// zero operand and W is the window (16 for FP8 and FP4, 32 for FP16 and BF16).
+// A group without such a term gives mantissa and exponent 0. A special sum has
+// mantissa and exponent 0. Slot 0 is the only group of 8-bit and 16-bit steps.
+// On FP4 steps slot 0 is group 0 (terms 0 to 31, lower K) and slot 1 group 1,
+// and tmx_acc adds slot 0 first. Slot 1 is an exact zero on other steps.
 localparam integer GS_LANE_W = GS_SLOTS * GS_W;
 
 // Cycles from an array input step to its group sums. A lane's clock must be

@@ -203,7 +203,11 @@ localparam integer L_ADDR = L_HALF + 1;
 localparam integer L_ROWS = L_ADDR + AXI_AW;  // rows in the transfer, 1..256
 localparam integer L_BYTES = L_ROWS + LROWS_W;  // bytes per row, 1..4095
 localparam integer L_STRIDE = L_BYTES + LBYTES_W;  // row stride in bytes
-localparam integer LCMD_W = L_STRIDE + 32;
+localparam integer L_FLAGS = L_STRIDE + 32;  // LF_* bits
+localparam integer LFLAGS_W = 2;
+localparam integer LCMD_W = L_FLAGS + LFLAGS_W;
+localparam integer LF_C16 = 0;  // LD_PRIOR: 16-bit C elements (FP16 accumulation)
+localparam integer LF_PAIR = 1;  // LD_SCALE_*: two scale bytes per K slice (FP4)
 
 // DMA store command, one per block
 localparam integer S_JOB = 0;
@@ -211,7 +215,10 @@ localparam integer S_ADDR = S_JOB + JOB_W;
 localparam integer S_ROWS = S_ADDR + AXI_AW;
 localparam integer S_BYTES = S_ROWS + LROWS_W;
 localparam integer S_STRIDE = S_BYTES + LBYTES_W;
-localparam integer SCMD_W = S_STRIDE + 32;
+localparam integer S_SCALE = S_STRIDE + 32;  // 1, block has MX output scales
+localparam integer S_SADDR = S_SCALE + 1;  // scale byte of the block's first row and column
+localparam integer S_SSTRIDE = S_SADDR + AXI_AW;  // bytes between scale rows
+localparam integer SCMD_W = S_SSTRIDE + 32;
 
 // Decoded job, tmx_cmd to tmx_seq
 localparam integer J_JOB = 0;  // JOB_W
@@ -237,7 +244,20 @@ localparam integer J_B_BLKSTR = J_D_STRIDE + 32;
 localparam integer J_B_CHKSTR = J_B_BLKSTR + 32;
 localparam integer J_CLAMP_LO = J_B_CHKSTR + 32;
 localparam integer J_CLAMP_HI = J_CLAMP_LO + 8;
-localparam integer JOBD_W = J_CLAMP_HI + 8;
+localparam integer J_C_ADDR = J_CLAMP_HI + 8;  // prior C
+localparam integer J_C_STRIDE = J_C_ADDR + AXI_AW;
+localparam integer J_SA_ADDR = J_C_STRIDE + 32;  // extension record from here on
+localparam integer J_SB_ADDR = J_SA_ADDR + AXI_AW;
+localparam integer J_SD_ADDR = J_SB_ADDR + AXI_AW;
+localparam integer J_SA_STRIDE = J_SD_ADDR + AXI_AW;
+localparam integer J_SB_STRIDE = J_SA_STRIDE + 32;
+localparam integer J_SB_BLKSTR = J_SB_STRIDE + 32;
+localparam integer J_SB_CHKSTR = J_SB_BLKSTR + 32;
+localparam integer J_SD_STRIDE = J_SB_CHKSTR + 32;
+localparam integer J_CLAMP_LO_F = J_SD_STRIDE + 32;
+localparam integer J_CLAMP_HI_F = J_CLAMP_LO_F + 32;
+localparam integer J_LEAKY = J_CLAMP_HI_F + 32;
+localparam integer JOBD_W = J_LEAKY + 32;
 
 // Post-processing job state, tmx_seq to tmx_post with each block
 localparam integer PJ_FMT_D = 0;
@@ -248,7 +268,59 @@ localparam integer PJ_CLAMP_HI = PJ_CLAMP_LO + 8;
 localparam integer PJ_COLS = PJ_CLAMP_HI + 8;  // valid columns in the block, 1..BLK
 localparam integer PJ_ROWS = PJ_COLS + ROWS_W;  // valid rows in the block, 1..BLK
 localparam integer PJ_JOB = PJ_ROWS + ROWS_W;
-localparam integer PJOB_W = PJ_JOB + JOB_W;
+localparam integer PJ_CLAMP_LO_F = PJ_JOB + JOB_W;  // FP32
+localparam integer PJ_CLAMP_HI_F = PJ_CLAMP_LO_F + 32;  // FP32
+localparam integer PJ_LEAKY = PJ_CLAMP_HI_F + 32;  // FP32
+localparam integer PJOB_W = PJ_LEAKY + 32;
+
+// Extension record fields (bit offsets into the 512-bit record at P - 64)
+localparam integer X_SA_LO = 0;
+localparam integer X_SB_LO = 32;
+localparam integer X_SD_LO = 64;
+localparam integer X_SA_HI = 96;  // 8
+localparam integer X_SB_HI = 104;  // 8
+localparam integer X_SD_HI = 112;  // 8
+localparam integer X_SA_STRIDE = 128;
+localparam integer X_SB_STRIDE = 160;
+localparam integer X_SB_BLKSTR = 192;
+localparam integer X_SB_CHKSTR = 224;
+localparam integer X_SD_STRIDE = 256;
+localparam integer X_CLAMP_LO_F = 288;
+localparam integer X_CLAMP_HI_F = 320;
+localparam integer X_LEAKY = 352;
+localparam integer X_SA_BSTR = 384;
+localparam integer X_SB_BSTR = 416;
+localparam integer X_SD_BSTR = 448;
+localparam integer EXT_BYTES = 64;
+
+// MX scale store in tmx_spm, one per half and operand. Line {g, l} holds the
+// scales of K slice l for the LANES rows (A) or columns (B) of row group g,
+// two E8M0 bytes per row: row r mod LANES at bits 16*(r mod LANES), its first
+// 32-element block in the low byte and, for FP4 slices, the second block in
+// the high byte. The high byte is zero for 8-bit formats.
+localparam integer SCL_LINE_W = 16 * LANES;
+localparam integer SCL_LINES = SUB * SLICES;
+localparam integer SCL_AW = $clog2(SCL_LINES);
+localparam integer SCL_OP_A = 0;
+localparam integer SCL_OP_B = 1;
+
+// Prior C lines, tmx_dma to tmx_acc. Line l of block row r holds bytes 32l to
+// 32l+31 of that row of C: eight 32-bit values, or sixteen FP16 values when the
+// load has LF_C16.
+localparam integer PC_LINES = (BLK * 4) / LINE_BYTES;
+localparam integer PC_LINE_W = $clog2(PC_LINES);
+
+// tmx_seq issues an LD_PRIOR command no earlier than PRIOR_GAP cycles after
+// the last step of every earlier block, and tmx_acc finishes the RAM write of
+// a step within PRIOR_GAP cycles of its issue, so prior C never meets a step.
+localparam integer PRIOR_GAP = 32;
+
+// MX output scales, tmx_post to tmx_dma: one record per output row of a
+// block, in row order, holding the row's scale bytes for its 32-column blocks
+// (byte q for columns 32q to 32q+31 of the block).
+localparam integer SOUT_BYTES = BLK / 32;
+localparam integer SOUT_W = 8 * SOUT_BYTES;
+localparam integer SOUT_CNT_W = $clog2(SOUT_BYTES + 1);
 
 // Decoded operands between tmx_unpack and tmx_array
 `include "tmx_dec.vh"

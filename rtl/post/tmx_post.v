@@ -28,6 +28,10 @@ module tmx_post (
     m_out_data,
     m_out_bytes,
     m_out_last,
+    m_sout_valid,
+    m_sout_ready,
+    m_sout_data,
+    m_sout_count,
     m_prm_free_valid,
     m_prm_free_par,
     stall_store
@@ -86,6 +90,11 @@ module tmx_post (
   output wire [6:0] m_out_bytes;
   output wire m_out_last;
 
+  output wire m_sout_valid;
+  input wire m_sout_ready;
+  output wire [SOUT_W-1:0] m_sout_data;
+  output wire [SOUT_CNT_W-1:0] m_sout_count;
+
   output wire m_prm_free_valid;
   output wire m_prm_free_par;
   output wire stall_store;
@@ -135,7 +144,8 @@ module tmx_post (
   endgenerate
 
   wire unused_prm = ^{s_prm_data[P_MULT-1:0], s_prm_data[PARAM_W-1:P_SHIFT+6],
-      s_blk_info[PJ_ACC+:ACC_W], s_blk_info[PJ_COLS+:2*ROWS_W], s_blk_info[PJ_JOB+:JOB_W]};
+      s_blk_info[PJ_ACC+:ACC_W], s_blk_info[PJ_COLS+:2*ROWS_W], s_blk_info[PJ_JOB+:JOB_W],
+      s_blk_info[PJOB_W-1:PJ_CLAMP_LO_F]};
 
   // Pipeline control. Everything moves together, so a stall on the output
   // holds every stage in place.
@@ -345,5 +355,11 @@ module tmx_post (
   assign m_prm_free_valid = free_valid_reg;
   assign m_prm_free_par = free_par_reg;
   assign stall_store = out_valid_reg && !m_out_ready;
+
+  // MX output scales, not built yet
+  assign m_sout_valid = 1'b0;
+  assign m_sout_data = {SOUT_W{1'b0}};
+  assign m_sout_count = {SOUT_CNT_W{1'b0}};
+  wire unused_sout = m_sout_ready;
 
 endmodule

@@ -24,6 +24,9 @@ module tmx_seq #(
     s_ld_agrp_half,
     s_ld_pdone_valid,
     s_ld_pdone_par,
+    s_ld_sdone_valid,
+    s_ld_sdone_half,
+    s_ld_cdone_valid,
     m_st_valid,
     m_st_ready,
     m_st_cmd,
@@ -71,6 +74,10 @@ module tmx_seq #(
   input wire s_ld_agrp_half;
   input wire s_ld_pdone_valid;
   input wire s_ld_pdone_par;
+
+  input wire s_ld_sdone_valid;
+  input wire s_ld_sdone_half;
+  input wire s_ld_cdone_valid;
 
   output wire m_st_valid;
   input wire m_st_ready;
@@ -334,5 +341,8 @@ module tmx_seq #(
 
   assign seq_idle = load_idle && (chunk_held == 2'b00) && !m_step_valid && !drain_busy && (slot_valid_reg == {SLOTS{1'b0}}) &&
       (half_free_reg == 2'b11) && (prm_busy_reg == 2'b00) && !done_valid_reg;
+
+  // Scale and prior C loads, not built yet
+  wire unused_ld_done = ^{s_ld_sdone_valid, s_ld_sdone_half, s_ld_cdone_valid};
 
 endmodule

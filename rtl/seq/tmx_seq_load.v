@@ -382,6 +382,7 @@ module tmx_seq_load #(
   assign store_cmd[S_ROWS+:LROWS_W] = {{(LROWS_W - ROWS_W) {1'b0}}, rows};
   assign store_cmd[S_BYTES+:LBYTES_W] = {{(LBYTES_W - ROWS_W - 2) {1'b0}}, store_bytes};
   assign store_cmd[S_STRIDE+:32] = d_stride_reg;
+  assign store_cmd[SCMD_W-1:S_SCALE] = {(SCMD_W - S_SCALE) {1'b0}};
 
   tmx_fifo #(
       .WIDTH(SCMD_W),
@@ -419,6 +420,7 @@ module tmx_seq_load #(
       blk_info_reg[PJ_COLS+:ROWS_W] <= cols;
       blk_info_reg[PJ_ROWS+:ROWS_W] <= rows;
       blk_info_reg[PJ_JOB+:JOB_W] <= job_reg;
+      blk_info_reg[PJOB_W-1:PJ_CLAMP_LO_F] <= {(PJOB_W - PJ_CLAMP_LO_F) {1'b0}};
     end
   end
 

@@ -28,6 +28,15 @@ module tmx_spm #(
     s_spw_row,
     s_spw_slice,
     s_spw_data,
+    s_ssw_valid,
+    s_ssw_ready,
+    s_ssw_half,
+    s_ssw_op,
+    s_ssw_grp,
+    s_ssw_slice,
+    s_ssw_data,
+    m_scale_a,
+    m_scale_b,
     stall_bank
 );
 
@@ -60,6 +69,16 @@ module tmx_spm #(
   input wire [PORTS*BLK_W-1:0] s_spw_row;
   input wire [PORTS*SLICE_W-1:0] s_spw_slice;
   input wire [PORTS*LINE_W-1:0] s_spw_data;
+
+  input wire s_ssw_valid;
+  output wire s_ssw_ready;
+  input wire s_ssw_half;
+  input wire s_ssw_op;
+  input wire [SUB_W-1:0] s_ssw_grp;
+  input wire [SLICE_W-1:0] s_ssw_slice;
+  input wire [SCL_LINE_W-1:0] s_ssw_data;
+  output wire [SCL_LINE_W-1:0] m_scale_a;
+  output wire [SCL_LINE_W-1:0] m_scale_b;
 
   output wire stall_bank;
 
@@ -210,5 +229,11 @@ module tmx_spm #(
   assign m_line_valid = line_valid_reg;
   assign m_line_aload = line_aload_reg;
   assign m_line_tag = line_tag_reg;
+
+  // Scale store, not built yet
+  assign s_ssw_ready = 1'b0;
+  assign m_scale_a = {SCL_LINE_W{1'b0}};
+  assign m_scale_b = {SCL_LINE_W{1'b0}};
+  wire unused_ssw = ^{s_ssw_valid, s_ssw_half, s_ssw_op, s_ssw_grp, s_ssw_slice, s_ssw_data};
 
 endmodule

@@ -12,6 +12,8 @@ module tmx_unpack (
     s_line_a,
     s_line_b,
     s_line_tag,
+    s_scale_a,
+    s_scale_b,
     m_dec_valid,
     m_dec_aload,
     m_dec_rows,
@@ -32,6 +34,9 @@ module tmx_unpack (
   input wire [LANES*LINE_W-1:0] s_line_a;
   input wire [LANES*LINE_W-1:0] s_line_b;
   input wire [TAG_W-1:0] s_line_tag;
+
+  input wire [SCL_LINE_W-1:0] s_scale_a;
+  input wire [SCL_LINE_W-1:0] s_scale_b;
   output wire m_dec_valid;
   output wire m_dec_aload;
   output wire [LANES*DROW_W-1:0] m_dec_rows;
@@ -167,5 +172,8 @@ module tmx_unpack (
       end
     end
   endgenerate
+
+  // Scale pickup, not built yet
+  wire unused_scale = ^{s_scale_a, s_scale_b};
 
 endmodule
