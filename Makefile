@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal mutants synth synth-lane pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal mutants synth synth-lane synth-units sta-unit pnr clean
 
 all: lint elab test
 
@@ -77,9 +77,26 @@ synth-lane:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_lane DESIGN_NICKNAME=tmx_lane \
 	  VERILOG_TOP_PARAMS="LANES 8 SPM_KB 128 MULTS 32" synth
-	NETLIST=$(BUILD)/flow/results/asap7/tmx_lane/base/1_2_yosys.v \
-	  sta -no_splash -exit syn/sta_lane.tcl | tee $(BUILD)/flow/tmx_lane_sta.log
-	@grep -q "slack (MET)" $(BUILD)/flow/tmx_lane_sta.log && ! grep -q "VIOLATED" $(BUILD)/flow/tmx_lane_sta.log
+	$(MAKE) sta-unit UNIT=lane
+
+# Every other unit of the shipped build alone, each with its slow-corner timing
+SYN_UNITS := csr cmd seq dma spm unpack acc post pmu
+
+synth-units:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for u in $(SYN_UNITS); do \
+	  $(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_$$u DESIGN_NICKNAME=tmx_$$u \
+	    VERILOG_TOP_PARAMS="LANES 8 SPM_KB 128" synth || exit 1; \
+	  $(MAKE) sta-unit UNIT=$$u || exit 1; \
+	done
+
+# A unit passes when its report has a met worst path and no violated one
+sta-unit:
+	NETLIST=$(BUILD)/flow/results/asap7/tmx_$(UNIT)/base/1_2_yosys.v TOP=tmx_$(UNIT) \
+	  sta -no_splash -exit syn/sta_unit.tcl > $(BUILD)/flow/tmx_$(UNIT)_sta.log
+	@grep -q "slack (MET)" $(BUILD)/flow/tmx_$(UNIT)_sta.log && ! grep -q "VIOLATED" $(BUILD)/flow/tmx_$(UNIT)_sta.log \
+	  || { echo "tmx_$(UNIT): timing not met, see $(BUILD)/flow/tmx_$(UNIT)_sta.log"; exit 1; }
+	@echo "tmx_$(UNIT): $$(grep -m1 '^worst slack' $(BUILD)/flow/tmx_$(UNIT)_sta.log)"
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

@@ -1,14 +1,18 @@
-# Slow-corner timing of one synthesized lane (RVT, SS). Lane inputs come
-# from the broadcast operand registers of tmx_unpack, so they get 30% of the
-# cycle for the wires; outputs go to registers of tmx_acc.
+# Slow-corner timing (RVT, SS) of one synthesized unit or lane, out of
+# context. Inputs get 30% of the cycle for the wires outside, outputs too.
 set lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach group {AO INVBUF OA SIMPLE SEQ} {
   foreach file [glob $lib/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] {
     read_liberty $file
   }
 }
+foreach macro {fakeram7_64x256 fakeregfile_128x64 fakeram7_128x64 fakeram_256x128} {
+  if {[file exists $lib/$macro.lib]} {
+    read_liberty $lib/$macro.lib
+  }
+}
 read_verilog $::env(NETLIST)
-link_design tmx_lane
+link_design $::env(TOP)
 
 create_clock -name clk -period 2500 [get_ports clk]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
