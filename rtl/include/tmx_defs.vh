@@ -207,6 +207,7 @@ localparam integer L_FLAGS = L_STRIDE + 32;  // LF_* bits
 localparam integer LFLAGS_W = 2;
 localparam integer LCMD_W = L_FLAGS + LFLAGS_W;
 localparam integer LF_C16 = 0;  // LD_PRIOR: 16-bit C elements (FP16 accumulation)
+localparam integer LF_NIBBLE = 0;  // LD_A, LD_B: odd FP4 K, bits 7:4 of each row's last byte are zeroed
 localparam integer LF_PAIR = 1;  // LD_SCALE_*: two scale bytes per K slice (FP4)
 
 // DMA store command, one per block
