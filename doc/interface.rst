@@ -696,21 +696,28 @@ leaky ReLU.
 What this release executes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This release executes GEMM with INT8 A and B, INT32 accumulation, INT32 or
-INT8 output, zero or bias start value, no activation, ReLU or clamp, and B
-stored as Bᵀ. It never reads an extension record. Every other descriptor is
-rejected before any of its memory traffic, with the first matching code of
-this list:
+This release executes GEMM in every combination of the table below, with
+zero, bias or prior C start values, every activation and B stored as Bᵀ.
+Every other descriptor is rejected before any of its memory traffic, with the
+first matching code of this list:
 
 #. ``ERR_OPCODE``: an opcode other than GEMM (CONV, ATTN_QK, ATTN_PV, FENCE,
    SEM_WAIT and SEM_SIGNAL are specified above for a later release).
-#. ``ERR_FORMAT``: ``fmt_a`` or ``fmt_b`` other than INT8, ``acc`` other than
-   INT32, ``fmt_d`` other than INT32 or INT8, ``init`` of prior C or 3,
-   ``act`` of leaky ReLU or above 3, or ``b_kn`` set.
-#. ``ERR_SHAPE``: ``M``, ``N`` or ``K`` zero, or ``d_stride < N·esize``.
+#. ``ERR_FORMAT``: ``fmt_a`` or ``fmt_b`` above 8, ``fmt_d`` above 9,
+   ``acc`` of 3, ``init`` of 3, ``act`` above 3 or ``b_kn`` set; an operand
+   pair that is not in the table; an INT8 pair with an accumulation other
+   than INT32; any other pair with an accumulation other than FP32 or FP16 or
+   with INT32 or INT8 output; leaky ReLU with INT32 or INT8 output.
+#. ``ERR_SHAPE``: ``M``, ``N`` or ``K`` zero, or ``d_stride`` below the row
+   length, which is ``N·esize`` and ``ceil(N/2)`` bytes for MXFP4 output.
 
-The combinations that the full design accepts are listed below, and a later
-release rejects anything else with ``ERR_FORMAT``.
+The extension record is read only after the descriptor has passed these
+checks, and only when an operand or the output is an MX format, ``fmt_d`` is
+a floating-point format or ``act`` is leaky ReLU. ``P − 64`` is taken modulo
+2^40 and needs no alignment. A read error on the record fails the job like
+one on its descriptor, with the address of the failing beat.
+
+The accepted combinations are these.
 
 .. list-table::
    :header-rows: 1
@@ -721,7 +728,7 @@ release rejects anything else with ``ERR_FORMAT``.
      - Output
    * - INT8 × INT8
      - INT32
-     - INT32, INT8, or any floating-point format after the FP32 scale
+     - INT32, INT8, or any floating-point or MX format after the FP32 scale
    * - E4M3 or E5M2 × E4M3 or E5M2
      - FP32 or FP16
      - FP32, FP16, BF16, E4M3, E5M2, MXE4M3, MXE5M2, MXFP4
@@ -835,9 +842,13 @@ What a job writes
 ~~~~~~~~~~~~~~~~~
 
 A job that completes writes every byte of its D elements exactly once and no
-other byte. Bytes between rows (when ``d_stride`` exceeds the row length) and
-the unused nibble next to an odd-length MXFP4 row are not written. MX output
-also writes its scale bytes exactly once.
+other byte. Bytes between rows (when ``d_stride`` exceeds the row length) are
+not written. The last byte of an odd-length MXFP4 row is written whole, with
+its high nibble zero, because byte strobes cannot leave half a byte alone. MX
+output also writes its scale bytes exactly once.
+
+In the same way an FP4 operand row of odd length K ends in a byte whose high
+nibble is no element. That nibble is ignored, so it may hold anything.
 
 There is no ordering between the loads of one job and the stores of an
 earlier one unless a fence orders them. A job that reads what an earlier job
