@@ -1,4 +1,7 @@
 // Transaction-level reference model of the Tuloma-MXU job semantics
+// Integer and bit-vector arithmetic mix on purpose, so width lint is off here
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
 package tmx_model_pkg;
 
   typedef bit [39:0] addr_t;
@@ -78,6 +81,777 @@ package tmx_model_pkg;
 
   localparam int DESC_BYTES = 64;
   localparam int PARAM_BYTES = 16;
+
+  // Operand, accumulator and output codes beyond the INT8 path
+  localparam int FMT_E5M2 = 2;
+  localparam int FMT_FP4 = 3;
+  localparam int FMT_MXE4M3 = 4;
+  localparam int FMT_MXE5M2 = 5;
+  localparam int FMT_MXFP4 = 6;
+  localparam int FMT_FP16 = 7;
+  localparam int FMT_BF16 = 8;
+  localparam int OUT_FP16 = 3;
+  localparam int OUT_BF16 = 4;
+  localparam int OUT_E4M3 = 5;
+  localparam int OUT_E5M2 = 6;
+  localparam int OUT_MXE4M3 = 7;
+  localparam int OUT_MXE5M2 = 8;
+  localparam int OUT_MXFP4 = 9;
+  localparam int ACC_FP16 = 2;
+  localparam int SPC_FINITE = 0;
+  localparam int SPC_PINF = 1;
+  localparam int SPC_NINF = 2;
+  localparam int SPC_NAN = 3;
+
+  // Group sum: S * 2^X, or a special
+  typedef struct {
+    int unsigned spc;
+    longint mant;
+    int exp;
+  } tmx_gs_t;
+
+  // Exact values: mag * 2^exp with a separate sign. Magnitudes stay far below
+  // 2^256 because the widest exact product or aligned sum needs about 160 bits.
+  typedef bit [255:0] wide_t;
+
+  localparam int NUM_ZERO = 0;
+  localparam int NUM_FINITE = 1;
+  localparam int NUM_INF = 2;
+  localparam int NUM_NAN = 3;
+
+  typedef struct {
+    int kind;
+    bit sign;
+    wide_t mag;
+    int exp;
+  } tmx_num_t;
+
+  // Interchange formats of the arithmetic
+  localparam int NF_FP32 = 0;
+  localparam int NF_FP16 = 1;
+  localparam int NF_BF16 = 2;
+  localparam int NF_E4M3 = 3;
+  localparam int NF_E5M2 = 4;
+  localparam int NF_FP4 = 5;
+
+  localparam bit [31:0] NAN_FP32 = 32'h7FC0_0000;
+  localparam bit [31:0] NAN_FP16 = 32'h0000_7E00;
+
+  function automatic int nf_ebits(int nf);
+    case (nf)
+      NF_FP32: return 8;
+      NF_FP16: return 5;
+      NF_BF16: return 8;
+      NF_E4M3: return 4;
+      NF_E5M2: return 5;
+      default: return 2;
+    endcase
+  endfunction
+
+  function automatic int nf_mbits(int nf);
+    case (nf)
+      NF_FP32: return 23;
+      NF_FP16: return 10;
+      NF_BF16: return 7;
+      NF_E4M3: return 3;
+      NF_E5M2: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int nf_bias(int nf);
+    return (1 << (nf_ebits(nf) - 1)) - 1;
+  endfunction
+
+  // FP8 and FP4 saturate finite overflow, the IEEE formats go to infinity
+  function automatic bit nf_saturates(int nf);
+    return nf == NF_E4M3 || nf == NF_E5M2 || nf == NF_FP4;
+  endfunction
+
+  // Largest finite exponent and significand (with its leading one)
+  function automatic int nf_emax(int nf);
+    case (nf)
+      NF_E4M3: return 8;
+      NF_FP4: return 2;
+      default: return (1 << nf_ebits(nf)) - 2 - nf_bias(nf);
+    endcase
+  endfunction
+
+  function automatic longint nf_max_sig(int nf);
+    case (nf)
+      NF_E4M3: return 14;
+      NF_E5M2: return 7;
+      NF_FP4: return 3;
+      default: return (64'd1 << (nf_mbits(nf) + 1)) - 1;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] nf_nan(int nf);
+    case (nf)
+      NF_FP32: return NAN_FP32;
+      NF_FP16: return NAN_FP16;
+      NF_BF16: return 32'h7FC0;
+      NF_E4M3: return 32'h7F;
+      NF_E5M2: return 32'h7E;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] nf_fields(bit sign, longint unsigned biased, longint unsigned mant,
+                                          int nf);
+    int mbits = nf_mbits(nf);
+    int ebits = nf_ebits(nf);
+    longint unsigned bits;
+    bits = (longint'(sign) << (ebits + mbits)) | (biased << mbits) | mant;
+    return 32'(bits);
+  endfunction
+
+  function automatic int wide_msb(wide_t value);
+    for (int w = 7; w >= 0; w--) begin
+      bit [31:0] word = value[32*w+:32];
+      if (word != 0) for (int i = 31; i >= 0; i--) if (word[i]) return 32 * w + i;
+    end
+    return -1;
+  endfunction
+
+  function automatic tmx_num_t num_zero(bit sign);
+    tmx_num_t value;
+    value.kind = NUM_ZERO;
+    value.sign = sign;
+    value.mag = '0;
+    value.exp = 0;
+    return value;
+  endfunction
+
+  function automatic tmx_num_t num_special(int kind, bit sign);
+    tmx_num_t value = num_zero(sign);
+    value.kind = kind;
+    return value;
+  endfunction
+
+  function automatic tmx_num_t num_finite(bit sign, wide_t mag, int exp);
+    tmx_num_t value;
+    if (mag == 0) return num_zero(sign);
+    value.kind = NUM_FINITE;
+    value.sign = sign;
+    value.mag = mag;
+    value.exp = exp;
+    return value;
+  endfunction
+
+  function automatic tmx_num_t num_from_int(longint value);
+    if (value < 0) return num_finite(1'b1, wide_t'(-value), 0);
+    return num_finite(1'b0, wide_t'(value), 0);
+  endfunction
+
+  // Decode an element or accumulator value. Subnormals keep their bits, so the
+  // value is exact, and the leading-one exponent is exp + wide_msb(mag).
+  function automatic tmx_num_t num_unpack(bit [31:0] bits, int nf);
+    int mbits = nf_mbits(nf);
+    int ebits = nf_ebits(nf);
+    int bias = nf_bias(nf);
+    bit sign;
+    int efield;
+    longint mfield;
+    sign = bits[ebits+mbits];
+    efield = int'((bits >> mbits) & ((32'd1 << ebits) - 1));
+    mfield = longint'(bits & ((32'd1 << mbits) - 1));
+
+    case (nf)
+      NF_E4M3: if (efield == 15 && mfield == 7) return num_special(NUM_NAN, sign);
+      NF_FP4: ;
+      default:
+      if (efield == (1 << ebits) - 1) begin
+        if (mfield == 0) return num_special(NUM_INF, sign);
+        return num_special(NUM_NAN, sign);
+      end
+    endcase
+
+    if (efield == 0) return num_finite(sign, wide_t'(mfield), 1 - bias - mbits);
+    return num_finite(sign, wide_t'(mfield | (64'd1 << mbits)), efield - bias - mbits);
+  endfunction
+
+  // True when mag * 2^exp is at least the largest finite value
+  function automatic bit num_at_max(wide_t mag, int exp, int nf);
+    int msb = wide_msb(mag);
+    int top = exp + msb;
+    int mbits = nf_mbits(nf);
+    wide_t limit = wide_t'(nf_max_sig(nf));
+    if (top > nf_emax(nf)) return 1'b1;
+    if (top < nf_emax(nf)) return 1'b0;
+    if (msb >= mbits) return mag >= (limit << (msb - mbits));
+    return (mag << (mbits - msb)) >= limit;
+  endfunction
+
+  // Round sign * mag * 2^exp once to nearest even, with subnormals, and encode.
+  // Overflow gives infinity in the IEEE formats and the largest finite value
+  // in the FP8 and FP4 formats.
+  function automatic bit [31:0] num_round(bit sign, wide_t mag, int exp, int nf);
+    int mbits = nf_mbits(nf);
+    int prec = mbits + 1;
+    int emin = 1 - nf_bias(nf);
+    int msb;
+    int lsb;
+    int shift;
+    wide_t quotient;
+    wide_t remainder;
+    wide_t half;
+
+    if (mag == 0) return nf_fields(sign, 0, 0, nf);
+    if (nf_saturates(nf) && num_at_max(mag, exp, nf))
+      return nf_fields(sign, nf_emax(nf) + nf_bias(nf), nf_max_sig(nf) - (64'd1 << mbits), nf);
+
+    msb = wide_msb(mag);
+    lsb = exp + msb - (prec - 1);
+    if (lsb < emin - (prec - 1)) lsb = emin - (prec - 1);
+    shift = lsb - exp;
+    if (shift > 256) begin
+      quotient = '0;
+    end else if (shift > 0) begin
+      quotient = mag >> shift;
+      remainder = mag - (quotient << shift);
+      half = wide_t'(1) << (shift - 1);
+      if (remainder > half || (remainder == half && quotient[0])) quotient = quotient + 1;
+    end else begin
+      quotient = mag << (-shift);
+    end
+
+    if (quotient == 0) return nf_fields(sign, 0, 0, nf);
+    if (quotient >> prec != 0) begin
+      quotient = quotient >> 1;
+      lsb++;
+    end
+    if (quotient < (wide_t'(1) << mbits)) return nf_fields(sign, 0, longint'(quotient), nf);
+    if (lsb + mbits > nf_emax(nf)) return nf_fields(sign, (1 << nf_ebits(nf)) - 1, 0, nf);
+    return nf_fields(sign, lsb + mbits + nf_bias(nf), longint'(quotient) - (64'd1 << mbits), nf);
+  endfunction
+
+  // Encode an exact value with the specials of the output table. FP4 has no
+  // specials and gives 0 for them, because MX output handles them per block.
+  function automatic bit [31:0] num_pack(tmx_num_t value, int nf);
+    case (value.kind)
+      NUM_ZERO: return nf_fields(value.sign, 0, 0, nf);
+      NUM_FINITE: return num_round(value.sign, value.mag, value.exp, nf);
+      NUM_INF: begin
+        if (nf == NF_E4M3 || nf == NF_FP4) return nf_nan(nf);
+        return nf_fields(value.sign, (1 << nf_ebits(nf)) - 1, 0, nf);
+      end
+      default: return nf_nan(nf);
+    endcase
+  endfunction
+
+  // Exact sum rounded once. An operand whose value lies far below the other's
+  // last place only decides the rounding direction, so it is replaced by one
+  // place 100 binades down, which rounds the same and keeps the sum narrow.
+  function automatic bit [31:0] num_add_round(tmx_num_t x, tmx_num_t y, int nf);
+    tmx_num_t high;
+    tmx_num_t low;
+    wide_t aligned;
+    wide_t mag;
+    bit sign;
+    int distance;
+    if (x.kind == NUM_ZERO) return num_pack(y, nf);
+    if (y.kind == NUM_ZERO) return num_pack(x, nf);
+    if (x.exp >= y.exp) begin
+      high = x;
+      low  = y;
+    end else begin
+      high = y;
+      low  = x;
+    end
+    distance = high.exp - low.exp;
+    if (distance > 100) begin
+      low.mag = 1;
+      low.exp = high.exp - 100;
+      distance = 100;
+    end
+    aligned = high.mag << distance;
+    if (high.sign == low.sign) begin
+      mag  = aligned + low.mag;
+      sign = high.sign;
+    end else if (aligned > low.mag) begin
+      mag  = aligned - low.mag;
+      sign = high.sign;
+    end else begin
+      mag  = low.mag - aligned;
+      sign = low.sign;
+    end
+    if (mag == 0) return nf_fields(1'b0, 0, 0, nf);
+    return num_round(sign, mag, low.exp, nf);
+  endfunction
+
+  // Exact product rounded once, IEEE specials with the canonical NaN
+  function automatic bit [31:0] num_mul_round(tmx_num_t x, tmx_num_t y, int nf);
+    bit sign = x.sign ^ y.sign;
+    if (x.kind == NUM_NAN || y.kind == NUM_NAN) return nf_nan(nf);
+    if (x.kind == NUM_INF || y.kind == NUM_INF) begin
+      if (x.kind == NUM_ZERO || y.kind == NUM_ZERO) return nf_nan(nf);
+      return num_pack(num_special(NUM_INF, sign), nf);
+    end
+    if (x.kind == NUM_ZERO || y.kind == NUM_ZERO) return nf_fields(sign, 0, 0, nf);
+    return num_round(sign, x.mag * y.mag, x.exp + y.exp, nf);
+  endfunction
+
+  // Total order of non-NaN FP32 values, both zeros equal
+  function automatic longint fp32_key(bit [31:0] bits);
+    if (bits[31]) return -longint'(bits[30:0]);
+    return longint'(bits[30:0]);
+  endfunction
+
+  function automatic bit fp32_is_nan(bit [31:0] bits);
+    return bits[30:23] == 8'hFF && bits[22:0] != 0;
+  endfunction
+
+  function automatic int operand_nf(int fmt);
+    case (fmt)
+      FMT_E4M3, FMT_MXE4M3: return NF_E4M3;
+      FMT_E5M2, FMT_MXE5M2: return NF_E5M2;
+      FMT_FP4, FMT_MXFP4: return NF_FP4;
+      FMT_FP16: return NF_FP16;
+      default: return NF_BF16;
+    endcase
+  endfunction
+
+  function automatic bit [15:0] element_bits(bit [15:0] raw, int fmt);
+    case (fmt)
+      FMT_INT8, FMT_E4M3, FMT_E5M2, FMT_MXE4M3, FMT_MXE5M2: return {8'h0, raw[7:0]};
+      FMT_FP4, FMT_MXFP4: return {12'h0, raw[3:0]};
+      default: return raw;
+    endcase
+  endfunction
+
+  // One group of products: the exact INT8 sum, or the truncated window sum
+  function automatic tmx_gs_t tmx_group_sum(int fmt_a, int fmt_b, bit [15:0] a[], bit [15:0] b[],
+                                            bit [7:0] scale_a, bit [7:0] scale_b);
+    tmx_gs_t result;
+    tmx_num_t left[];
+    tmx_num_t right[];
+    int terms;
+    int window;
+    int largest;
+    bit found;
+    bit nan;
+    bit pos_inf;
+    bit neg_inf;
+    result.spc  = SPC_FINITE;
+    result.mant = 0;
+    result.exp  = 0;
+    terms = (a.size() > b.size()) ? a.size() : b.size();
+
+    if (fmt_a == FMT_INT8) begin
+      for (int i = 0; i < terms; i++) begin
+        longint x = (i < a.size()) ? longint'($signed(a[i][7:0])) : 0;
+        longint y = (i < b.size()) ? longint'($signed(b[i][7:0])) : 0;
+        result.mant += x * y;
+      end
+      return result;
+    end
+
+    // Specials, in the order of the rules
+    if (scale_a == 8'hFF || scale_b == 8'hFF) begin
+      result.spc = SPC_NAN;
+      return result;
+    end
+    left  = new[terms];
+    right = new[terms];
+    nan = 1'b0;
+    pos_inf = 1'b0;
+    neg_inf = 1'b0;
+    for (int i = 0; i < terms; i++) begin
+      left[i] = (i < a.size()) ? num_unpack(32'(element_bits(a[i], fmt_a)), operand_nf(fmt_a))
+                               : num_zero(1'b0);
+      right[i] = (i < b.size()) ? num_unpack(32'(element_bits(b[i], fmt_b)), operand_nf(fmt_b))
+                                : num_zero(1'b0);
+      if (left[i].kind == NUM_NAN || right[i].kind == NUM_NAN) nan = 1'b1;
+      else if (left[i].kind == NUM_INF || right[i].kind == NUM_INF) begin
+        if (left[i].kind == NUM_ZERO || right[i].kind == NUM_ZERO) nan = 1'b1;
+        else if (left[i].sign ^ right[i].sign) neg_inf = 1'b1;
+        else pos_inf = 1'b1;
+      end
+    end
+    if (nan || (pos_inf && neg_inf)) begin
+      result.spc = SPC_NAN;
+      return result;
+    end
+    if (pos_inf || neg_inf) begin
+      result.spc = pos_inf ? SPC_PINF : SPC_NINF;
+      return result;
+    end
+
+    // Largest product exponent
+    found = 1'b0;
+    largest = 0;
+    for (int i = 0; i < terms; i++) begin
+      if (left[i].kind == NUM_FINITE && right[i].kind == NUM_FINITE) begin
+        int exponent = left[i].exp + wide_msb(left[i].mag) + right[i].exp + wide_msb(right[i].mag);
+        if (!found || exponent > largest) largest = exponent;
+        found = 1'b1;
+      end
+    end
+    if (!found) return result;
+
+    // Window places, truncated toward zero
+    window = (operand_nf(fmt_a) == NF_FP16 || operand_nf(fmt_a) == NF_BF16) ? 32 : 16;
+    result.exp = largest + 2 - window;
+    for (int i = 0; i < terms; i++) begin
+      if (left[i].kind == NUM_FINITE && right[i].kind == NUM_FINITE) begin
+        longint product = longint'(left[i].mag) * longint'(right[i].mag);
+        int shift = left[i].exp + right[i].exp - result.exp;
+        longint places;
+        if (shift >= 0) places = product <<< shift;
+        else if (shift > -63) places = product >>> (-shift);
+        else places = 0;
+        result.mant += (left[i].sign ^ right[i].sign) ? -places : places;
+      end
+    end
+    result.exp += int'(scale_a) - 127 + int'(scale_b) - 127;
+    return result;
+  endfunction
+
+  function automatic bit [49:0] tmx_gs_pack(tmx_gs_t g);
+    return {2'(g.spc), 12'(g.exp), 36'(g.mant)};
+  endfunction
+
+  // Accumulator start value
+  function automatic bit [31:0] tmx_acc_start(int acc_mode, int init_sel, bit [31:0] value);
+    if (init_sel == INIT_ZERO) return '0;
+    if (acc_mode != ACC_FP16) return value;
+    if (init_sel == INIT_PRIOR) return {16'h0, value[15:0]};
+    return num_pack(num_unpack(value, NF_FP32), NF_FP16);
+  endfunction
+
+  // One group sum joins the accumulator
+  function automatic bit [31:0] tmx_acc_add(int acc_mode, bit [31:0] acc, tmx_gs_t g);
+    int nf;
+    tmx_num_t current;
+    tmx_num_t sum;
+    if (acc_mode == ACC_INT32) return acc + 32'(g.mant);
+    nf = (acc_mode == ACC_FP16) ? NF_FP16 : NF_FP32;
+    if (nf == NF_FP16) acc = {16'h0, acc[15:0]};
+    if (g.spc == SPC_FINITE && g.mant == 0) return acc;
+    current = num_unpack(acc, nf);
+    if (current.kind == NUM_NAN || g.spc == SPC_NAN) return nf_nan(nf);
+    if (current.kind == NUM_INF && g.spc != SPC_FINITE && current.sign != (g.spc == SPC_NINF))
+      return nf_nan(nf);
+    if (current.kind == NUM_INF) return acc;
+    if (g.spc != SPC_FINITE) return num_pack(num_special(NUM_INF, g.spc == SPC_NINF), nf);
+    sum = num_finite(g.mant < 0, wide_t'((g.mant < 0) ? -g.mant : g.mant), g.exp);
+    return num_add_round(current, sum, nf);
+  endfunction
+
+  // INT8 requantization
+  function automatic int tmx_requantize(int acc_value, int mult, int shift, int act, int clamp_lo,
+                                        int clamp_hi);
+    longint product;
+    longint quotient;
+    longint remainder;
+    longint half;
+    longint y;
+    product = longint'(acc_value) * longint'(mult);
+    if (shift == 0) begin
+      y = product;
+    end else begin
+      quotient = product >>> shift;
+      remainder = product - (quotient <<< shift);
+      half = 64'sd1 <<< (shift - 1);
+      if (remainder > half || (remainder == half && quotient[0])) quotient = quotient + 1;
+      y = quotient;
+    end
+    if (act == ACT_RELU && y < 0) y = 0;
+    if (act == ACT_CLAMP) begin
+      if (y < clamp_lo) y = clamp_lo;
+      if (y > clamp_hi) y = clamp_hi;
+    end
+    if (y > 127) y = 127;
+    if (y < -128) y = -128;
+    return int'(y);
+  endfunction
+
+  // Output scale and activation in FP32. Every NaN leaves as the canonical NaN.
+  function automatic bit [31:0] tmx_post_activate(int acc_mode, int act, bit [31:0] acc,
+                                                  bit [31:0] scale, bit [31:0] clamp_lo_f,
+                                                  bit [31:0] clamp_hi_f, bit [31:0] leaky);
+    tmx_num_t value;
+    bit [31:0] y;
+    case (acc_mode)
+      ACC_INT32: value = num_from_int(longint'($signed(acc)));
+      ACC_FP16: value = num_unpack({16'h0, acc[15:0]}, NF_FP16);
+      default: value = num_unpack(acc, NF_FP32);
+    endcase
+    y = num_mul_round(value, num_unpack(scale, NF_FP32), NF_FP32);
+    if (fp32_is_nan(y)) return NAN_FP32;
+
+    case (act)
+      ACT_RELU: if (fp32_key(y) <= 0) y = '0;
+      ACT_CLAMP: begin
+        if (!fp32_is_nan(clamp_lo_f) && fp32_key(y) < fp32_key(clamp_lo_f)) y = clamp_lo_f;
+        if (!fp32_is_nan(clamp_hi_f) && fp32_key(y) > fp32_key(clamp_hi_f)) y = clamp_hi_f;
+      end
+      ACT_LEAKY:
+      if (fp32_key(y) < 0) y = num_mul_round(num_unpack(y, NF_FP32), num_unpack(leaky, NF_FP32),
+                                             NF_FP32);
+      default: ;
+    endcase
+    return y;
+  endfunction
+
+  // One stored element of a non-MX output
+  function automatic bit [31:0] tmx_post_element(int fmt_d, int acc_mode, int act, bit [31:0] acc,
+                                                 bit [31:0] scale, int mult, int shift,
+                                                 int clamp_lo, int clamp_hi, bit [31:0] clamp_lo_f,
+                                                 bit [31:0] clamp_hi_f, bit [31:0] leaky);
+    bit [31:0] y;
+    case (fmt_d)
+      OUT_INT32: return acc;
+      OUT_INT8: begin
+        y = tmx_requantize(int'(acc), mult, shift, act, clamp_lo, clamp_hi);
+        return {24'h0, y[7:0]};
+      end
+      default: ;
+    endcase
+    y = tmx_post_activate(acc_mode, act, acc, scale, clamp_lo_f, clamp_hi_f, leaky);
+    case (fmt_d)
+      OUT_FP16: return num_pack(num_unpack(y, NF_FP32), NF_FP16);
+      OUT_BF16: return num_pack(num_unpack(y, NF_FP32), NF_BF16);
+      OUT_E4M3: return num_pack(num_unpack(y, NF_FP32), NF_E4M3);
+      OUT_E5M2: return num_pack(num_unpack(y, NF_FP32), NF_E5M2);
+      default: return y;
+    endcase
+  endfunction
+
+  // One MX output block: shared exponent from the largest finite magnitude
+  function automatic void tmx_post_mx_block(int fmt_d, bit [31:0] y[], output bit [7:0] scale_byte,
+                                            output bit [7:0] elems[]);
+    tmx_num_t values[];
+    int nf;
+    int emax;
+    int shared;
+    int top;
+    bit found;
+    bit special;
+    case (fmt_d)
+      OUT_MXE4M3: begin
+        nf   = NF_E4M3;
+        emax = 8;
+      end
+      OUT_MXE5M2: begin
+        nf   = NF_E5M2;
+        emax = 15;
+      end
+      default: begin
+        nf   = NF_FP4;
+        emax = 2;
+      end
+    endcase
+    values = new[y.size()];
+    elems = new[y.size()];
+    found = 1'b0;
+    special = 1'b0;
+    top = 0;
+    foreach (y[i]) begin
+      values[i] = num_unpack(y[i], NF_FP32);
+      if (values[i].kind == NUM_INF || values[i].kind == NUM_NAN) special = 1'b1;
+      if (values[i].kind == NUM_FINITE) begin
+        int here = values[i].exp + wide_msb(values[i].mag);
+        if (!found || here > top) top = here;
+        found = 1'b1;
+      end
+    end
+
+    if (nf == NF_FP4 && special) begin
+      scale_byte = 8'hFF;
+      foreach (elems[i]) elems[i] = 8'h0;
+      return;
+    end
+    shared = found ? top - emax : -127;
+    if (shared < -127) shared = -127;
+    if (shared > 127) shared = 127;
+    scale_byte = 8'(shared + 127);
+    foreach (values[i]) begin
+      bit [31:0] bits;
+      if (values[i].kind == NUM_FINITE) values[i].exp -= shared;
+      bits = num_pack(values[i], nf);
+      elems[i] = bits[7:0];
+    end
+  endfunction
+
+  // Worked examples of the numerical specification
+  function automatic int selfcheck_expect(string what, longint unsigned got,
+                                          longint unsigned expected);
+    if (got == expected) return 0;
+    $display("model self-check: %s = %0h, expected %0h", what, got, expected);
+    return 1;
+  endfunction
+
+  function automatic int selfcheck_group(string what, tmx_gs_t g, int unsigned spc, longint mant,
+                                         int exp);
+    if (g.spc == spc && g.mant == mant && g.exp == exp) return 0;
+    $display("model self-check: %s group sum spc %0d S %0d X %0d, expected %0d %0d %0d", what,
+             g.spc, g.mant, g.exp, spc, mant, exp);
+    return 1;
+  endfunction
+
+  function automatic int tmx_model_selfcheck();
+    int errors = 0;
+    bit [15:0] a[];
+    bit [15:0] b[];
+    tmx_gs_t g;
+    tmx_gs_t g1;
+    bit [31:0] acc;
+    bit [31:0] y[];
+    bit [7:0] scale_byte;
+    bit [7:0] elems[];
+
+    // Truncation near the bound
+    a = new[32];
+    b = new[32];
+    a[0] = 16'h7E;
+    b[0] = 16'h7E;
+    for (int i = 1; i < 32; i++) begin
+      a[i] = 16'h3F;
+      b[i] = 16'h40;
+    end
+    g = tmx_group_sum(FMT_E4M3, FMT_E4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("truncation", g, SPC_FINITE, 50176, 2);
+    errors += selfcheck_expect("truncation acc", tmx_acc_add(ACC_FP32, 32'h0, g), 32'h4844_0000);
+    errors += selfcheck_expect("gs pack", tmx_gs_pack(g), {2'd0, 12'd2, 36'd50176});
+
+    // Subnormal next to a large product
+    a = '{16'h58, 16'h03};
+    b = '{16'h58, 16'h7A};
+    g = tmx_group_sum(FMT_E4M3, FMT_E4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("subnormal", g, SPC_FINITE, 16384 + 120, -6);
+    errors += selfcheck_expect("subnormal acc", tmx_acc_add(ACC_FP32, 32'h0, g), 32'h4380_F000);
+    a = '{16'h7E, 16'h03};
+    b = '{16'h7E, 16'h7A};
+    g = tmx_group_sum(FMT_E4M3, FMT_E4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("subnormal lost", g, SPC_FINITE, 50176, 2);
+
+    // Near-total cancellation, and the exact-zero rule
+    a = new[32];
+    b = new[32];
+    a[0] = 16'h58;
+    b[0] = 16'h58;
+    a[1] = 16'hD8;
+    b[1] = 16'h58;
+    for (int i = 2; i < 6; i++) begin
+      a[i] = 16'h1E;
+      b[i] = 16'h20;
+    end
+    a[6] = 16'hA8;
+    b[6] = 16'h20;
+    g = tmx_group_sum(FMT_E4M3, FMT_E4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("cancellation", g, SPC_FINITE, -2, -6);
+    errors += selfcheck_expect("cancellation acc", tmx_acc_add(ACC_FP32, 32'h0, g), 32'hBD00_0000);
+    a[6] = 16'h00;
+    g = tmx_group_sum(FMT_E4M3, FMT_E4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("cancellation to zero", g, SPC_FINITE, 0, -6);
+    errors += selfcheck_expect("exact zero keeps -0", tmx_acc_add(ACC_FP32, 32'h8000_0000, g),
+                               32'h8000_0000);
+    errors += selfcheck_expect("exact zero keeps NaN", tmx_acc_add(ACC_FP32, 32'h7F80_0001, g),
+                               32'h7F80_0001);
+
+    // Two MXFP4 groups of one step, lower K first
+    a = new[32];
+    b = new[32];
+    foreach (a[i]) begin
+      a[i] = 16'h2;
+      b[i] = 16'h2;
+    end
+    g = tmx_group_sum(FMT_MXFP4, FMT_MXFP4, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("mxfp4 group 0", g, SPC_FINITE, 32 << 14, -14);
+    foreach (a[i]) if (i > 0) a[i] = 16'h0;
+    g1 = tmx_group_sum(FMT_MXFP4, FMT_MXFP4, a, b, 8'd147, 8'd127);
+    errors += selfcheck_group("mxfp4 group 1", g1, SPC_FINITE, 1 << 14, 6);
+    acc = tmx_acc_add(ACC_FP32, 32'h0, g);
+    errors += selfcheck_expect("mxfp4 first", acc, 32'h4200_0000);
+    errors += selfcheck_expect("mxfp4 second", tmx_acc_add(ACC_FP32, acc, g1), 32'h4980_0100);
+
+    // Specials
+    a = '{16'h7C};
+    b = '{16'h00};
+    g = tmx_group_sum(FMT_E5M2, FMT_E5M2, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("inf times zero", g, SPC_NAN, 0, 0);
+    acc = tmx_acc_add(ACC_FP32, 32'h3F80_0000, g);
+    errors += selfcheck_expect("inf times zero acc", acc, NAN_FP32);
+    a = '{16'h3C};
+    b = '{16'h3C};
+    g = tmx_group_sum(FMT_E5M2, FMT_E5M2, a, b, 8'd127, 8'd127);
+    errors += selfcheck_expect("NaN stays", tmx_acc_add(ACC_FP32, acc, g), NAN_FP32);
+    a = new[32];
+    b = new[32];
+    g = tmx_group_sum(FMT_MXE4M3, FMT_MXE4M3, a, b, 8'hFF, 8'd127);
+    errors += selfcheck_group("NaN scale", g, SPC_NAN, 0, 0);
+    g = tmx_group_sum(FMT_MXE4M3, FMT_MXE4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("all zero", g, SPC_FINITE, 0, 0);
+    a[3] = 16'hFF;
+    b[3] = 16'h38;
+    g = tmx_group_sum(FMT_E4M3, FMT_E4M3, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("E4M3 NaN", g, SPC_NAN, 0, 0);
+    a = '{16'h7C, 16'hFC};
+    b = '{16'h3C, 16'h3C};
+    g = tmx_group_sum(FMT_E5M2, FMT_E5M2, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("opposite infinities", g, SPC_NAN, 0, 0);
+    a = '{16'h7C, 16'h3C};
+    b = '{16'hBC, 16'h3C};
+    g = tmx_group_sum(FMT_E5M2, FMT_E5M2, a, b, 8'd127, 8'd127);
+    errors += selfcheck_group("negative infinity", g, SPC_NINF, 0, 0);
+
+    // FP16 accumulator overflow against FP8 output saturation
+    g.spc = SPC_FINITE;
+    g.mant = 1;
+    g.exp = 4;
+    acc = tmx_acc_add(ACC_FP16, 32'h7BFF, g);
+    errors += selfcheck_expect("fp16 overflow", acc, 32'h7C00);
+    errors += selfcheck_expect("inf to E4M3", tmx_post_element(
+                               OUT_E4M3, ACC_FP16, ACT_NONE, acc, 32'h3F80_0000, 0, 0, 0, 0, 0, 0, 0
+                               ), 32'h7F);
+    errors += selfcheck_expect("inf to E5M2", tmx_post_element(
+                               OUT_E5M2, ACC_FP16, ACT_NONE, acc, 32'h3F80_0000, 0, 0, 0, 0, 0, 0, 0
+                               ), 32'h7C);
+    errors += selfcheck_expect("65504 to E4M3", tmx_post_element(
+                               OUT_E4M3, ACC_FP16, ACT_NONE, 32'h7BFF, 32'h3F80_0000, 0, 0, 0, 0, 0,
+                               0, 0), 32'h7E);
+    errors += selfcheck_expect("65504 to E5M2", tmx_post_element(
+                               OUT_E5M2, ACC_FP16, ACT_NONE, 32'h7BFF, 32'h3F80_0000, 0, 0, 0, 0, 0,
+                               0, 0), 32'h7B);
+
+    // INT8 requantization
+    errors += selfcheck_expect("requantize 1000", tmx_post_element(
+                               OUT_INT8, ACC_INT32, ACT_NONE, 1000, 0, 32'h4000_0000, 33, 0, 0, 0,
+                               0, 0), 125);
+    errors += selfcheck_expect("requantize 1004", tmx_post_element(
+                               OUT_INT8, ACC_INT32, ACT_NONE, 1004, 0, 32'h4000_0000, 33, 0, 0, 0,
+                               0, 0), 126);
+    errors += selfcheck_expect("requantize 1012", tmx_post_element(
+                               OUT_INT8, ACC_INT32, ACT_NONE, 1012, 0, 32'h4000_0000, 33, 0, 0, 0,
+                               0, 0), 126);
+
+    // MXE4M3 block whose largest value is 1000
+    y = new[32];
+    foreach (y[i]) y[i] = 32'h3F80_0000;
+    y[5] = 32'h447A_0000;
+    tmx_post_mx_block(OUT_MXE4M3, y, scale_byte, elems);
+    errors += selfcheck_expect("mx 1000 scale", scale_byte, 128);
+    errors += selfcheck_expect("mx 1000 element", elems[5], 8'h7E);
+    errors += selfcheck_expect("mx 1.0 element", elems[0], 8'h30);
+
+    // MXFP4 block with an infinity
+    y[7] = 32'hFF80_0000;
+    tmx_post_mx_block(OUT_MXFP4, y, scale_byte, elems);
+    errors += selfcheck_expect("mxfp4 special scale", scale_byte, 8'hFF);
+    errors += selfcheck_expect("mxfp4 special element", elems[5], 8'h0);
+
+    // FP16 bias rounding, start values
+    errors += selfcheck_expect("fp16 bias", tmx_acc_start(ACC_FP16, INIT_BIAS, 32'h4020_0000),
+                               32'h4100);
+    errors += selfcheck_expect("fp16 bias tie", tmx_acc_start(ACC_FP16, INIT_BIAS, 32'h3F80_1000),
+                               32'h3C00);
+    errors += selfcheck_expect("fp16 bias overflow", tmx_acc_start(ACC_FP16, INIT_BIAS,
+                                                                    32'h477F_F000), 32'h7C00);
+    errors += selfcheck_expect("zero start", tmx_acc_start(ACC_FP32, INIT_ZERO, 32'h1234_5678), 0);
+    return errors;
+  endfunction
 
   // Sparse memory image, one 64-byte line per entry
   class tmx_mem;
@@ -340,32 +1114,9 @@ package tmx_model_pkg;
                      + longint'(k / chunk_bytes) * desc.b_chunk_stride + longint'(k % chunk_bytes));
     endfunction
 
-    // INT8 requantization
     static function int requantize(int acc_value, int mult, int shift, int act, int clamp_lo,
                                    int clamp_hi);
-      longint product;
-      longint quotient;
-      longint remainder;
-      longint half;
-      longint y;
-      product = longint'(acc_value) * longint'(mult);
-      if (shift == 0) begin
-        y = product;
-      end else begin
-        quotient = product >>> shift;
-        remainder = product - (quotient <<< shift);
-        half = 64'sd1 <<< (shift - 1);
-        if (remainder > half || (remainder == half && quotient[0])) quotient = quotient + 1;
-        y = quotient;
-      end
-      if (act == ACT_RELU && y < 0) y = 0;
-      if (act == ACT_CLAMP) begin
-        if (y < clamp_lo) y = clamp_lo;
-        if (y > clamp_hi) y = clamp_hi;
-      end
-      if (y > 127) y = 127;
-      if (y < -128) y = -128;
-      return int'(y);
+      return tmx_requantize(acc_value, mult, shift, act, clamp_lo, clamp_hi);
     endfunction
 
     // One GEMM job into the expected image. With interrupted set, every
@@ -529,3 +1280,5 @@ package tmx_model_pkg;
   endclass
 
 endpackage
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
