@@ -119,7 +119,8 @@ MX scales
 ---------
 
 For MX operands tmx_seq sends two more load commands per chunk, ``LD_SCALE_A``
-and ``LD_SCALE_B``, to the same half as the tiles. Each names the first scale
+and ``LD_SCALE_B``, to the same half as the tiles, after ``LD_A`` and
+``LD_B``. Each names the first scale
 byte of the tile, the rows (columns of B), the scale bytes per row in the
 chunk and the row stride, with ``LF_PAIR`` set for FP4, whose K slices hold two
 32-element blocks. The DMA reads them on the scale stream (AXI ID 3), gathers
@@ -144,9 +145,14 @@ Prior C
 
 A job with the prior C start value loads C into the accumulator before each
 block. tmx_seq sends an ``LD_PRIOR`` command (rows of the block, bytes per
-row, ``c_stride``, ``LF_C16`` for FP16 accumulation) no earlier than
-``PRIOR_GAP`` cycles after the last step of every earlier block, and issues no
-step of the block before the DMA pulses ``m_ld_cdone``. The DMA sends whole
+row, ``c_stride``, ``LF_C16`` for FP16 accumulation) after the tile loads of
+the block's first chunk, once compute has issued the last step of every
+earlier block and ``PRIOR_GAP`` cycles have passed since then. It keeps at
+most one such command outstanding and issues no step of the block before the
+DMA pulses ``m_ld_cdone``. tmx_acc holds ``s_pc_ready`` low while it writes a
+line, which takes one cycle in the shipped build and two (32-bit) or four
+(FP16) in the layout build, so the last write lands at most four cycles after
+the last handshake, long before the first step can arrive. The DMA sends whole
 256-bit lines of each C row on the ``pc`` port (row, line index, ``c16``), and
 tmx_acc writes their values into the entries of the block through its RAM
 write ports, which no step uses during that time. The first update of each
@@ -157,8 +163,12 @@ Accumulator and drain
 ---------------------
 
 tmx_acc reads the entry of each arriving step, adds the group sums and writes
-the entry back a fixed number of cycles later, bypassing any pending write to
-the same entry. The first update of an entry (``T_INIT``) starts from zero or
+the entry back ten cycles later, bypassing any pending write to the same
+entry. Two stages normalize the group sums while the RAM is read, and then two
+floating-point adders of four stages each (align, add, normalize, round) run
+in series. The second adder serves the second group of an FP4 step and holds
+still otherwise. Forwarding covers updates 8, 9 and 10 cycles apart, so the
+sequencer rule stays at least 8 steps between two updates of one entry. The first update of an entry (``T_INIT``) starts from zero or
 from the column's bias instead of the stored value. The last update
 (``T_FINAL``) goes to the drain buffer slot ``tj`` instead of the RAM.
 tmx_seq keeps one busy bit per drain slot, sets it when it issues a final step
