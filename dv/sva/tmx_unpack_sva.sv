@@ -5,8 +5,11 @@ module tmx_unpack_sva (
     flush,
     s_line_valid,
     s_line_aload,
+    s_line_a,
     s_line_b,
     s_line_tag,
+    s_scale_a,
+    s_scale_b,
     m_dec_valid,
     m_dec_aload,
     m_dec_rows,
@@ -19,23 +22,122 @@ module tmx_unpack_sva (
 
   `include "tmx_defs.vh"
 
+  localparam integer NIBBLES = 2 * DEC_SLOTS;
+  localparam integer WIDE_TERMS = 8;
+
   input wire clk;
   input wire rst_n;
   input wire flush;
   input wire s_line_valid;
   input wire s_line_aload;
+  input wire [LANES*LINE_W-1:0] s_line_a;
   input wire [LANES*LINE_W-1:0] s_line_b;
   input wire [TAG_W-1:0] s_line_tag;
+  input wire [SCL_LINE_W-1:0] s_scale_a;
+  input wire [SCL_LINE_W-1:0] s_scale_b;
   input wire m_dec_valid;
   input wire m_dec_aload;
   input wire [LANES*DROW_W-1:0] m_dec_rows;
   input wire [LANES*DROW_W-1:0] m_dec_cols;
   input wire [TAG_W-1:0] m_dec_tag;
 
+  // Format rules, written from the decoded-row layout
+  function automatic bit is_mx(input logic [FMT_W-1:0] fmt);
+    return fmt == FMT_MXE4M3 || fmt == FMT_MXE5M2 || fmt == FMT_MXFP4;
+  endfunction
+
+  function automatic bit is_fp4(input logic [FMT_W-1:0] fmt);
+    return fmt == FMT_FP4 || fmt == FMT_MXFP4;
+  endfunction
+
+  function automatic bit is_byte(input logic [FMT_W-1:0] fmt);
+    return fmt == FMT_INT8 || fmt == FMT_E4M3 || fmt == FMT_E5M2 || fmt == FMT_MXE4M3 ||
+        fmt == FMT_MXE5M2;
+  endfunction
+
+  function automatic bit is_wide(input logic [FMT_W-1:0] fmt);
+    return fmt == FMT_FP16 || fmt == FMT_BF16;
+  endfunction
+
+  function automatic int terms_used(input logic [FMT_W-1:0] fmt);
+    if (is_fp4(fmt)) return DEC_TERMS;
+    if (is_byte(fmt)) return DEC_SLOTS;
+    if (is_wide(fmt)) return WIDE_TERMS;
+    return 0;
+  endfunction
+
+  // Term that owns nibble n, or -1 when the nibble must always be zero
+  function automatic int nibble_owner(input logic [FMT_W-1:0] fmt, input int n);
+    if (is_fp4(fmt)) return n;
+    if (is_byte(fmt)) return n / 2;
+    if (fmt == FMT_FP16) return n / 8;
+    if (fmt == FMT_BF16 && (n / 2) % 4 == 0) return n / 8;
+    return -1;
+  endfunction
+
+  // Zero flags from the raw line: both signs of zero count, INT8 has one zero
+  function automatic logic [DEC_TERMS-1:0] zero_terms(input logic [FMT_W-1:0] fmt, input logic half,
+                                                      input logic [LINE_W-1:0] line);
+    logic [DEC_TERMS-1:0] zero = '1;
+    for (int t = 0; t < DEC_TERMS; t++) begin
+      if (fmt == FMT_INT8 && t < DEC_SLOTS) zero[t] = (line[8*t+:8] == 8'd0);
+      else if (is_byte(fmt) && t < DEC_SLOTS) zero[t] = (line[8*t+:7] == 7'd0);
+      else if (is_fp4(fmt)) zero[t] = (line[4*t+:3] == 3'd0);
+      else if (is_wide(fmt) && t < WIDE_TERMS) zero[t] = (line[16*(8*half+t)+:15] == 15'd0);
+    end
+    return zero;
+  endfunction
+
+  // Layout rules that hold for every decoded row or column. Bit 0: a zero
+  // term of a row has zero nibbles, sign and exponent. 1: unused terms are
+  // zero with no special flag. 2, 3: group zero and special flags. 4: scales
+  // of unscaled groups are 127. 5: at most one of zero, infinity, NaN. 6:
+  // nibbles of a row that no term owns are zero. 7: nonzero INT8 terms have
+  // sign and exponent 0. Columns hold the fields of zero terms, so bits 0
+  // and 6 are checked on rows only.
+  localparam integer RULES = 8;
+
+  function automatic logic [RULES-1:0] row_faults(
+      input logic [FMT_W-1:0] fmt, input logic [DROW_W-1:0] row, input bit check_slots);
+    logic [RULES-1:0] fault = '0;
+    logic [DEC_TERMS-1:0] zero;
+    logic [DEC_TERMS-1:0] special;
+    for (int t = 0; t < DEC_TERMS; t++) begin
+      logic [DEC_TERM_W-1:0] term = row[DR_TERM+DEC_TERM_W*t+:DEC_TERM_W];
+      zero[t] = term[DT_ZERO];
+      special[t] = term[DT_INF] || term[DT_NAN];
+      if (t >= terms_used(fmt) && (!term[DT_ZERO] || term[DT_INF] || term[DT_NAN])) fault[1] = 1;
+      if (int'(term[DT_ZERO]) + int'(term[DT_INF]) + int'(term[DT_NAN]) > 1) fault[5] = 1;
+      if (fmt == FMT_INT8 && !term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0))
+        fault[7] = 1;
+      if (check_slots && term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0))
+        fault[0] = 1;
+    end
+    if (check_slots) begin
+      for (int n = 0; n < NIBBLES; n++) begin
+        int owner = nibble_owner(fmt, n);
+        logic [3:0] nibble = row[DR_SLOT+4*n+:4];
+        if (owner < 0 && nibble != 0) fault[6] = 1;
+        if (owner >= 0 && zero[owner] && nibble != 0) fault[0] = 1;
+      end
+    end
+    for (int g = 0; g < DEC_GRP; g++) begin
+      logic [DEC_GRP_W-1:0] group = row[DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
+      bit scaled = is_mx(fmt) && (g == 0 || is_fp4(fmt));
+      if (group[DG_ZERO] != &zero[DEC_GRP_TERMS*g+:DEC_GRP_TERMS]) fault[2] = 1;
+      if (group[DG_SPC] != |special[DEC_GRP_TERMS*g+:DEC_GRP_TERMS]) fault[3] = 1;
+      if (!scaled && group[DG_SCALE+:E8M0_W] != E8M0_ONE) fault[4] = 1;
+    end
+    return fault;
+  endfunction
+
   wire [LANES-1:0] row_mask = m_dec_tag[T_ROWM+:LANES];
   wire [LANES-1:0] col_mask = m_dec_tag[T_COLM+:LANES];
-  wire int8_b = (m_dec_tag[T_FMT_B+:FMT_W] == FMT_INT8);
-  wire fp8_b = (m_dec_tag[T_FMT_B+:FMT_W] == FMT_E4M3) || (m_dec_tag[T_FMT_B+:FMT_W] == FMT_E5M2);
+  wire [FMT_W-1:0] fmt_a = m_dec_tag[T_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] fmt_b = m_dec_tag[T_FMT_B+:FMT_W];
+  wire [FMT_W-1:0] line_fmt_a = s_line_tag[T_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] line_fmt_b = s_line_tag[T_FMT_B+:FMT_W];
+  wire line_half = s_line_tag[T_KHALF];
 
   // Step control
   a_valid_follows :
@@ -70,45 +172,37 @@ module tmx_unpack_sva (
   a_cols_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !s_line_valid |=> $stable(m_dec_cols));
 
-  genvar i, t;
+  genvar i, n;
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_lane
       wire [DROW_W-1:0] row = m_dec_rows[DROW_W*i+:DROW_W];
       wire [DROW_W-1:0] col = m_dec_cols[DROW_W*i+:DROW_W];
-      wire [DEC_GRP_TERMS-1:0] row_zero;
-      wire [DEC_GRP_TERMS-1:0] col_zero;
-      wire [DEC_GRP_TERMS-1:0] row_slot_clear;
-      wire [DEC_GRP_TERMS-1:0] line_byte_zero;
-      wire [DEC_GRP_TERMS-1:0] line_fp8_zero;
-      reg [DEC_GRP_TERMS-1:0] col_byte_zero;
-      reg [DEC_GRP_TERMS-1:0] col_fp8_zero;
+      wire [RULES-1:0] row_fault = row_faults(fmt_a, row, 1'b1);
+      wire [RULES-1:0] col_fault = row_faults(fmt_b, col, 1'b0);
+      wire [DEC_TERMS-1:0] row_zero;
+      wire [DEC_TERMS-1:0] col_zero;
+      logic [DEC_TERMS-1:0] row_zero_expect;
+      logic [DEC_TERMS-1:0] col_zero_expect;
+      logic [2*E8M0_W-1:0] row_scale_expect;
+      logic [2*E8M0_W-1:0] col_scale_expect;
+      logic [DROW_W-1:0] col_last;
 
-      for (t = 0; t < DEC_GRP_TERMS; t = t + 1) begin : g_term
-        // A zero B term keeps its old operand
-        wire [DEC_SLOT_W-1:0] col_slot = col[DR_SLOT+DEC_SLOT_W*t+:DEC_SLOT_W];
-        reg  [DEC_SLOT_W-1:0] col_slot_last;
-
-        always @(posedge clk) begin
-          col_slot_last <= col_slot;
-        end
-
-        a_col_zero_held :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            m_dec_valid && col_mask[i] && col_zero[t] |-> col_slot == col_slot_last);
-
-        assign row_zero[t] = row[DR_TERM+DEC_TERM_W*t+DT_ZERO];
-        assign col_zero[t] = col[DR_TERM+DEC_TERM_W*t+DT_ZERO];
-        assign row_slot_clear[t] = !row_zero[t] ||
-            (row[DR_SLOT+DEC_SLOT_W*t+:DEC_SLOT_W] == {DEC_SLOT_W{1'b0}});
-        assign line_byte_zero[t] =
-            (s_line_b[LINE_W*i+DEC_SLOT_W*t+:DEC_SLOT_W] == {DEC_SLOT_W{1'b0}});
-        assign line_fp8_zero[t] =
-            (s_line_b[LINE_W*i+DEC_SLOT_W*t+:DEC_SLOT_W-1] == {(DEC_SLOT_W - 1) {1'b0}});
+      for (n = 0; n < DEC_TERMS; n = n + 1) begin : g_term
+        assign row_zero[n] = row[DR_TERM+DEC_TERM_W*n+DT_ZERO];
+        assign col_zero[n] = col[DR_TERM+DEC_TERM_W*n+DT_ZERO];
       end
 
-      always @(posedge clk) begin
-        col_byte_zero <= line_byte_zero;
-        col_fp8_zero  <= line_fp8_zero;
+      // Expected flags and scales, taken from the inputs of the loading step
+      always_ff @(posedge clk) begin
+        if (s_line_valid) begin
+          col_zero_expect  <= zero_terms(line_fmt_b, line_half, s_line_b[LINE_W*i+:LINE_W]);
+          col_scale_expect <= s_scale_b[2*E8M0_W*i+:2*E8M0_W];
+          if (s_line_aload) begin
+            row_zero_expect  <= zero_terms(line_fmt_a, line_half, s_line_a[LINE_W*i+:LINE_W]);
+            row_scale_expect <= s_scale_a[2*E8M0_W*i+:2*E8M0_W];
+          end
+        end
+        col_last <= col;
       end
 
       a_rows_known :
@@ -123,27 +217,103 @@ module tmx_unpack_sva (
           col
       ));
 
-      // Zero A terms are loaded as zero, not held
-      a_row_zero_loaded :
+      // Layout rules
+      a_row_zero_slots :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_dec_aload && row_mask[i] |-> &row_slot_clear);
+          m_dec_aload && row_mask[i] |-> !row_fault[0]);
+
+      a_row_unused_terms :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[1]);
+
+      a_col_unused_terms :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[1]);
 
       a_row_group_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_dec_valid && row_mask[i] |-> row[DR_GRP+DG_ZERO] == &row_zero);
+          m_dec_aload && row_mask[i] |-> !row_fault[2]);
 
       a_col_group_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_dec_valid && col_mask[i] |-> col[DR_GRP+DG_ZERO] == &col_zero);
+          m_dec_valid && col_mask[i] |-> !col_fault[2]);
+
+      a_row_group_special :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[3]);
+
+      a_col_group_special :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[3]);
+
+      a_row_scale_one :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[4]);
+
+      a_col_scale_one :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[4]);
+
+      a_row_flags_exclusive :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[5]);
+
+      a_col_flags_exclusive :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[5]);
+
+      a_row_spare_slots :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[6]);
+
+      a_row_int8_terms :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[7]);
+
+      a_col_int8_terms :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[7]);
+
+      // Zero flags and scale pickup against the raw inputs
+      a_row_zero_flags :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> row_zero == row_zero_expect);
 
       a_col_zero_flags :
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_dec_valid && col_mask[i] && int8_b |-> col_zero == col_byte_zero);
+          m_dec_valid && col_mask[i] |-> col_zero == col_zero_expect);
 
-      // Both signs of an FP8 zero are zero
-      a_col_fp8_zero_flags :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          m_dec_valid && col_mask[i] && fp8_b |-> col_zero == col_fp8_zero);
+      a_row_scale_pickup :
+      assert property (@(posedge clk) disable iff (!rst_n) m_dec_aload && row_mask[i] && is_mx(
+          fmt_a
+      ) |-> row[DR_GRP+DG_SCALE+:E8M0_W] == row_scale_expect[0+:E8M0_W] && (!is_fp4(
+          fmt_a
+      ) || row[DR_GRP+DEC_GRP_W+DG_SCALE+:E8M0_W] == row_scale_expect[E8M0_W+:E8M0_W]));
+
+      a_col_scale_pickup :
+      assert property (@(posedge clk) disable iff (!rst_n) m_dec_valid && col_mask[i] && is_mx(
+          fmt_b
+      ) |-> col[DR_GRP+DG_SCALE+:E8M0_W] == col_scale_expect[0+:E8M0_W] && (!is_fp4(
+          fmt_b
+      ) || col[DR_GRP+DEC_GRP_W+DG_SCALE+:E8M0_W] == col_scale_expect[E8M0_W+:E8M0_W]));
+
+      // A zero B term keeps the old value of every nibble it owns, and a
+      // nibble that no term owns is loaded as zero
+      for (n = 0; n < NIBBLES; n = n + 1) begin : g_nibble
+        wire [3:0] nibble = col[DR_SLOT+4*n+:4];
+        wire [3:0] nibble_last = col_last[DR_SLOT+4*n+:4];
+        wire [31:0] owner = nibble_owner(fmt_b, n);
+        wire spare = $signed(owner) < 0;
+        wire held = !spare && col_zero[owner[5:0]];
+
+        a_col_zero_held :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_dec_valid && col_mask[i] && held |-> nibble == nibble_last);
+
+        a_col_spare_zero :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_dec_valid && col_mask[i] && spare |-> nibble == 4'd0);
+      end
     end
   endgenerate
 
@@ -158,8 +328,11 @@ bind tmx_unpack tmx_unpack_sva #(
     .flush       (flush),
     .s_line_valid(s_line_valid),
     .s_line_aload(s_line_aload),
+    .s_line_a    (s_line_a),
     .s_line_b    (s_line_b),
     .s_line_tag  (s_line_tag),
+    .s_scale_a   (s_scale_a),
+    .s_scale_b   (s_scale_b),
     .m_dec_valid (m_dec_valid),
     .m_dec_aload (m_dec_aload),
     .m_dec_rows  (m_dec_rows),

@@ -1,8 +1,8 @@
 // Decodes the A and B lines of each step into the internal row form and
 // registers them for the lane grid, one cycle after the lines arrive. A rows
-// load only on the first step of a tj sweep and are held for the rest of it,
-// B columns load on every step, and nothing loads on a bubble or for a lane
-// row or column that the step masks off.
+// and their block scales load only on the first step of a tj sweep and are
+// held for the rest of it, B columns load on every step, and nothing loads on
+// a bubble or for a lane row or column that the step masks off.
 module tmx_unpack (
     clk,
     rst_n,
@@ -43,6 +43,8 @@ module tmx_unpack (
   output wire [LANES*DROW_W-1:0] m_dec_cols;
   output wire [TAG_W-1:0] m_dec_tag;
 
+  localparam integer NIBBLE_W = DEC_SLOT_W / 2;
+
   reg valid_reg;
   reg aload_reg;
   reg [TAG_W-1:0] tag_reg;
@@ -51,6 +53,7 @@ module tmx_unpack (
   wire [LANES-1:0] col_mask = s_line_tag[T_COLM+:LANES];
   wire [FMT_W-1:0] fmt_a = s_line_tag[T_FMT_A+:FMT_W];
   wire [FMT_W-1:0] fmt_b = s_line_tag[T_FMT_B+:FMT_W];
+  wire khalf = s_line_tag[T_KHALF];
 
   // Step control
   always @(posedge clk) begin
@@ -80,15 +83,20 @@ module tmx_unpack (
     // operand would keep its multiplier switching.
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       wire [DROW_W-1:0] row_next;
-      reg  [DROW_W-1:0] row_reg;
+      wire [2*DEC_SLOTS-1:0] unused_hold;
+      reg [DROW_W-1:0] row_reg;
 
       tmx_unpack_line #(
           .LANES (LANES),
-          .SPM_KB(SPM_KB)
+          .SPM_KB(SPM_KB),
+          .COLUMN(0)
       ) u_line (
-          .fmt (fmt_a),
-          .line(s_line_a[LINE_W*i+:LINE_W]),
-          .row (row_next)
+          .fmt  (fmt_a),
+          .khalf(khalf),
+          .line (s_line_a[LINE_W*i+:LINE_W]),
+          .scale(s_scale_a[2*E8M0_W*i+:2*E8M0_W]),
+          .row  (row_next),
+          .hold (unused_hold)
       );
 
       always @(posedge clk) begin
@@ -100,34 +108,38 @@ module tmx_unpack (
       assign m_dec_rows[DROW_W*i+:DROW_W] = row_reg;
     end
 
-    // B columns. A zero term keeps its old slot, sign and exponent, so sparse
-    // B costs no operand toggles. The zero flags load every step and the lane
-    // discards whatever the held fields give.
+    // B columns. The nibbles, sign and exponent of a zero term keep their old
+    // value, so sparse B costs no operand toggles. The zero and special flags
+    // load every step and the lane discards whatever the held fields give.
     for (j = 0; j < LANES; j = j + 1) begin : g_col
       wire [DROW_W-1:0] col_next;
+      wire [2*DEC_SLOTS-1:0] hold;
       wire load = s_line_valid && col_mask[j];
 
       tmx_unpack_line #(
           .LANES (LANES),
-          .SPM_KB(SPM_KB)
+          .SPM_KB(SPM_KB),
+          .COLUMN(1)
       ) u_line (
-          .fmt (fmt_b),
-          .line(s_line_b[LINE_W*j+:LINE_W]),
-          .row (col_next)
+          .fmt  (fmt_b),
+          .khalf(khalf),
+          .line (s_line_b[LINE_W*j+:LINE_W]),
+          .scale(s_scale_b[2*E8M0_W*j+:2*E8M0_W]),
+          .row  (col_next),
+          .hold (hold)
       );
 
-      for (t = 0; t < DEC_SLOTS; t = t + 1) begin : g_slot
-        localparam integer BASE = DR_SLOT + DEC_SLOT_W * t;
-        wire idle = col_next[DR_TERM+DEC_TERM_W*t+DT_ZERO];
-        reg [DEC_SLOT_W-1:0] slot_reg;
+      for (t = 0; t < 2 * DEC_SLOTS; t = t + 1) begin : g_nibble
+        localparam integer BASE = DR_SLOT + NIBBLE_W * t;
+        reg [NIBBLE_W-1:0] nibble_reg;
 
         always @(posedge clk) begin
-          if (load && !idle) begin
-            slot_reg <= col_next[BASE+:DEC_SLOT_W];
+          if (load && !hold[t]) begin
+            nibble_reg <= col_next[BASE+:NIBBLE_W];
           end
         end
 
-        assign m_dec_cols[DROW_W*j+BASE+:DEC_SLOT_W] = slot_reg;
+        assign m_dec_cols[DROW_W*j+BASE+:NIBBLE_W] = nibble_reg;
       end
 
       for (t = 0; t < DEC_TERMS; t = t + 1) begin : g_term
@@ -172,8 +184,5 @@ module tmx_unpack (
       end
     end
   endgenerate
-
-  // Scale pickup, not built yet
-  wire unused_scale = ^{s_scale_a, s_scale_b};
 
 endmodule
