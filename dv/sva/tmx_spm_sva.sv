@@ -23,6 +23,16 @@ module tmx_spm_sva #(
     s_spw_row,
     s_spw_slice,
     s_spw_data,
+    s_ssw_valid,
+    s_ssw_ready,
+    s_ssw_half,
+    s_ssw_op,
+    s_ssw_grp,
+    s_ssw_slice,
+    s_ssw_data,
+    m_scale_a,
+    m_scale_b,
+    scale_read,
     stall_bank
 );
 
@@ -30,6 +40,8 @@ module tmx_spm_sva #(
 
   localparam integer PORTS = 4;
   localparam integer SHADOW_LINES = 4 * BLK * SLICES;
+  localparam integer SCALE_RAMS = 4;
+  localparam integer SHADOW_SCALES = SCALE_RAMS * SUB * SLICES;
 
   input logic clk;
   input logic rst_n;
@@ -51,6 +63,16 @@ module tmx_spm_sva #(
   input logic [PORTS*BLK_W-1:0] s_spw_row;
   input logic [PORTS*SLICE_W-1:0] s_spw_slice;
   input logic [PORTS*LINE_W-1:0] s_spw_data;
+  input logic s_ssw_valid;
+  input logic s_ssw_ready;
+  input logic s_ssw_half;
+  input logic s_ssw_op;
+  input logic [SUB_W-1:0] s_ssw_grp;
+  input logic [SLICE_W-1:0] s_ssw_slice;
+  input logic [SCL_LINE_W-1:0] s_ssw_data;
+  input logic [SCL_LINE_W-1:0] m_scale_a;
+  input logic [SCL_LINE_W-1:0] m_scale_b;
+  input logic [SCALE_RAMS-1:0] scale_read;
   input logic stall_bank;
 
   // Reference placement, written from the mapping rule and not from the RTL
@@ -133,9 +155,28 @@ module tmx_spm_sva #(
         !(s_spw_valid[q] && write_bank[q] == write_bank[q+1]) |-> s_spw_ready[q+1]);
   end
 
+  // Scale RAMs read by the step in this cycle: A on MX A-load steps, B on
+  // every MX step, each in the step's half
+  function automatic bit is_mx(input logic [FMT_W-1:0] fmt);
+    return fmt == FMT_MXE4M3 || fmt == FMT_MXE5M2 || fmt == FMT_MXFP4;
+  endfunction
+
+  wire step_mx_a = is_mx(s_step_tag[T_FMT_A+:FMT_W]);
+  wire step_mx_b = is_mx(s_step_tag[T_FMT_B+:FMT_W]);
+  logic [SCALE_RAMS-1:0] scale_reads;
+  always_comb begin
+    scale_reads = '0;
+    if (s_step_valid && s_step_aload && step_mx_a) scale_reads[2*s_step_half+SCL_OP_A] = 1'b1;
+    if (s_step_valid && step_mx_b) scale_reads[2*s_step_half+SCL_OP_B] = 1'b1;
+  end
+
+  wire [1:0] scale_ram = {s_ssw_half, s_ssw_op};
+  wire scale_conflict = s_ssw_valid && scale_reads[scale_ram];
+  wire scale_accept = s_ssw_valid && s_ssw_ready;
+
   logic stall_expect;
   always_comb begin
-    stall_expect = 1'b0;
+    stall_expect = scale_conflict;
     for (int p = 0; p < PORTS; p++) begin
       if (s_spw_valid[p] && read_banks[write_bank[p]]) stall_expect = 1'b1;
     end
@@ -143,6 +184,34 @@ module tmx_spm_sva #(
 
   a_stall_bank :
   assert property (@(posedge clk) disable iff (!rst_n || flush) stall_bank == stall_expect);
+
+  // Scale store port. Both scale loads of a half finish before its first
+  // step, so a scale write never meets a compute read of its RAM.
+  a_ssw_no_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !scale_conflict);
+
+  a_ssw_no_read_write :
+  assert property (@(posedge clk) !(rst_n && scale_accept && scale_reads[scale_ram]));
+
+  a_ssw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_ssw_valid && !s_ssw_ready |=> s_ssw_valid && $stable(
+      {s_ssw_half, s_ssw_op, s_ssw_grp, s_ssw_slice, s_ssw_data}
+  ));
+
+  a_ssw_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !s_ssw_ready);
+
+  a_ssw_no_write_asleep :
+  assert property (@(posedge clk) sleep |-> !scale_accept);
+
+  a_ssw_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_ssw_valid && !sleep && !scale_reads[scale_ram] |-> s_ssw_ready);
+
+  // Scale RAMs are read on MX steps only
+  a_scale_reads :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) scale_read == scale_reads);
 
   // Step timing
   a_no_step_asleep :
@@ -180,6 +249,81 @@ module tmx_spm_sva #(
           shadow_data[index] <= s_spw_data[p*LINE_W+:LINE_W];
           shadow_written[index] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Shadow copy of the scale store
+  function automatic integer scale_index(input logic half, input logic opb, input integer group,
+                                         input integer slice);
+    scale_index = (((half ? 2 : 0) + (opb ? 1 : 0)) * SUB + group) * SLICES + slice;
+  endfunction
+
+  logic [SCL_LINE_W-1:0] shadow_scale[SHADOW_SCALES];
+  logic [SHADOW_SCALES-1:0] shadow_scale_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shadow_scale_written <= '0;
+    end else if (scale_accept) begin
+      automatic
+      integer
+      index = scale_index(
+          s_ssw_half, s_ssw_op, int'(s_ssw_grp), int'(s_ssw_slice)
+      );
+      shadow_scale[index] <= s_ssw_data;
+      shadow_scale_written[index] <= 1'b1;
+    end
+  end
+
+  logic [SCL_LINE_W-1:0] expect_scale_a;
+  logic [SCL_LINE_W-1:0] expect_scale_b;
+  logic check_scale_a;
+  logic check_scale_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      check_scale_a <= 1'b0;
+      check_scale_b <= 1'b0;
+    end else begin
+      automatic integer index_a = scale_index(s_step_half, 1'b0, int'(step_ti), int'(s_step_k));
+      automatic integer index_b = scale_index(s_step_half, 1'b1, int'(step_tj), int'(s_step_k));
+      check_scale_a <= 1'b0;
+      check_scale_b <= 1'b0;
+      if (s_step_valid && s_step_aload && step_mx_a && (s_step_tag[T_ROWM+:LANES] != '0)) begin
+        a_scale_a_written :
+        assert (shadow_scale_written[index_a])
+        else
+          $error(
+              "tmx_spm: A scale line %0d of slice %0d read before it was written", step_ti, s_step_k
+          );
+        check_scale_a  <= 1'b1;
+        expect_scale_a <= shadow_scale[index_a];
+      end
+      if (s_step_valid && step_mx_b && (s_step_tag[T_COLM+:LANES] != '0)) begin
+        a_scale_b_written :
+        assert (shadow_scale_written[index_b])
+        else
+          $error(
+              "tmx_spm: B scale line %0d of slice %0d read before it was written", step_tj, s_step_k
+          );
+        check_scale_b  <= 1'b1;
+        expect_scale_b <= shadow_scale[index_b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if (check_scale_a) begin
+        a_scale_a_data :
+        assert (m_scale_a == expect_scale_a)
+        else $error("tmx_spm: wrong A scale line");
+      end
+      if (check_scale_b) begin
+        a_scale_b_data :
+        assert (m_scale_b == expect_scale_b)
+        else $error("tmx_spm: wrong B scale line");
       end
     end
   end

@@ -3,7 +3,9 @@
 // so the LANES lines of a step come from LANES different banks and are rotated
 // back into lane order on the way out. Write ports 0 and 1 reach only the A
 // banks and ports 2 and 3 only the B banks. Compute reads win every bank
-// conflict and a DMA write to a bank being read waits on its port.
+// conflict and a DMA write to a bank being read waits on its port. Beside the
+// banks sits the MX scale store, one RAM per half and operand, read with the
+// lines on MX steps only.
 module tmx_spm #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -45,6 +47,7 @@ module tmx_spm #(
   localparam integer GROUPS = 4;
   localparam integer PORTS = 4;
   localparam integer ROW_HI_W = BLK_W - LANE_W;
+  localparam integer SCL_RAMS = 4;
 
   input wire clk;
   input wire rst_n;
@@ -132,7 +135,6 @@ module tmx_spm #(
   assign s_spw_ready[2] = port_open && !write_blocked[2];
   assign s_spw_ready[3] = port_open && !write_blocked[3] && !(s_spw_valid[2] && same_bank_b);
   assign write_grant = s_spw_valid & s_spw_ready;
-  assign stall_bank = |(s_spw_valid & write_blocked);
 
   // Banks
   wire [LINE_W-1:0] bank_rdata[0:SPM_BANKS-1];
@@ -230,10 +232,59 @@ module tmx_spm #(
   assign m_line_aload = line_aload_reg;
   assign m_line_tag = line_tag_reg;
 
-  // Scale store, not built yet
-  assign s_ssw_ready = 1'b0;
-  assign m_scale_a = {SCL_LINE_W{1'b0}};
-  assign m_scale_b = {SCL_LINE_W{1'b0}};
-  wire unused_ssw = ^{s_ssw_valid, s_ssw_half, s_ssw_op, s_ssw_grp, s_ssw_slice, s_ssw_data};
+  // Scale store. RAM 2 * half + operand holds line {group, slice}, and a step
+  // reads its A line at {ti, k} on A-load steps and its B line at {tj, k}.
+  wire [FMT_W-1:0] step_fmt_a = s_step_tag[T_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] step_fmt_b = s_step_tag[T_FMT_B+:FMT_W];
+  wire step_mx_a = (step_fmt_a == FMT_MXE4M3) || (step_fmt_a == FMT_MXE5M2) ||
+      (step_fmt_a == FMT_MXFP4);
+  wire step_mx_b = (step_fmt_b == FMT_MXE4M3) || (step_fmt_b == FMT_MXE5M2) ||
+      (step_fmt_b == FMT_MXFP4);
+  wire [SCL_AW-1:0] scale_addr_a = {step_ti, s_step_k};
+  wire [SCL_AW-1:0] scale_addr_b = {step_tj, s_step_k};
+  wire [SCL_AW-1:0] scale_addr_w = {s_ssw_grp, s_ssw_slice};
+  wire [1:0] scale_target = {s_ssw_half, s_ssw_op};
+
+  wire [SCL_RAMS-1:0] scale_read;
+  assign scale_read[0] = group_read[0] && step_mx_a;
+  assign scale_read[1] = group_read[1] && step_mx_b;
+  assign scale_read[2] = group_read[2] && step_mx_a;
+  assign scale_read[3] = group_read[3] && step_mx_b;
+
+  // Both scale loads of a half finish before its first step, so compute and
+  // the DMA never meet on one RAM. Compute still wins if they do.
+  wire scale_blocked = scale_read[scale_target];
+  wire scale_write = s_ssw_valid && s_ssw_ready;
+
+  assign s_ssw_ready = port_open && !scale_blocked;
+  assign stall_bank  = |(s_spw_valid & write_blocked) || (s_ssw_valid && scale_blocked);
+
+  wire [SCL_LINE_W-1:0] scale_rdata[0:SCL_RAMS-1];
+
+  generate
+    for (g = 0; g < SCL_RAMS; g = g + 1) begin : g_scale
+      localparam [1:0] TARGET = g;
+
+      wire read = scale_read[g];
+      wire write = scale_write && (scale_target == TARGET);
+      wire [SCL_AW-1:0] read_addr = (g % 2 == SCL_OP_B) ? scale_addr_b : scale_addr_a;
+
+      tmx_ram_1rw #(
+          .DEPTH(SCL_LINES),
+          .WIDTH(SCL_LINE_W)
+      ) u_ram (
+          .clk  (clk),
+          .sleep(sleep),
+          .en   (read || write),
+          .we   (!read),
+          .addr (read ? read_addr : scale_addr_w),
+          .wdata(s_ssw_data),
+          .rdata(scale_rdata[g])
+      );
+    end
+  endgenerate
+
+  assign m_scale_a = half_a_reg ? scale_rdata[2] : scale_rdata[0];
+  assign m_scale_b = half_b_reg ? scale_rdata[3] : scale_rdata[1];
 
 endmodule
