@@ -1,6 +1,7 @@
 // Single-port RAM wrapper with one-cycle read latency. Synthesis maps the
-// 64x256 and 128x256 shapes to ASAP7 fakeram7_64x256 macros, which have no
-// write mask; simulation uses the behavioral model. Sleep blocks every access.
+// 64x256 and 128x256 shapes to ASAP7 fakeram7_64x256 macros and the 128x128
+// shape to two fakeram7_128x64 side by side, none of which has a write mask;
+// simulation uses the behavioral model. Sleep blocks every access.
 module tmx_ram_1rw #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 256
@@ -57,6 +58,26 @@ module tmx_ram_1rw #(
       );
 
       assign rdata = high_reg ? rdata_high : rdata_low;
+    end else if (WIDTH == 128 && DEPTH == 128) begin : g_macro128x128
+      localparam integer HALF_W = WIDTH / 2;
+
+      fakeram7_128x64 u_low (
+          .clk    (clk),
+          .ce_in  (access),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata[HALF_W-1:0]),
+          .rd_out (rdata[HALF_W-1:0])
+      );
+
+      fakeram7_128x64 u_high (
+          .clk    (clk),
+          .ce_in  (access),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata[WIDTH-1:HALF_W]),
+          .rd_out (rdata[WIDTH-1:HALF_W])
+      );
     end else begin : g_flops
       tmx_ram_model_1rw #(
           .DEPTH(DEPTH),
