@@ -1,6 +1,6 @@
-# Unit testbenches: lane, accumulator and DMA
+# Unit testbenches: lane, accumulator, DMA and post-processor
 BUILD ?= build
-UNITS := lane acc dma
+UNITS := lane acc dma post
 
 .PHONY: all $(UNITS)
 

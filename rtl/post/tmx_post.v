@@ -1,9 +1,10 @@
 // Post-processor. It takes one row segment of 2*LANES accumulator values per
-// cycle, converts every value to the block's output format with the
-// per-column parameters of the segment's block parity, and packs each output
-// row into 64-byte beats from byte 0. Backpressure on the output stalls the
-// whole pipeline in place, and the parity is released after the block's
-// last beat has gone out.
+// cycle, scales, activates and converts every value with the per-column
+// parameters and block information of the segment's parity, and packs each
+// output row into 64-byte beats from byte 0. MX output waits in tmx_post_mx
+// until its 32-column block is complete. Backpressure on the output stalls
+// the pipeline in place, and a skid register at the input keeps the drain
+// ready registered. The parity is released after the block's last beat.
 module tmx_post (
     clk,
     rst_n,
@@ -45,8 +46,10 @@ module tmx_post (
   localparam integer SEG = 2 * LANES;
   localparam integer SEG_SHIFT = $clog2(SEG);
   localparam integer COUNT_W = $clog2(SEG + 1);
-  localparam integer STAGES = 7;
   localparam integer BEAT_BYTES = AXI_DW / 8;
+  localparam integer KEY_W = 9;
+  localparam integer FRONT = 12;  // stages up to the activated value
+  localparam integer LAST = 17;  // converted codes
 
   // Segment state carried with each stage
   localparam integer M_COL = 0;
@@ -55,12 +58,9 @@ module tmx_post (
   localparam integer M_BLKEND = M_ROWEND + 1;
   localparam integer M_PAR = M_BLKEND + 1;
   localparam integer M_FMT = M_PAR + 1;
-  localparam integer M_INT8 = M_FMT + FMT_W;
-  localparam integer M_RELU = M_INT8 + 1;
-  localparam integer M_CLAMP = M_RELU + 1;
-  localparam integer M_LO = M_CLAMP + 1;
-  localparam integer M_HI = M_LO + 8;
-  localparam integer META_W = M_HI + 8;
+  localparam integer M_ACC = M_FMT + FMT_W;
+  localparam integer M_ACT = M_ACC + ACC_W;
+  localparam integer META_W = M_ACT + 3;
 
   input wire clk;
   input wire rst_n;
@@ -101,28 +101,41 @@ module tmx_post (
 
   // Block information by parity
   reg [FMT_W-1:0] fmt_reg[0:1];
+  reg [ACC_W-1:0] acc_reg[0:1];
   reg [2:0] act_reg[0:1];
   reg [7:0] lo_reg[0:1];
   reg [7:0] hi_reg[0:1];
+  reg [31:0] lo_f_reg[0:1];
+  reg [31:0] hi_f_reg[0:1];
+  reg [31:0] leaky_reg[0:1];
   integer p;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       for (p = 0; p < 2; p = p + 1) begin
-        fmt_reg[p] <= OUT_INT32;
-        act_reg[p] <= ACT_NONE;
-        lo_reg[p]  <= 8'd0;
-        hi_reg[p]  <= 8'd0;
+        fmt_reg[p]   <= OUT_INT32;
+        acc_reg[p]   <= ACC_INT32;
+        act_reg[p]   <= ACT_NONE;
+        lo_reg[p]    <= 8'd0;
+        hi_reg[p]    <= 8'd0;
+        lo_f_reg[p]  <= 32'd0;
+        hi_f_reg[p]  <= 32'd0;
+        leaky_reg[p] <= 32'd0;
       end
     end else if (s_blk_valid) begin
-      fmt_reg[s_blk_par] <= s_blk_info[PJ_FMT_D+:FMT_W];
-      act_reg[s_blk_par] <= s_blk_info[PJ_ACT+:3];
-      lo_reg[s_blk_par]  <= s_blk_info[PJ_CLAMP_LO+:8];
-      hi_reg[s_blk_par]  <= s_blk_info[PJ_CLAMP_HI+:8];
+      fmt_reg[s_blk_par]   <= s_blk_info[PJ_FMT_D+:FMT_W];
+      acc_reg[s_blk_par]   <= s_blk_info[PJ_ACC+:ACC_W];
+      act_reg[s_blk_par]   <= s_blk_info[PJ_ACT+:3];
+      lo_reg[s_blk_par]    <= s_blk_info[PJ_CLAMP_LO+:8];
+      hi_reg[s_blk_par]    <= s_blk_info[PJ_CLAMP_HI+:8];
+      lo_f_reg[s_blk_par]  <= s_blk_info[PJ_CLAMP_LO_F+:32];
+      hi_f_reg[s_blk_par]  <= s_blk_info[PJ_CLAMP_HI_F+:32];
+      leaky_reg[s_blk_par] <= s_blk_info[PJ_LEAKY+:32];
     end
   end
 
-  // Requantization parameters by parity and column
+  // Per-column parameters by parity and column
+  wire [2*BLK*32-1:0] scale_words;
   wire [2*BLK*32-1:0] mult_words;
   wire [ 2*BLK*6-1:0] shift_words;
 
@@ -130,165 +143,305 @@ module tmx_post (
   generate
     for (col = 0; col < 2 * BLK; col = col + 1) begin : g_param
       localparam [BLK_W:0] INDEX = col;
+      reg [31:0] scale_reg;
       reg [31:0] mult_reg;
       reg [ 5:0] shift_reg;
       always @(posedge clk) begin
         if (s_prm_valid && rst_n && {s_prm_par, s_prm_col} == INDEX) begin
+          scale_reg <= s_prm_data[P_SCALE+:32];
           mult_reg  <= s_prm_data[P_MULT+:32];
           shift_reg <= s_prm_data[P_SHIFT+:6];
         end
       end
-      assign mult_words[col*32+:32] = mult_reg;
-      assign shift_words[col*6+:6]  = shift_reg;
+      assign scale_words[col*32+:32] = scale_reg;
+      assign mult_words[col*32+:32]  = mult_reg;
+      assign shift_words[col*6+:6]   = shift_reg;
     end
   endgenerate
 
-  wire unused_prm = ^{s_prm_data[P_MULT-1:0], s_prm_data[PARAM_W-1:P_SHIFT+6],
-      s_blk_info[PJ_ACC+:ACC_W], s_blk_info[PJ_COLS+:2*ROWS_W], s_blk_info[PJ_JOB+:JOB_W],
-      s_blk_info[PJOB_W-1:PJ_CLAMP_LO_F]};
+  wire unused_prm = ^{s_prm_data[P_SCALE-1:0], s_prm_data[PARAM_W-1:P_SHIFT+6],
+      s_blk_info[PJ_COLS+:2*ROWS_W], s_blk_info[PJ_JOB+:JOB_W]};
 
   // Pipeline control. Everything moves together, so a stall on the output
-  // holds every stage in place.
+  // or on a full scale record buffer holds every stage in place.
   reg out_valid_reg;
-  wire advance = !out_valid_reg || m_out_ready;
-  assign s_drn_ready = advance && rst_n && !flush;
-  wire accept = s_drn_valid && s_drn_ready;
+  wire mx_stall;
+  wire out_free = !out_valid_reg || m_out_ready;
+  wire advance = out_free && !mx_stall;
 
-  reg [STAGES:1] valid_reg;
-  reg [META_W-1:0] meta_reg[1:STAGES];
-  integer k;
-
-  wire [FMT_W-1:0] fmt_in = fmt_reg[s_drn_par];
-  wire [2:0] act_in = act_reg[s_drn_par];
-
+  // Input skid register. A segment offered during a stall waits here, and
+  // the ready it drives back into tmx_acc comes straight from a flop.
   wire [META_W-1:0] meta_in;
   assign meta_in[M_COL+:BLK_W] = s_drn_col;
   assign meta_in[M_COUNT+:COUNT_W] = s_drn_count;
   assign meta_in[M_ROWEND] = s_drn_rowend;
   assign meta_in[M_BLKEND] = s_drn_blkend;
   assign meta_in[M_PAR] = s_drn_par;
-  assign meta_in[M_FMT+:FMT_W] = fmt_in;
-  assign meta_in[M_INT8] = (fmt_in == OUT_INT8);
-  assign meta_in[M_RELU] = (act_in == ACT_RELU);
-  assign meta_in[M_CLAMP] = (act_in == ACT_CLAMP);
-  assign meta_in[M_LO+:8] = lo_reg[s_drn_par];
-  assign meta_in[M_HI+:8] = hi_reg[s_drn_par];
+  assign meta_in[M_FMT+:FMT_W] = fmt_reg[s_drn_par];
+  assign meta_in[M_ACC+:ACC_W] = acc_reg[s_drn_par];
+  assign meta_in[M_ACT+:3] = act_reg[s_drn_par];
+
+  reg ready_reg;
+  reg skid_valid_reg;
+  reg [SEG*32-1:0] skid_data_reg;
+  reg [META_W-1:0] skid_meta_reg;
+
+  assign s_drn_ready = ready_reg && rst_n && !flush;
+  wire accept = s_drn_valid && s_drn_ready;
+  wire skid_fill = accept && !advance;
+  wire skid_valid_next = skid_fill || (skid_valid_reg && !advance);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      valid_reg <= {STAGES{1'b0}};
-    end else if (advance) begin
-      valid_reg <= {valid_reg[STAGES-1:1], accept};
+      skid_valid_reg <= 1'b0;
+      ready_reg <= 1'b1;
+    end else begin
+      skid_valid_reg <= skid_valid_next;
+      ready_reg <= !skid_valid_next;
     end
   end
 
   always @(posedge clk) begin
-    if (accept) begin
-      meta_reg[1] <= meta_in;
+    if (skid_fill) begin
+      skid_data_reg <= s_drn_data;
+      skid_meta_reg <= meta_in;
     end
-    for (k = 2; k <= STAGES; k = k + 1) begin
+  end
+
+  // Stage registers
+  reg [FRONT:1] valid_reg;
+  reg [META_W-1:0] meta_reg[1:FRONT];
+  reg [SEG*32-1:0] value_1_reg;
+  wire load_1 = advance && (skid_valid_reg || accept);
+  integer k;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= {FRONT{1'b0}};
+    end else if (advance) begin
+      valid_reg <= {valid_reg[FRONT-1:1], skid_valid_reg || accept};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_1) begin
+      value_1_reg <= skid_valid_reg ? skid_data_reg : s_drn_data;
+      meta_reg[1] <= skid_valid_reg ? skid_meta_reg : meta_in;
+    end
+    for (k = 2; k <= FRONT; k = k + 1) begin
       if (advance && valid_reg[k-1]) begin
         meta_reg[k] <= meta_reg[k-1];
       end
     end
   end
 
-  wire [META_W-1:0] meta_6 = meta_reg[6];
-  wire [META_W-1:0] meta_7 = meta_reg[7];
+  // Per-stage modes
+  wire [FRONT-1:1] is_int32;
+  wire [FRONT-1:1] is_int8;
+  wire [FRONT-1:1] is_leaky;
+  wire [FRONT-1:1] stage_par;
+  wire [  FRONT:2] load;
 
-  // Elements
-  reg  [SEG*32-1:0] value_1_reg;
-
-  always @(posedge clk) begin
-    if (accept) begin
-      value_1_reg <= s_drn_data;
+  genvar stage;
+  generate
+    for (stage = 1; stage < FRONT; stage = stage + 1) begin : g_mode
+      wire [FMT_W-1:0] fmt = meta_reg[stage][M_FMT+:FMT_W];
+      assign is_int32[stage] = (fmt == OUT_INT32);
+      assign is_int8[stage] = (fmt == OUT_INT8);
+      assign is_leaky[stage] = !is_int32[stage] && !is_int8[stage] &&
+          (meta_reg[stage][M_ACT+:3] == ACT_LEAKY);
+      assign stage_par[stage] = meta_reg[stage][M_PAR];
     end
-  end
+    for (stage = 2; stage <= FRONT; stage = stage + 1) begin : g_load
+      assign load[stage] = advance && valid_reg[stage-1];
+    end
+  endgenerate
 
-  wire [7:2] load_int8;
-  wire [7:3] load_word;
-  wire [SEG*8-1:0] bytes_7;
-  wire [SEG*32-1:0] words_7;
+  wire unused_modes = ^{is_leaky[FRONT-1], is_leaky[6:1], stage_par[FRONT-1:8], stage_par[4:2]};
+
+  wire [4:2] load_mul = load[4:2] & ~is_int32[3:1];
+  wire [6:2] load_word = load[6:2] & is_int32[5:1];
+  wire [6:5] load_fp = load[6:5] & ~is_int32[5:4] & ~is_int8[5:4];
+  wire [6:5] load_int8 = load[6:5] & is_int8[5:4];
+  wire [11:8] load_leaky = load[11:8] & is_leaky[10:7];
+
+  wire [2:0] act_5 = meta_reg[5][M_ACT+:3];
+  wire [2:0] act_6 = meta_reg[6][M_ACT+:3];
+  wire [ACC_W-1:0] acc_1 = meta_reg[1][M_ACC+:ACC_W];
   wire [BLK_W-SEG_SHIFT:0] segment_1 = {
-    meta_reg[1][M_PAR], meta_reg[1][M_COL+SEG_SHIFT+:BLK_W-SEG_SHIFT]
+    stage_par[1], meta_reg[1][M_COL+SEG_SHIFT+:BLK_W-SEG_SHIFT]
   };
 
-  genvar stage, e;
-  generate
-    for (stage = 2; stage <= STAGES; stage = stage + 1) begin : g_load
-      assign load_int8[stage] = advance && valid_reg[stage-1] && meta_reg[stage-1][M_INT8];
-      if (stage > 2) begin : g_word
-        assign load_word[stage] = advance && valid_reg[stage-1] && !meta_reg[stage-1][M_INT8];
-      end
-    end
+  // Elements up to the activated value
+  wire [SEG*32-1:0] y_12;
+  wire [SEG*KEY_W-1:0] key_12;
 
+  genvar e;
+  generate
     for (e = 0; e < SEG; e = e + 1) begin : g_elem
       localparam [SEG_SHIFT-1:0] E = e;
       wire [BLK_W:0] index = {segment_1, E};
 
       tmx_post_elem u_elem (
-          .clk       (clk),
-          .load_value(advance && valid_reg[1]),
-          .load_int8 (load_int8),
-          .load_word (load_word),
-          .s_value   (value_1_reg[e*32+:32]),
-          .s_mult    (mult_words[index*32+:32]),
-          .s_shift   (shift_words[index*6+:6]),
-          .relu      (meta_6[M_RELU]),
-          .clamp     (meta_6[M_CLAMP]),
-          .clamp_lo  (meta_6[M_LO+:8]),
-          .clamp_hi  (meta_6[M_HI+:8]),
-          .out_byte  (bytes_7[e*8+:8]),
-          .out_word  (words_7[e*32+:32])
+          .clk        (clk),
+          .load       (load),
+          .load_mul   (load_mul),
+          .load_fp    (load_fp),
+          .load_int8  (load_int8),
+          .load_word  (load_word),
+          .load_leaky (load_leaky),
+          .s_value    (value_1_reg[e*32+:32]),
+          .s_scale    (scale_words[index*32+:32]),
+          .s_mult     (mult_words[index*32+:32]),
+          .s_shift    (shift_words[index*6+:6]),
+          .acc_fp32   (acc_1 == ACC_FP32),
+          .acc_fp16   (acc_1 == ACC_FP16),
+          .out_int8   (is_int8[1]),
+          .relu_int8  (act_5 == ACT_RELU),
+          .clamp_int8 (act_5 == ACT_CLAMP),
+          .clamp_lo   (lo_reg[stage_par[5]]),
+          .clamp_hi   (hi_reg[stage_par[5]]),
+          .sel_int8   (is_int8[6]),
+          .sel_int32  (is_int32[6]),
+          .act_relu   (act_6 == ACT_RELU),
+          .act_clamp  (act_6 == ACT_CLAMP),
+          .act_leaky  (act_6 == ACT_LEAKY),
+          .clamp_lo_f (lo_f_reg[stage_par[6]]),
+          .clamp_hi_f (hi_f_reg[stage_par[6]]),
+          .leaky_slope(leaky_reg[stage_par[7]]),
+          .y          (y_12[e*32+:32]),
+          .key        (key_12[e*KEY_W+:KEY_W])
       );
     end
   endgenerate
 
-  // Conversion to output bytes
-  reg [AXI_DW-1:0] seg_bytes;
-  reg [6:0] seg_count;
-  reg [5:0] seg_offset;
-  wire [6:0] count_7 = {{(7 - COUNT_W) {1'b0}}, meta_7[M_COUNT+:COUNT_W]};
+  // MX blocks and scale records, stages 13 to 15
+  wire mx_valid;
+  wire [META_W-1:0] meta_15;
+  wire [SEG*32-1:0] y_15;
+  wire [SEG*KEY_W-1:0] key_15;
+  wire [7:0] x_15;
+  wire special_15;
+
+  tmx_post_mx #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .META_W(META_W)
+  ) u_mx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .advance     (advance),
+      .stall       (mx_stall),
+      .s_valid     (valid_reg[FRONT]),
+      .s_y         (y_12),
+      .s_key       (key_12),
+      .s_meta      (meta_reg[FRONT]),
+      .s_col       (meta_reg[FRONT][M_COL+:BLK_W]),
+      .s_count     (meta_reg[FRONT][M_COUNT+:COUNT_W]),
+      .s_rowend    (meta_reg[FRONT][M_ROWEND]),
+      .s_fmt       (meta_reg[FRONT][M_FMT+:FMT_W]),
+      .m_valid     (mx_valid),
+      .m_y         (y_15),
+      .m_key       (key_15),
+      .m_meta      (meta_15),
+      .m_x         (x_15),
+      .m_special   (special_15),
+      .m_sout_valid(m_sout_valid),
+      .m_sout_ready(m_sout_ready),
+      .m_sout_data (m_sout_data),
+      .m_sout_count(m_sout_count)
+  );
+
+  // Conversion, stages 16 and 17
+  reg [LAST:16] back_valid_reg;
+  reg [META_W-1:0] meta_16_reg;
+  reg [META_W-1:0] meta_17_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      back_valid_reg <= 2'b00;
+    end else if (advance) begin
+      back_valid_reg <= {back_valid_reg[16], mx_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && mx_valid) begin
+      meta_16_reg <= meta_15;
+    end
+    if (advance && back_valid_reg[16]) begin
+      meta_17_reg <= meta_16_reg;
+    end
+  end
+
+  wire [SEG*32-1:0] codes;
+
+  generate
+    for (e = 0; e < SEG; e = e + 1) begin : g_cvt
+      tmx_post_cvt #(
+          .LANES (LANES),
+          .SPM_KB(SPM_KB)
+      ) u_cvt (
+          .clk            (clk),
+          .load_shift     (advance && mx_valid),
+          .load_round     (advance && back_valid_reg[16]),
+          .fmt            (meta_15[M_FMT+:FMT_W]),
+          .s_y            (y_15[e*32+:32]),
+          .s_key          (key_15[e*KEY_W+:KEY_W]),
+          .s_x            (x_15),
+          .s_block_special(special_15),
+          .fmt_round      (meta_16_reg[M_FMT+:FMT_W]),
+          .code           (codes[e*32+:32])
+      );
+    end
+  endgenerate
+
+  // Element codes to segment bytes. The size is 2^(size - 1) bytes, so
+  // size 0 is the FP4 nibble.
+  wire [META_W-1:0] meta_last = meta_17_reg;
+  wire [COUNT_W-1:0] count_last = meta_last[M_COUNT+:COUNT_W];
+  reg [1:0] size;
 
   always @(*) begin
-    seg_bytes = {AXI_DW{1'b0}};
-    case (meta_7[M_FMT+:FMT_W])
-      OUT_INT8: begin
-        seg_bytes[SEG*8-1:0] = bytes_7;
-        seg_count = count_7;
-        seg_offset = offset(meta_7[M_COL+:BLK_W], 1'b1);
-      end
-      default: begin
-        seg_bytes[SEG*32-1:0] = words_7;
-        seg_count = count_7 << 2;
-        seg_offset = offset(meta_7[M_COL+:BLK_W], 1'b0);
-      end
+    case (meta_last[M_FMT+:FMT_W])
+      OUT_INT32, OUT_FP32: size = 2'd3;
+      OUT_FP16, OUT_BF16: size = 2'd2;
+      OUT_MXFP4: size = 2'd0;
+      default: size = 2'd1;
     endcase
   end
 
-  // Byte offset of a segment in its beat, for 1-byte or 4-byte elements
-  function automatic [5:0] offset;
-    input [BLK_W-1:0] first_col;
-    input one_byte;
-    integer n;
-    begin
-      offset = 6'd0;
-      for (n = 0; n < 6; n = n + 1) begin
-        if (one_byte && n < BLK_W) begin
-          offset[n] = first_col[n];
-        end else if (!one_byte && n >= 2) begin
-          offset[n] = first_col[n-2];
-        end
+  reg [SEG*32-1:0] seg_bytes;
+  integer n;
+
+  always @(*) begin
+    seg_bytes = {SEG * 32{1'b0}};
+    for (n = 0; n < SEG; n = n + 1) begin
+      if (n[COUNT_W-1:0] < count_last) begin
+        case (size)
+          2'd3: seg_bytes[n*32+:32] = codes[n*32+:32];
+          2'd2: seg_bytes[n*16+:16] = codes[n*32+:16];
+          2'd1: seg_bytes[n*8+:8] = codes[n*32+:8];
+          default: seg_bytes[n*4+:4] = codes[n*32+:4];
+        endcase
       end
     end
-  endfunction
+  end
+
+  wire [15:0] col_bytes = ({{(16 - BLK_W) {1'b0}}, meta_last[M_COL+:BLK_W]} << size) >> 1;
+  wire [15:0] count_bytes = (({{(16 - COUNT_W) {1'b0}}, count_last} << size) + 16'd1) >> 1;
+  wire [5:0] seg_offset = col_bytes[5:0];
+  wire [6:0] seg_count = count_bytes[6:0];
+  wire unused_bytes = ^{col_bytes[15:6], count_bytes[15:7]};
 
   // Packing into beats
-  wire [AXI_DW-1:0] placed = seg_bytes << {seg_offset, 3'b000};
+  wire [AXI_DW-1:0] seg_wide = {{(AXI_DW - SEG * 32) {1'b0}}, seg_bytes};
+  wire [AXI_DW-1:0] placed = seg_wide << {seg_offset, 3'b000};
   wire [BEAT_BYTES-1:0] keep_bytes = ~({BEAT_BYTES{1'b1}} << seg_offset);
   wire [AXI_DW-1:0] keep;
   wire [6:0] seg_end = {1'b0, seg_offset} + seg_count;
-  wire beat_done = (seg_end == BEAT_BYTES[6:0]) || meta_7[M_ROWEND];
+  wire beat_done = (seg_end == BEAT_BYTES[6:0]) || meta_last[M_ROWEND];
 
   genvar b;
   generate
@@ -299,7 +452,7 @@ module tmx_post (
 
   reg [AXI_DW-1:0] beat_reg;
   wire [AXI_DW-1:0] merged = (beat_reg & keep) | (placed & ~keep);
-  wire pack = advance && valid_reg[STAGES];
+  wire pack = advance && back_valid_reg[LAST];
 
   always @(posedge clk) begin
     if (pack && !beat_done) begin
@@ -317,7 +470,7 @@ module tmx_post (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       out_valid_reg <= 1'b0;
-    end else if (advance) begin
+    end else if (out_free) begin
       out_valid_reg <= pack && beat_done;
     end
   end
@@ -326,9 +479,9 @@ module tmx_post (
     if (pack && beat_done) begin
       out_data_reg   <= merged;
       out_bytes_reg  <= seg_end;
-      out_last_reg   <= meta_7[M_ROWEND];
-      out_blkend_reg <= meta_7[M_BLKEND] && meta_7[M_ROWEND];
-      out_par_reg    <= meta_7[M_PAR];
+      out_last_reg   <= meta_last[M_ROWEND];
+      out_blkend_reg <= meta_last[M_BLKEND] && meta_last[M_ROWEND];
+      out_par_reg    <= meta_last[M_PAR];
     end
   end
 
@@ -355,11 +508,5 @@ module tmx_post (
   assign m_prm_free_valid = free_valid_reg;
   assign m_prm_free_par = free_par_reg;
   assign stall_store = out_valid_reg && !m_out_ready;
-
-  // MX output scales, not built yet
-  assign m_sout_valid = 1'b0;
-  assign m_sout_data = {SOUT_W{1'b0}};
-  assign m_sout_count = {SOUT_CNT_W{1'b0}};
-  wire unused_sout = m_sout_ready;
 
 endmodule

@@ -1,145 +1,380 @@
-// One output element of the post-processor. INT8 output multiplies the
-// accumulator value by the column multiplier in three stages, shifts right
-// with round half to even, applies the activation and saturates. INT32 output
-// is carried unchanged alongside so both paths have the same latency.
+// One element of the post-processor up to the activated FP32 value. The
+// accumulator value is multiplied by the column scale (or, for INT8 output,
+// by the requantization multiplier) on one shared multiplier, rounded to FP32
+// or shifted with round half to even, and then activated. Leaky ReLU has a
+// second multiply and rounding, which every element passes through with
+// fixed latency, so the result leaves at stage 12 in every mode together with
+// its exponent key for the MX block maximum.
 module tmx_post_elem (
     input wire clk,
 
-    input wire       load_value,
-    input wire [7:2] load_int8,
-    input wire [7:3] load_word,
+    input wire [12:2] load,
+    input wire [ 4:2] load_mul,
+    input wire [ 6:5] load_fp,
+    input wire [ 6:5] load_int8,
+    input wire [ 6:2] load_word,
+    input wire [11:8] load_leaky,
 
+    // stage 1
     input wire [31:0] s_value,
+    input wire [31:0] s_scale,
     input wire [31:0] s_mult,
     input wire [ 5:0] s_shift,
+    input wire        acc_fp32,
+    input wire        acc_fp16,
+    input wire        out_int8,
 
-    input wire       relu,
-    input wire       clamp,
+    // stage 5
+    input wire       relu_int8,
+    input wire       clamp_int8,
     input wire [7:0] clamp_lo,
     input wire [7:0] clamp_hi,
 
-    output wire [ 7:0] out_byte,
-    output wire [31:0] out_word
+    // stage 6
+    input wire        sel_int8,
+    input wire        sel_int32,
+    input wire        act_relu,
+    input wire        act_clamp,
+    input wire        act_leaky,
+    input wire [31:0] clamp_lo_f,
+    input wire [31:0] clamp_hi_f,
+
+    // stage 7
+    input wire [31:0] leaky_slope,
+
+    output wire [31:0] y,
+    output wire [ 8:0] key
 );
 
-  reg [31:0] value_2_reg;
-  reg [31:0] mult_2_reg;
-  reg [5:0] shift_reg[2:5];
-  reg [31:0] word_reg[3:7];
+  localparam integer EXP_W = 11;
+  localparam [EXP_W-1:0] FP32_OFFSET = 150;
+  localparam [EXP_W-1:0] FP16_OFFSET = 25;
+  localparam signed [EXP_W-1:0] SLOPE_OFFSET = 316;  // both FP32 offsets and the 16-bit pad
+
+  // Operand decode
+  reg a_sign;
+  reg [31:0] a_mag;
+  reg signed [EXP_W-1:0] a_exp;
+  reg a_inf;
+  reg a_nan;
+
+  always @(*) begin
+    a_sign = s_value[31];
+    a_mag  = s_value[31] ? (~s_value + 32'd1) : s_value;
+    a_exp  = {EXP_W{1'b0}};
+    a_inf  = 1'b0;
+    a_nan  = 1'b0;
+    if (acc_fp32) begin
+      a_mag = {8'd0, |s_value[30:23], s_value[22:0]};
+      a_exp = $signed({3'd0, s_value[30:23]} + {10'd0, s_value[30:23] == 8'd0} - FP32_OFFSET);
+      a_inf = &s_value[30:23] && s_value[22:0] == 23'd0;
+      a_nan = &s_value[30:23] && s_value[22:0] != 23'd0;
+    end else if (acc_fp16) begin
+      a_sign = s_value[15];
+      a_mag  = {21'd0, |s_value[14:10], s_value[9:0]};
+      a_exp  = $signed({6'd0, s_value[14:10]} + {10'd0, s_value[14:10] == 5'd0} - FP16_OFFSET);
+      a_inf  = &s_value[14:10] && s_value[9:0] == 10'd0;
+      a_nan  = &s_value[14:10] && s_value[9:0] != 10'd0;
+    end
+  end
+
+  wire b_sign = out_int8 ? s_mult[31] : s_scale[31];
+  wire [31:0] b_mag = out_int8 ? (s_mult[31] ? (~s_mult + 32'd1) : s_mult) :
+      {8'd0, |s_scale[30:23], s_scale[22:0]};
+  wire signed [EXP_W-1:0] b_exp = out_int8 ? $signed(
+      {EXP_W{1'b0}}
+  ) : $signed(
+      {3'd0, s_scale[30:23]} + {10'd0, s_scale[30:23] == 8'd0} - FP32_OFFSET
+  );
+  wire b_inf = !out_int8 && &s_scale[30:23] && s_scale[22:0] == 23'd0;
+  wire b_nan = !out_int8 && &s_scale[30:23] && s_scale[22:0] != 23'd0;
+
+  wire a_zero = (a_mag == 32'd0);
+  wire b_zero = (b_mag == 32'd0);
+  wire product_nan = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
+  wire product_inf = (a_inf || b_inf) && !product_nan;
+
+  // Stage 2
+  reg [31:0] a_mag_reg;
+  reg [31:0] b_mag_reg;
+  reg signed [EXP_W-1:0] exp_reg[2:4];
+  reg sign_reg[2:4];
+  reg inf_reg[2:4];
+  reg nan_reg[2:4];
+  reg [5:0] shift_reg[2:4];
   integer s;
 
   always @(posedge clk) begin
-    if (load_value) begin
-      value_2_reg <= s_value;
-    end
-    if (load_int8[2]) begin
-      mult_2_reg   <= s_mult;
+    if (load_mul[2]) begin
+      a_mag_reg <= a_mag;
+      b_mag_reg <= b_mag;
+      exp_reg[2] <= a_exp + b_exp;
+      sign_reg[2] <= a_sign ^ b_sign;
+      inf_reg[2] <= product_inf;
+      nan_reg[2] <= product_nan;
       shift_reg[2] <= s_shift;
     end
-    for (s = 3; s <= 5; s = s + 1) begin
-      if (load_int8[s]) begin
+    for (s = 3; s <= 4; s = s + 1) begin
+      if (load_mul[s]) begin
+        exp_reg[s]   <= exp_reg[s-1];
+        sign_reg[s]  <= sign_reg[s-1];
+        inf_reg[s]   <= inf_reg[s-1];
+        nan_reg[s]   <= nan_reg[s-1];
         shift_reg[s] <= shift_reg[s-1];
       end
     end
   end
 
-  // Pass-through word
+  // Unchanged INT32 word
+  reg [31:0] word_reg[2:6];
+
   always @(posedge clk) begin
-    if (load_word[3]) begin
-      word_reg[3] <= value_2_reg;
+    if (load_word[2]) begin
+      word_reg[2] <= s_value;
     end
-    for (s = 4; s <= 7; s = s + 1) begin
+    for (s = 3; s <= 6; s = s + 1) begin
       if (load_word[s]) begin
         word_reg[s] <= word_reg[s-1];
       end
     end
   end
 
-  // Partial products of 16-bit halves, low halves unsigned
-  wire [15:0] a_high = value_2_reg[31:16];
-  wire [15:0] a_low = value_2_reg[15:0];
-  wire [15:0] b_high = mult_2_reg[31:16];
-  wire [15:0] b_low = mult_2_reg[15:0];
+  // Stages 3 and 4
+  wire [63:0] product;
 
-  wire [31:0] high_high = $unsigned(
-      $signed({{16{a_high[15]}}, a_high}) * $signed({{16{b_high[15]}}, b_high})
+  tmx_post_mul #(
+      .A_W(32),
+      .B_W(32)
+  ) u_mul (
+      .clk         (clk),
+      .load_partial(load_mul[3]),
+      .load_sum    (load_mul[4]),
+      .s_a         (a_mag_reg),
+      .s_b         (b_mag_reg),
+      .product     (product)
   );
-  wire [33:0] high_low = $unsigned($signed({{18{a_high[15]}}, a_high}) * $signed({18'd0, b_low}));
-  wire [33:0] low_high = $unsigned($signed({18'd0, a_low}) * $signed({{18{b_high[15]}}, b_high}));
-  wire [31:0] low_low = {16'd0, a_low} * {16'd0, b_low};
 
-  reg [31:0] pp_hh_reg;
-  reg [33:0] pp_hl_reg;
-  reg [33:0] pp_lh_reg;
-  reg [31:0] pp_ll_reg;
+  // Stages 5 and 6, scaled value to FP32
+  wire [31:0] scaled;
 
-  always @(posedge clk) begin
-    if (load_int8[3]) begin
-      pp_hh_reg <= high_high;
-      pp_hl_reg <= high_low;
-      pp_lh_reg <= low_high;
-      pp_ll_reg <= low_low;
-    end
-  end
+  tmx_post_round #(
+      .EXP_W(EXP_W)
+  ) u_round (
+      .clk       (clk),
+      .load_norm (load_fp[5]),
+      .load_round(load_fp[6]),
+      .s_product (product),
+      .s_exp     (exp_reg[4]),
+      .s_sign    (sign_reg[4]),
+      .s_inf     (inf_reg[4]),
+      .s_nan     (nan_reg[4]),
+      .result    (scaled)
+  );
 
-  // Cross terms, then the 64-bit product
-  reg [34:0] mid_reg;
-  reg [31:0] high_reg;
-  reg [31:0] low_reg;
-  reg [63:0] product_reg;
-
-  always @(posedge clk) begin
-    if (load_int8[4]) begin
-      mid_reg  <= {pp_hl_reg[33], pp_hl_reg} + {pp_lh_reg[33], pp_lh_reg};
-      high_reg <= pp_hh_reg;
-      low_reg  <= pp_ll_reg;
-    end
-    if (load_int8[5]) begin
-      product_reg <= {high_reg, low_reg} + {{13{mid_reg[34]}}, mid_reg, 16'd0};
-    end
-  end
-
-  // Arithmetic shift with the round and sticky bits
-  wire [5:0] shift = shift_reg[5];
-  wire signed [63:0] quotient = $signed(product_reg) >>> shift;
+  // Stage 5, requantization shift on the magnitude. Round half to even is
+  // symmetric, so the sign is applied afterwards.
+  wire [5:0] shift = shift_reg[4];
+  wire [63:0] quotient = product >> shift;
   wire [63:0] half_mask = (64'd1 << shift) >> 1;
-  wire half = |(product_reg & half_mask);
-  wire sticky = |(product_reg & (half_mask - 64'd1));
+  wire half = |(product & half_mask);
+  wire sticky = |(product & (half_mask - 64'd1));
   wire round_up = half && (sticky || quotient[0]);
 
-  // Results beyond 10 bits saturate the INT8 output either way, so we narrow
-  // the quotient before the increment and the activation.
-  wire over_high = !quotient[63] && (|quotient[62:9]);
-  wire over_low = quotient[63] && !(&quotient[62:9]);
-  wire [9:0] narrow = over_high ? 10'sd511 : (over_low ? -10'sd512 : quotient[9:0]);
+  // Magnitudes from 1024 up saturate the INT8 output either way
+  wire [9:0] narrow = (|quotient[63:10]) ? 10'h3FF : quotient[9:0];
 
   reg [9:0] narrow_reg;
   reg round_reg;
+  reg negative_reg;
 
   always @(posedge clk) begin
-    if (load_int8[6]) begin
-      narrow_reg <= narrow;
-      round_reg  <= round_up;
+    if (load_int8[5]) begin
+      narrow_reg   <= narrow;
+      round_reg    <= round_up;
+      negative_reg <= sign_reg[4];
     end
   end
 
-  // Round, activation, saturation
-  wire signed [10:0] rounded = $signed({narrow_reg[9], narrow_reg}) + $signed({10'd0, round_reg});
-  wire signed [10:0] low = $signed({{3{clamp_lo[7]}}, clamp_lo});
-  wire signed [10:0] high = $signed({{3{clamp_hi[7]}}, clamp_hi});
-  wire signed [10:0] floored = (relu && rounded < 0) ? 11'sd0 : ((clamp && rounded < low) ? low : rounded);
-  wire signed [10:0] limited = (clamp && floored > high) ? high : floored;
-  wire [7:0] saturated = (limited > 11'sd127) ? 8'h7f : ((limited < -11'sd128) ? 8'h80 : limited[7:0]);
+  // Stage 6, INT8 activation and saturation
+  wire [10:0] magnitude = {1'b0, narrow_reg} + {10'd0, round_reg};
+  wire signed [11:0] rounded = negative_reg ? -$signed(
+      {1'b0, magnitude}
+  ) : $signed(
+      {1'b0, magnitude}
+  );
+  wire signed [11:0] low = $signed({{4{clamp_lo[7]}}, clamp_lo});
+  wire signed [11:0] high = $signed({{4{clamp_hi[7]}}, clamp_hi});
+  wire signed [11:0] floored = (relu_int8 && rounded < 0) ? 12'sd0 :
+      ((clamp_int8 && rounded < low) ? low : rounded);
+  wire signed [11:0] limited = (clamp_int8 && floored > high) ? high : floored;
+  wire [7:0] saturated = (limited > 12'sd127) ? 8'h7F : ((limited < -12'sd128) ? 8'h80 : limited[7:0]);
 
   reg [7:0] byte_reg;
 
   always @(posedge clk) begin
-    if (load_int8[7]) begin
+    if (load_int8[6]) begin
       byte_reg <= saturated;
     end
   end
 
-  assign out_byte = byte_reg;
-  assign out_word = word_reg[7];
+  // Stage 7, FP32 activation
+  wire r_nan = &scaled[30:23] && scaled[22:0] != 23'd0;
+  wire r_zero = scaled[30:0] == 31'd0;
+  wire r_negative = scaled[31] && !r_zero && !r_nan;
+  wire [31:0] raised = lt(scaled, clamp_lo_f) ? clamp_lo_f : scaled;
+  wire [31:0] clamped = lt(clamp_hi_f, raised) ? clamp_hi_f : raised;
+
+  reg [31:0] activated;
+
+  always @(*) begin
+    if (sel_int32) begin
+      activated = word_reg[6];
+    end else if (sel_int8) begin
+      activated = {24'd0, byte_reg};
+    end else if (act_relu) begin
+      activated = r_negative || r_zero ? 32'd0 : scaled;
+    end else if (act_clamp) begin
+      activated = clamped;
+    end else begin
+      activated = scaled;
+    end
+  end
+
+  // FP32 a < b, false when either is NaN and for two zeros
+  function automatic lt;
+    input [31:0] a;
+    input [31:0] b;
+    reg either_nan;
+    reg both_zero;
+    begin
+      either_nan = (&a[30:23] && a[22:0] != 23'd0) || (&b[30:23] && b[22:0] != 23'd0);
+      both_zero  = (a[30:0] == 31'd0) && (b[30:0] == 31'd0);
+      if (either_nan || both_zero) begin
+        lt = 1'b0;
+      end else if (a[31] != b[31]) begin
+        lt = a[31];
+      end else if (a[31]) begin
+        lt = a[30:0] > b[30:0];
+      end else begin
+        lt = a[30:0] < b[30:0];
+      end
+    end
+  endfunction
+
+  reg [31:0] pre_reg[7:11];
+  reg leaky_reg[7:11];
+
+  always @(posedge clk) begin
+    if (load[7]) begin
+      pre_reg[7]   <= activated;
+      leaky_reg[7] <= act_leaky && !sel_int8 && !sel_int32 && r_negative;
+    end
+    for (s = 8; s <= 11; s = s + 1) begin
+      if (load[s]) begin
+        pre_reg[s]   <= pre_reg[s-1];
+        leaky_reg[s] <= leaky_reg[s-1];
+      end
+    end
+  end
+
+  // Stages 8 to 11, leaky slope product
+  wire [31:0] negative = pre_reg[7];
+  wire [23:0] n_mag = {|negative[30:23], negative[22:0]};
+  wire [23:0] l_mag = {|leaky_slope[30:23], leaky_slope[22:0]};
+  wire signed [EXP_W-1:0] n_exp = $signed(
+      {3'd0, negative[30:23]} + {10'd0, negative[30:23] == 8'd0}
+  );
+  wire signed [EXP_W-1:0] l_exp = $signed(
+      {3'd0, leaky_slope[30:23]} + {10'd0, leaky_slope[30:23] == 8'd0}
+  );
+  wire n_inf = &negative[30:23] && negative[22:0] == 23'd0;
+  wire l_inf = &leaky_slope[30:23] && leaky_slope[22:0] == 23'd0;
+  wire l_nan = &leaky_slope[30:23] && leaky_slope[22:0] != 23'd0;
+  wire n_zero = negative[30:0] == 31'd0;
+  wire l_zero = leaky_slope[30:0] == 31'd0;
+  wire slope_nan = l_nan || (n_inf && l_zero) || (l_inf && n_zero);
+
+  reg signed [EXP_W-1:0] l_exp_reg[8:9];
+  reg l_sign_reg[8:9];
+  reg l_inf_reg[8:9];
+  reg l_nan_reg[8:9];
+
+  always @(posedge clk) begin
+    if (load_leaky[8]) begin
+      l_exp_reg[8]  <= n_exp + l_exp - SLOPE_OFFSET;
+      l_sign_reg[8] <= negative[31] ^ leaky_slope[31];
+      l_inf_reg[8]  <= (n_inf || l_inf) && !slope_nan;
+      l_nan_reg[8]  <= slope_nan;
+    end
+    if (load_leaky[9]) begin
+      l_exp_reg[9]  <= l_exp_reg[8];
+      l_sign_reg[9] <= l_sign_reg[8];
+      l_inf_reg[9]  <= l_inf_reg[8];
+      l_nan_reg[9]  <= l_nan_reg[8];
+    end
+  end
+
+  wire [47:0] slope_product;
+
+  tmx_post_mul #(
+      .A_W(24),
+      .B_W(24)
+  ) u_slope_mul (
+      .clk         (clk),
+      .load_partial(load_leaky[8]),
+      .load_sum    (load_leaky[9]),
+      .s_a         (n_mag),
+      .s_b         (l_mag),
+      .product     (slope_product)
+  );
+
+  wire [31:0] sloped;
+
+  tmx_post_round #(
+      .EXP_W(EXP_W)
+  ) u_slope_round (
+      .clk       (clk),
+      .load_norm (load_leaky[10]),
+      .load_round(load_leaky[11]),
+      .s_product ({slope_product, 16'd0}),
+      .s_exp     (l_exp_reg[9]),
+      .s_sign    (l_sign_reg[9]),
+      .s_inf     (l_inf_reg[9]),
+      .s_nan     (l_nan_reg[9]),
+      .result    (sloped)
+  );
+
+  wire [31:0] result = leaky_reg[11] ? sloped : pre_reg[11];
+
+  // Stage 12, exponent key floor(log2 |y|) + 150 of finite nonzero values
+  wire [7:0] y_field = result[30:23];
+  reg [8:0] y_key;
+  integer bit_index;
+
+  always @(*) begin
+    y_key = 9'd0;
+    if (y_field != 8'd0) begin
+      y_key = &y_field ? 9'd0 : {1'b0, y_field} + 9'd23;
+    end else begin
+      for (bit_index = 0; bit_index < 23; bit_index = bit_index + 1) begin
+        if (result[bit_index]) begin
+          y_key = bit_index[8:0] + 9'd1;
+        end
+      end
+    end
+  end
+
+  reg [31:0] y_reg;
+  reg [ 8:0] key_reg;
+
+  always @(posedge clk) begin
+    if (load[12]) begin
+      y_reg   <= result;
+      key_reg <= y_key;
+    end
+  end
+
+  assign y   = y_reg;
+  assign key = key_reg;
 
 endmodule

@@ -1,0 +1,340 @@
+// MX block stage of the post-processor. Segments are written into a queue
+// as they arrive, and the largest exponent key of each 32-column block is
+// gathered alongside. A block becomes readable once its last segment is in,
+// with its shared exponent x, so the reader can emit one segment per cycle
+// while the next block fills. Outside MX output every segment is a block of
+// its own with x = 0. The scale bytes of an output row leave on m_sout.
+module tmx_post_mx #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128,
+    parameter integer META_W = 8
+) (
+    clk,
+    rst_n,
+    flush,
+    advance,
+    stall,
+    s_valid,
+    s_y,
+    s_key,
+    s_meta,
+    s_col,
+    s_count,
+    s_rowend,
+    s_fmt,
+    m_valid,
+    m_y,
+    m_key,
+    m_meta,
+    m_x,
+    m_special,
+    m_sout_valid,
+    m_sout_ready,
+    m_sout_data,
+    m_sout_count
+);
+
+  `include "tmx_defs.vh"
+
+  localparam integer SEG = 2 * LANES;
+  localparam integer SEG_SHIFT = $clog2(SEG);
+  localparam integer COUNT_W = $clog2(SEG + 1);
+  localparam integer KEY_W = 9;
+  localparam integer BLOCK_SEGS = 32 / SEG;
+  localparam integer DEPTH = (BLOCK_SEGS + 3 <= 4) ? 4 : (BLOCK_SEGS + 3 <= 8) ? 8 :
+      (BLOCK_SEGS + 3 <= 16) ? 16 : 32;
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer SLOT_W = SEG * (32 + KEY_W) + META_W + 1;
+  localparam integer INFO_W = 9;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire advance;
+  output wire stall;
+
+  input wire s_valid;
+  input wire [SEG*32-1:0] s_y;
+  input wire [SEG*KEY_W-1:0] s_key;
+  input wire [META_W-1:0] s_meta;
+  input wire [BLK_W-1:0] s_col;
+  input wire [COUNT_W-1:0] s_count;
+  input wire s_rowend;
+  input wire [FMT_W-1:0] s_fmt;
+
+  output wire m_valid;
+  output wire [SEG*32-1:0] m_y;
+  output wire [SEG*KEY_W-1:0] m_key;
+  output wire [META_W-1:0] m_meta;
+  output wire [7:0] m_x;
+  output wire m_special;
+
+  output wire m_sout_valid;
+  input wire m_sout_ready;
+  output wire [SOUT_W-1:0] m_sout_data;
+  output wire [SOUT_CNT_W-1:0] m_sout_count;
+
+  wire s_mx = (s_fmt == OUT_MXE4M3) || (s_fmt == OUT_MXE5M2) || (s_fmt == OUT_MXFP4);
+
+  // Block boundaries along the row
+  wire first;
+  wire last_column;
+
+  generate
+    if (SEG_SHIFT < 5) begin : g_split
+      assign first = (s_col[4:SEG_SHIFT] == {(5 - SEG_SHIFT) {1'b0}});
+      assign last_column = &s_col[4:SEG_SHIFT];
+    end else begin : g_whole
+      assign first = 1'b1;
+      assign last_column = 1'b1;
+    end
+  endgenerate
+
+  // Segment maximum and specials over the valid elements
+  reg [SEG*KEY_W-1:0] tree;
+  reg seg_special;
+  integer e;
+  integer width;
+
+  always @(*) begin
+    seg_special = 1'b0;
+    for (e = 0; e < SEG; e = e + 1) begin
+      if (e[COUNT_W-1:0] < s_count) begin
+        tree[e*KEY_W+:KEY_W] = s_key[e*KEY_W+:KEY_W];
+        seg_special = seg_special || (&s_y[e*32+23+:8]);
+      end else begin
+        tree[e*KEY_W+:KEY_W] = {KEY_W{1'b0}};
+      end
+    end
+    for (width = SEG; width > 1; width = width / 2) begin
+      for (e = 0; e < width / 2; e = e + 1) begin
+        if (tree[2*e*KEY_W+:KEY_W] < tree[(2*e+1)*KEY_W+:KEY_W]) begin
+          tree[e*KEY_W+:KEY_W] = tree[(2*e+1)*KEY_W+:KEY_W];
+        end else begin
+          tree[e*KEY_W+:KEY_W] = tree[2*e*KEY_W+:KEY_W];
+        end
+      end
+    end
+  end
+
+  // Segment queue, written at stage 13
+  reg [SLOT_W-1:0] entry_reg[0:DEPTH-1];
+  reg [PTR_W:0] write_ptr_reg;
+  reg [PTR_W:0] release_ptr_reg;
+  reg [PTR_W:0] read_ptr_reg;
+  wire write = advance && s_valid;
+  wire block_end = !s_mx || s_rowend || last_column;
+
+  always @(posedge clk) begin
+    if (write) begin
+      entry_reg[write_ptr_reg[PTR_W-1:0]] <= {block_end, s_meta, s_key, s_y};
+    end
+  end
+
+  reg valid_13_reg;
+  reg [KEY_W-1:0] key_13_reg;
+  reg special_13_reg;
+  reg first_13_reg;
+  reg end_13_reg;
+  reg rowend_13_reg;
+  reg mx_13_reg;
+  reg fp4_13_reg;
+  reg [FMT_W-1:0] fmt_13_reg;
+  reg [BLK_W-1:0] col_13_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      valid_13_reg  <= 1'b0;
+    end else if (advance) begin
+      valid_13_reg <= s_valid;
+      if (s_valid) begin
+        write_ptr_reg <= write_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write) begin
+      key_13_reg <= tree[KEY_W-1:0];
+      special_13_reg <= seg_special;
+      first_13_reg <= first || !s_mx;
+      end_13_reg <= block_end;
+      rowend_13_reg <= s_rowend;
+      mx_13_reg <= s_mx;
+      fp4_13_reg <= (s_fmt == OUT_MXFP4);
+      fmt_13_reg <= s_fmt;
+      col_13_reg <= s_col;
+    end
+  end
+
+  // Block maximum and shared exponent, stage 14
+  reg [KEY_W-1:0] block_key_reg;
+  reg block_special_reg;
+  wire [KEY_W-1:0] block_key = (first_13_reg || key_13_reg > block_key_reg) ? key_13_reg : block_key_reg;
+  wire block_special = special_13_reg || (!first_13_reg && block_special_reg);
+  wire step = advance && valid_13_reg;
+
+  reg signed [10:0] emax;
+
+  always @(*) begin
+    case (fmt_13_reg)
+      OUT_MXE4M3: emax = 11'sd8;
+      OUT_MXE5M2: emax = 11'sd15;
+      default: emax = 11'sd2;
+    endcase
+  end
+
+  wire signed [10:0] unclamped = $signed({2'd0, block_key}) - 11'sd150 - emax;
+  wire signed [10:0] shared = (block_key == {KEY_W{1'b0}} || unclamped < -11'sd127) ? -11'sd127 :
+      (unclamped > 11'sd127) ? 11'sd127 : unclamped;
+  wire unused_shared = ^shared[10:8];
+  wire [7:0] x = mx_13_reg ? shared[7:0] : 8'd0;
+  wire special = fp4_13_reg && block_special;
+  wire [7:0] scale_byte = special ? E8M0_NAN : x + 8'd127;
+
+  always @(posedge clk) begin
+    if (step) begin
+      block_key_reg <= block_key;
+      block_special_reg <= block_special;
+    end
+  end
+
+  // Shared exponents of released blocks, in order
+  reg [INFO_W-1:0] info_reg[0:DEPTH-1];
+  reg [PTR_W:0] info_write_reg;
+  reg [PTR_W:0] info_read_reg;
+  wire release_block = step && end_13_reg;
+
+  always @(posedge clk) begin
+    if (release_block) begin
+      info_reg[info_write_reg[PTR_W-1:0]] <= {special, x};
+    end
+  end
+
+  // Reader, stage 15
+  wire readable = (read_ptr_reg != release_ptr_reg);
+  wire read = advance && readable;
+  wire [SLOT_W-1:0] head = entry_reg[read_ptr_reg[PTR_W-1:0]];
+  wire head_end = head[SLOT_W-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      release_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      read_ptr_reg <= {(PTR_W + 1) {1'b0}};
+      info_write_reg <= {(PTR_W + 1) {1'b0}};
+      info_read_reg <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      if (release_block) begin
+        release_ptr_reg <= write_ptr_reg;
+        info_write_reg  <= info_write_reg + 1'b1;
+      end
+      if (read) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
+        if (head_end) begin
+          info_read_reg <= info_read_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  reg out_valid_reg;
+  reg [SLOT_W-2:0] out_reg;
+  reg [INFO_W-1:0] out_info_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_valid_reg <= 1'b0;
+    end else if (advance) begin
+      out_valid_reg <= readable;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read) begin
+      out_reg <= head[SLOT_W-2:0];
+      out_info_reg <= info_reg[info_read_reg[PTR_W-1:0]];
+    end
+  end
+
+  assign m_valid = out_valid_reg;
+  assign m_y = out_reg[SEG*32-1:0];
+  assign m_key = out_reg[SEG*32+:SEG*KEY_W];
+  assign m_meta = out_reg[SEG*(32+KEY_W)+:META_W];
+  assign m_x = out_info_reg[7:0];
+  assign m_special = out_info_reg[8];
+
+  // Scale record of the row, pushed with its last block
+  localparam integer REC_W = SOUT_W + SOUT_CNT_W;
+  reg [SOUT_W-1:0] record_reg;
+  wire [SOUT_CNT_W-1:0] record_index;
+
+  generate
+    if (SOUT_BYTES > 1) begin : g_index
+      assign record_index = {{(SOUT_CNT_W - BLK_W + 5) {1'b0}}, col_13_reg[BLK_W-1:5]};
+      wire unused_col = ^col_13_reg[4:0];
+    end else begin : g_single
+      assign record_index = {SOUT_CNT_W{1'b0}};
+      wire unused_col = ^col_13_reg;
+    end
+  endgenerate
+
+  reg [SOUT_W-1:0] record_next;
+  integer q;
+
+  always @(*) begin
+    record_next = record_reg;
+    for (q = 0; q < SOUT_BYTES; q = q + 1) begin
+      if (q[SOUT_CNT_W-1:0] == record_index) begin
+        record_next[q*8+:8] = scale_byte;
+      end else if (q[SOUT_CNT_W-1:0] > record_index) begin
+        record_next[q*8+:8] = 8'd0;
+      end
+    end
+  end
+
+  wire record_push = release_block && mx_13_reg && rowend_13_reg;
+  wire [SOUT_CNT_W-1:0] record_count = record_index + 1'b1;
+
+  always @(posedge clk) begin
+    if (release_block && mx_13_reg) begin
+      record_reg <= record_next;
+    end
+  end
+
+  // Two-entry record buffer. The pipeline waits while it is full and a
+  // record is due, so m_sout_ready never reaches the drain handshake.
+  reg [REC_W-1:0] slot_reg[0:1];
+  reg [1:0] rec_count_reg;
+  reg rec_write_reg;
+  reg rec_read_reg;
+  wire rec_pop = m_sout_valid && m_sout_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rec_count_reg <= 2'd0;
+      rec_write_reg <= 1'b0;
+      rec_read_reg  <= 1'b0;
+    end else begin
+      rec_count_reg <= rec_count_reg + {1'b0, record_push} - {1'b0, rec_pop};
+      if (record_push) begin
+        rec_write_reg <= !rec_write_reg;
+      end
+      if (rec_pop) begin
+        rec_read_reg <= !rec_read_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (record_push) begin
+      slot_reg[rec_write_reg] <= {record_count, record_next};
+    end
+  end
+
+  assign m_sout_valid = (rec_count_reg != 2'd0);
+  assign m_sout_data = slot_reg[rec_read_reg][SOUT_W-1:0];
+  assign m_sout_count = slot_reg[rec_read_reg][SOUT_W+:SOUT_CNT_W];
+  assign stall = valid_13_reg && mx_13_reg && rowend_13_reg && (rec_count_reg == 2'd2);
+
+endmodule
