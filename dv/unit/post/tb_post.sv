@@ -638,15 +638,6 @@ module tb_post;
     end
   endtask
 
-  always @(posedge clk) begin
-    if (verbose && cycle > 600 && cycle < 800)
-      $display("%0d: adv %0d s12 %0d w %0d rel %0d rd %0d v13 %0d end13 %0d row13 %0d mxv %0d stall %0d rec %0d",
-               cycle, u_post.advance, u_post.valid_reg[12], u_post.u_mx.write_ptr_reg,
-               u_post.u_mx.release_ptr_reg, u_post.u_mx.read_ptr_reg, u_post.u_mx.valid_13_reg,
-               u_post.u_mx.end_13_reg, u_post.u_mx.rowend_13_reg, u_post.u_mx.m_valid, u_post.mx_stall,
-               u_post.u_mx.rec_count_reg);
-  end
-
   // Ready drivers
   always @(posedge clk) begin
     out_ready  <= ($urandom_range(99) < ready_pct);
