@@ -1,10 +1,11 @@
 // Checks on the DMA read path, bound into every test
 module tmx_dma_rd_sva #(
-    parameter integer LANES   = 8,
-    parameter integer SPM_KB  = 128,
-    parameter integer BLK_W   = 7,
+    parameter integer LANES = 8,
+    parameter integer SPM_KB = 128,
+    parameter integer BLK_W = 7,
     parameter integer SLICE_W = 3,
-    parameter integer LCMD_W  = 8
+    parameter integer LCMD_W = 8,
+    parameter integer PC_LINE_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,8 +29,10 @@ module tmx_dma_rd_sva #(
     input wire [4:0] outstanding,
     input wire [4:0] p_reserved,
     input wire [4:0] p_grant_beats,
-    input wire [2:0] burst_grant,
-    input wire [2:0] info_room,
+    input wire [4:0] s_reserved,
+    input wire [4:0] s_grant_beats,
+    input wire [3:0] burst_grant,
+    input wire [3:0] info_room,
     input wire s_ld_valid,
     input wire s_ld_ready,
     input wire [LCMD_W-1:0] s_ld_cmd,
@@ -38,10 +41,27 @@ module tmx_dma_rd_sva #(
     input wire [3:0] oldest_job,
     input wire [3:0] burst_job_a,
     input wire [3:0] burst_job_b,
-    input wire [3:0] burst_job_p
+    input wire [3:0] burst_job_p,
+    input wire [3:0] burst_job_s,
+    input wire m_ssw_valid,
+    input wire m_ssw_ready,
+    input wire m_ssw_half,
+    input wire m_ssw_op,
+    input wire [3:0] m_ssw_grp,
+    input wire [SLICE_W-1:0] m_ssw_slice,
+    input wire [16*LANES-1:0] m_ssw_data,
+    input wire m_ld_sdone_valid,
+    input wire m_pc_valid,
+    input wire m_pc_ready,
+    input wire [BLK_W-1:0] m_pc_row,
+    input wire [PC_LINE_W-1:0] m_pc_line,
+    input wire m_pc_c16,
+    input wire [255:0] m_pc_data,
+    input wire m_ld_cdone_valid
 );
 
   localparam integer P_BEATS = 8;
+  localparam integer S_BEATS = 16;
   localparam integer BLK = (SPM_KB < 32) ? 32 : SPM_KB;
   localparam integer CHUNK_BYTES = (SPM_KB * 1024) / (4 * BLK);
   localparam integer SLICES = CHUNK_BYTES / 32;
@@ -50,7 +70,10 @@ module tmx_dma_rd_sva #(
   localparam integer L_KIND = 4;
   localparam integer L_ROWS = L_KIND + 3 + 1 + 40;
   localparam integer L_BYTES = L_ROWS + 9;
+  localparam integer L_STRIDE = L_BYTES + 12;
+  localparam integer L_FLAGS = L_STRIDE + 32;
   wire [ 2:0] ld_kind = s_ld_cmd[L_KIND+:3];
+  wire [ 1:0] ld_flags = s_ld_cmd[L_FLAGS+:2];
   wire [ 8:0] ld_rows = s_ld_cmd[L_ROWS+:9];
   wire [11:0] ld_bytes = s_ld_cmd[L_BYTES+:12];
 
@@ -84,7 +107,7 @@ module tmx_dma_rd_sva #(
   assert property (outstanding <= 5'd16)
   else $error("more than 16 read bursts outstanding");
   a_cmd_slot :
-  assert property ((burst_grant != 3'b000) |-> outstanding < 5'd15)
+  assert property ((burst_grant != 4'b0000) |-> outstanding < 5'd15)
   else $error("a stream took the slot kept for descriptors");
 
   // Destination room. Parameter beats are reserved at issue, every burst
@@ -92,8 +115,11 @@ module tmx_dma_rd_sva #(
   a_p_room :
   assert property ((burst_grant[2]) |-> (p_reserved + p_grant_beats) <= P_BEATS[4:0])
   else $error("parameter read issued without room for its beats");
+  a_s_room :
+  assert property ((burst_grant[3]) |-> (s_reserved + s_grant_beats) <= S_BEATS[4:0])
+  else $error("scale read issued without room for its beats");
   a_info_room :
-  assert property ((burst_grant & ~info_room) == 3'b000)
+  assert property ((burst_grant & ~info_room) == 4'b0000)
   else $error("read issued without a burst record");
   a_rready :
   assert property (m_axi_rvalid && !m_axi_rready |-> (m_axi_rid == 4'd1) || (m_axi_rid == 4'd2))
@@ -130,8 +156,60 @@ module tmx_dma_rd_sva #(
                    (ld_bytes <= CHUNK_BYTES))
   else $error("tile load larger than the scratchpad tile");
   a_ld_kind :
-  assert property (s_ld_valid |-> ld_kind <= 3'd2)
-  else $error("load kind without a read stream in this release");
+  assert property (s_ld_valid |-> ld_kind <= 3'd5)
+  else $error("unknown load kind");
+  a_ld_scale :
+  assert property (s_ld_valid && (ld_kind >= 3'd4) |->
+                   (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_bytes <= (ld_flags[1] ? 2 * SLICES : SLICES)))
+  else $error("scale load larger than the scale store of one tile");
+  a_ld_prior :
+  assert property (s_ld_valid && (ld_kind == 3'd3) |->
+                   (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_bytes <= 4 * BLK))
+  else $error("prior C load larger than one block");
+
+  // Scale store and prior C lines: inside the block, stable until taken
+  a_ssw_bounds :
+  assert property (m_ssw_valid |-> (m_ssw_slice < SLICES) && (m_ssw_grp < BLK / LANES))
+  else $error("scale store write outside the tile");
+  a_ssw_known :
+  assert property (m_ssw_valid |-> !$isunknown(m_ssw_data))
+  else $error("scale store write with unknown bytes");
+  a_ssw_stable :
+  assert property (m_ssw_valid && !m_ssw_ready |=> m_ssw_valid && $stable(
+      m_ssw_data
+  ) && $stable(
+      m_ssw_half
+  ) && $stable(
+      m_ssw_op
+  ) && $stable(
+      m_ssw_grp
+  ) && $stable(
+      m_ssw_slice
+  ))
+  else $error("scale store write changed before it was taken");
+  a_pc_bounds :
+  assert property (m_pc_valid |-> m_pc_line < (4 * BLK) / 32)
+  else $error("prior C line outside the block row");
+  a_pc_known :
+  assert property (m_pc_valid |-> !$isunknown(m_pc_data))
+  else $error("prior C line with unknown bytes");
+  a_pc_stable :
+  assert property (m_pc_valid && !m_pc_ready |=> m_pc_valid && $stable(
+      m_pc_data
+  ) && $stable(
+      m_pc_row
+  ) && $stable(
+      m_pc_line
+  ) && $stable(
+      m_pc_c16
+  ))
+  else $error("prior C line changed before it was taken");
+  c_ssw_refused :
+  cover property (m_ssw_valid && !m_ssw_ready);
+  c_pc_refused :
+  cover property (m_pc_valid && !m_pc_ready);
   a_ld_param :
   assert property (s_ld_valid && (ld_kind == 3'd2) |->
                    (ld_rows == 9'd1) && (ld_bytes >= 12'd1) && (ld_bytes <= 16 * BLK))
@@ -151,6 +229,10 @@ module tmx_dma_rd_sva #(
   a_stopped_p :
   assert property (burst_grant[2] |-> !(stop_valid && (age_p >= stop_age)))
   else $error("parameter read issued for a stopped job");
+  wire [3:0] age_s = burst_job_s - oldest_job;
+  a_stopped_s :
+  assert property (burst_grant[3] |-> !(stop_valid && (age_s >= stop_age)))
+  else $error("scale read issued for a stopped job");
 
   a_ld_reset :
   assert property (@(posedge clk) !rst_n |-> !s_ld_ready)
@@ -266,45 +348,64 @@ bind tmx_dma_rd_spw tmx_dma_rd_spw_sva u_tmx_dma_rd_spw_sva (
 );
 
 bind tmx_dma_rd tmx_dma_rd_sva #(
-    .LANES  (LANES),
-    .SPM_KB (SPM_KB),
-    .BLK_W  (BLK_W),
+    .LANES(LANES),
+    .SPM_KB(SPM_KB),
+    .BLK_W(BLK_W),
     .SLICE_W(SLICE_W),
-    .LCMD_W (LCMD_W)
+    .LCMD_W(LCMD_W),
+    .PC_LINE_W(PC_LINE_W)
 ) u_tmx_dma_rd_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (flush),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_axi_rid    (m_axi_rid),
-    .m_spw_valid  (m_spw_valid),
-    .m_spw_ready  (m_spw_ready),
-    .m_spw_half   (m_spw_half),
-    .m_spw_row    (m_spw_row),
-    .m_spw_slice  (m_spw_slice),
-    .m_spw_data   (m_spw_data),
-    .outstanding  (outstanding_reg),
-    .p_reserved   (p_reserved_reg),
-    .p_grant_beats(p_grant_beats),
-    .burst_grant  (burst_grant),
-    .info_room    (info_room),
-    .s_ld_valid   (s_ld_valid),
-    .s_ld_ready   (s_ld_ready),
-    .s_ld_cmd     (s_ld_cmd),
-    .stop_valid   (stop_valid),
-    .stop_job     (stop_job),
-    .oldest_job   (oldest_job),
-    .burst_job_a  (burst_job[0]),
-    .burst_job_b  (burst_job[1]),
-    .burst_job_p  (burst_job[2])
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .m_axi_arvalid   (m_axi_arvalid),
+    .m_axi_arready   (m_axi_arready),
+    .m_axi_arid      (m_axi_arid),
+    .m_axi_araddr    (m_axi_araddr),
+    .m_axi_arlen     (m_axi_arlen),
+    .m_axi_arsize    (m_axi_arsize),
+    .m_axi_arburst   (m_axi_arburst),
+    .m_axi_rvalid    (m_axi_rvalid),
+    .m_axi_rready    (m_axi_rready),
+    .m_axi_rid       (m_axi_rid),
+    .m_spw_valid     (m_spw_valid),
+    .m_spw_ready     (m_spw_ready),
+    .m_spw_half      (m_spw_half),
+    .m_spw_row       (m_spw_row),
+    .m_spw_slice     (m_spw_slice),
+    .m_spw_data      (m_spw_data),
+    .outstanding     (outstanding_reg),
+    .p_reserved      (p_reserved_reg),
+    .p_grant_beats   (p_grant_beats),
+    .burst_grant     (burst_grant),
+    .info_room       (info_room),
+    .s_ld_valid      (s_ld_valid),
+    .s_ld_ready      (s_ld_ready),
+    .s_ld_cmd        (s_ld_cmd),
+    .stop_valid      (stop_valid),
+    .stop_job        (stop_job),
+    .oldest_job      (oldest_job),
+    .burst_job_a     (burst_job[0]),
+    .burst_job_b     (burst_job[1]),
+    .burst_job_p     (burst_job[2]),
+    .burst_job_s     (burst_job[3]),
+    .s_reserved      (s_reserved_reg),
+    .s_grant_beats   (s_grant_beats),
+    .m_ssw_valid     (m_ssw_valid),
+    .m_ssw_ready     (m_ssw_ready),
+    .m_ssw_half      (m_ssw_half),
+    .m_ssw_op        (m_ssw_op),
+    .m_ssw_grp       (m_ssw_grp),
+    .m_ssw_slice     (m_ssw_slice),
+    .m_ssw_data      (m_ssw_data),
+    .m_ld_sdone_valid(m_ld_sdone_valid),
+    .m_pc_valid      (m_pc_valid),
+    .m_pc_ready      (m_pc_ready),
+    .m_pc_row        (m_pc_row),
+    .m_pc_line       (m_pc_line),
+    .m_pc_c16        (m_pc_c16),
+    .m_pc_data       (m_pc_data),
+    .m_ld_cdone_valid(m_ld_cdone_valid)
 );
 
 bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (

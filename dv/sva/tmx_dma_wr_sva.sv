@@ -278,4 +278,13 @@ bind tmx_dma_wr_pack tmx_dma_wr_pack_sva #(
     .BURST_W(BURST_W)
 ) u_pack_sva (.*);
 
-bind tmx_dma_wr tmx_dma_wr_flow_sva #(.SLOT_W(SLOT_W)) u_flow_sva (.*);
+bind tmx_dma_wr tmx_dma_wr_flow_sva #(
+    .SLOT_W(SLOT_W)
+) u_flow_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .committed (committed),
+    .data_owed (data_owed),
+    .beat_valid(beat_valid_any)
+);

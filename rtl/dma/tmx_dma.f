@@ -6,5 +6,7 @@ tmx_dma_rd_shift.v
 tmx_dma_rd_lbuf.v
 tmx_dma_rd_spw.v
 tmx_dma_rd_prm.v
+tmx_dma_rd_pc.v
+tmx_dma_rd_scl.v
 tmx_dma_wr.v
 tmx_dma_wr_pack.v

@@ -317,12 +317,28 @@ module tmx_dma #(
       .m_ld_agrp_half  (m_ld_agrp_half),
       .m_ld_pdone_valid(m_ld_pdone_valid),
       .m_ld_pdone_par  (m_ld_pdone_par),
+      .m_ld_sdone_valid(m_ld_sdone_valid),
+      .m_ld_sdone_half (m_ld_sdone_half),
+      .m_ld_cdone_valid(m_ld_cdone_valid),
       .m_spw_valid     (m_spw_valid),
       .m_spw_ready     (m_spw_ready),
       .m_spw_half      (m_spw_half),
       .m_spw_row       (m_spw_row),
       .m_spw_slice     (m_spw_slice),
       .m_spw_data      (m_spw_data),
+      .m_ssw_valid     (m_ssw_valid),
+      .m_ssw_ready     (m_ssw_ready),
+      .m_ssw_half      (m_ssw_half),
+      .m_ssw_op        (m_ssw_op),
+      .m_ssw_grp       (m_ssw_grp),
+      .m_ssw_slice     (m_ssw_slice),
+      .m_ssw_data      (m_ssw_data),
+      .m_pc_valid      (m_pc_valid),
+      .m_pc_ready      (m_pc_ready),
+      .m_pc_row        (m_pc_row),
+      .m_pc_line       (m_pc_line),
+      .m_pc_c16        (m_pc_c16),
+      .m_pc_data       (m_pc_data),
       .m_prm_valid     (m_prm_valid),
       .m_prm_par       (m_prm_par),
       .m_prm_col       (m_prm_col),
@@ -369,6 +385,10 @@ module tmx_dma #(
       .s_out_data     (s_out_data),
       .s_out_bytes    (s_out_bytes),
       .s_out_last     (s_out_last),
+      .s_sout_valid   (s_sout_valid),
+      .s_sout_ready   (s_sout_ready),
+      .s_sout_data    (s_sout_data),
+      .s_sout_count   (s_sout_count),
       .m_err_valid    (wr_err_valid),
       .m_err_code     (wr_err_code),
       .m_err_job      (wr_err_job),
@@ -381,22 +401,5 @@ module tmx_dma #(
 
   assign quiet = rd_quiet && wr_quiet;
 
-  // Scale and prior C streams, not built yet
-  assign m_ld_sdone_valid = 1'b0;
-  assign m_ld_sdone_half = 1'b0;
-  assign m_ld_cdone_valid = 1'b0;
-  assign m_ssw_valid = 1'b0;
-  assign m_ssw_half = 1'b0;
-  assign m_ssw_op = 1'b0;
-  assign m_ssw_grp = {SUB_W{1'b0}};
-  assign m_ssw_slice = {SLICE_W{1'b0}};
-  assign m_ssw_data = {SCL_LINE_W{1'b0}};
-  assign m_pc_valid = 1'b0;
-  assign m_pc_row = {BLK_W{1'b0}};
-  assign m_pc_line = {PC_LINE_W{1'b0}};
-  assign m_pc_c16 = 1'b0;
-  assign m_pc_data = {LINE_W{1'b0}};
-  assign s_sout_ready = 1'b0;
-  wire unused_new = ^{m_ssw_ready, m_pc_ready, s_sout_valid, s_sout_data, s_sout_count};
 
 endmodule

@@ -1,9 +1,10 @@
 // DMA read path. Load commands arrive in order on one queue and are routed to
-// the A, B and parameter streams, each with its own AXI ID, burst generator,
+// the A, B, parameter and scale streams, each with its own AXI ID, burst generator,
 // beat queue and realigner, so one stream never waits behind another. Bursts
 // from the streams and descriptor reads share one AR register, with one of
 // the 16 outstanding reads always left for descriptors. Realigned A and B
-// lines go to the scratchpad write ports, parameter lines become column records.
+// lines go to the scratchpad write ports, scale lines to the scale store, and
+// parameter lines become column records or prior C lines for tmx_acc.
 module tmx_dma_rd #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -44,12 +45,28 @@ module tmx_dma_rd #(
     m_ld_agrp_half,
     m_ld_pdone_valid,
     m_ld_pdone_par,
+    m_ld_sdone_valid,
+    m_ld_sdone_half,
+    m_ld_cdone_valid,
     m_spw_valid,
     m_spw_ready,
     m_spw_half,
     m_spw_row,
     m_spw_slice,
     m_spw_data,
+    m_ssw_valid,
+    m_ssw_ready,
+    m_ssw_half,
+    m_ssw_op,
+    m_ssw_grp,
+    m_ssw_slice,
+    m_ssw_data,
+    m_pc_valid,
+    m_pc_ready,
+    m_pc_row,
+    m_pc_line,
+    m_pc_c16,
+    m_pc_data,
     m_prm_valid,
     m_prm_par,
     m_prm_col,
@@ -106,6 +123,9 @@ module tmx_dma_rd #(
   output wire m_ld_agrp_half;
   output wire m_ld_pdone_valid;
   output wire m_ld_pdone_par;
+  output wire m_ld_sdone_valid;
+  output wire m_ld_sdone_half;
+  output wire m_ld_cdone_valid;
 
   // Scratchpad writes
   output wire [3:0] m_spw_valid;
@@ -114,6 +134,23 @@ module tmx_dma_rd #(
   output wire [4*BLK_W-1:0] m_spw_row;
   output wire [4*SLICE_W-1:0] m_spw_slice;
   output wire [4*LINE_W-1:0] m_spw_data;
+
+  // Scale store writes
+  output wire m_ssw_valid;
+  input wire m_ssw_ready;
+  output wire m_ssw_half;
+  output wire m_ssw_op;
+  output wire [SUB_W-1:0] m_ssw_grp;
+  output wire [SLICE_W-1:0] m_ssw_slice;
+  output wire [SCL_LINE_W-1:0] m_ssw_data;
+
+  // Prior C lines
+  output wire m_pc_valid;
+  input wire m_pc_ready;
+  output wire [BLK_W-1:0] m_pc_row;
+  output wire [PC_LINE_W-1:0] m_pc_line;
+  output wire m_pc_c16;
+  output wire [LINE_W-1:0] m_pc_data;
 
   // Parameter records
   output wire m_prm_valid;
@@ -129,12 +166,14 @@ module tmx_dma_rd #(
 
   output wire quiet;
 
-  localparam integer STREAMS = 3;
+  localparam integer STREAMS = 4;
   localparam integer SA = 0;
   localparam integer SB = 1;
   localparam integer SP = 2;
+  localparam integer SS = 3;
   localparam integer MAX_OUTSTANDING = 16;
   localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
+  localparam integer S_BEATS = 16;  // scale beat queue, reserved at issue
   localparam [4:0] B_FIRST = 5'd12;  // read slots B may take ahead of the others
 
   // Routed command fields
@@ -148,10 +187,11 @@ module tmx_dma_rd #(
   localparam integer X_BYTES = X_TAIL + 6;
   localparam integer X_STRIDE = X_BYTES + LBYTES_W;
   localparam integer X_BEATS = X_STRIDE + 32;  // beats of a span
-  localparam integer XCMD_W = X_BEATS + 16;
+  localparam integer X_MODE = X_BEATS + 16;  // scale pair and operand, or prior C and c16
+  localparam integer XCMD_W = X_MODE + 2;
 
-  // Line entry of data, row, slice, bytes, row end, last, job and half
-  localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1;
+  // Line entry of data, row, slice, bytes, row end, last, job, half and mode
+  localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1 + 2;
   localparam integer INFO_W = JOB_W + AXI_AW;
 
   // Command intake
@@ -164,6 +204,9 @@ module tmx_dma_rd #(
   wire [LROWS_W-1:0] ld_rows = ld_cmd_reg[L_ROWS+:LROWS_W];
   wire [LBYTES_W-1:0] ld_bytes = ld_cmd_reg[L_BYTES+:LBYTES_W];
   wire [31:0] ld_stride = ld_cmd_reg[L_STRIDE+:32];
+  wire [LFLAGS_W-1:0] ld_flags = ld_cmd_reg[L_FLAGS+:LFLAGS_W];
+  wire ld_scale = (ld_kind == LD_SCALE_A) || (ld_kind == LD_SCALE_B);
+  wire ld_prior = (ld_kind == LD_PRIOR);
 
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
   wire [JOB_W-1:0] ld_age = ld_job - oldest_job;
@@ -171,6 +214,8 @@ module tmx_dma_rd #(
 
   // Read mode. Rows at most 64 bytes apart are read as one span when the
   // span yields at most two lines per beat. Otherwise each row is read alone.
+  // Scale rows may be closer than a line, because the scale stream reserves
+  // its beats at issue and can take them at any pace.
   wire ld_empty = (ld_rows == {LROWS_W{1'b0}}) || (ld_bytes == {LBYTES_W{1'b0}});
   wire [7:0] rows_m1 = ld_rows[7:0] - 8'd1;
   wire [6:0] lines_m1 = ld_bytes[LBYTES_W-1:5] - {6'd0, ld_bytes[4:0] == 5'd0};
@@ -179,12 +224,16 @@ module tmx_dma_rd #(
   wire [32:0] row_lines = {21'd0, lines_m1 + 1'b1, 5'd0};
   wire span = (rows_m1 == 8'd0) ||
       ((ld_stride >= {20'd0, ld_bytes}) && ({1'b0, ld_stride} <= gap_limit) &&
-       ({1'b0, ld_stride} >= row_lines));
+       (ld_scale || ({1'b0, ld_stride} >= row_lines)));
   wire [20:0] span_rows = {13'd0, rows_m1} * {8'd0, ld_stride[12:0]};
   wire [20:0] span_len = {15'd0, ld_addr[5:0]} + span_rows + {9'd0, ld_bytes};
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
+  wire [1:0] ld_mode = ld_scale ? {ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
+      {ld_flags[LF_C16], ld_prior};
+
   wire [XCMD_W-1:0] ld_ext = {
+    ld_mode,
     span_beats,
     ld_stride,
     ld_bytes,
@@ -197,13 +246,13 @@ module tmx_dma_rd #(
     ld_job
   };
 
-  // Routing by kind. Kinds without a stream in this release, and empty
-  // commands, are dropped.
+  // Routing by kind. Unknown kinds and empty commands are dropped.
   wire [STREAMS-1:0] route_room;
   wire [STREAMS-1:0] route_to;
   assign route_to[SA] = (ld_kind == LD_A);
   assign route_to[SB] = (ld_kind == LD_B);
-  assign route_to[SP] = (ld_kind == LD_PARAM);
+  assign route_to[SP] = (ld_kind == LD_PARAM) || ld_prior;
+  assign route_to[SS] = ld_scale;
   wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
   wire ld_take = ld_valid_reg && (route_drop || (|(route_to & route_room)));
   wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop) ? route_to : {STREAMS{1'b0}};
@@ -247,26 +296,32 @@ module tmx_dma_rd #(
   assign stream_id[SA] = AXI_ID_A;
   assign stream_id[SB] = AXI_ID_B;
   assign stream_id[SP] = AXI_ID_PARAM;
+  assign stream_id[SS] = AXI_ID_SCALE;
 
-  // Parameter beats are reserved when their burst is issued
+  // Parameter and scale beats are reserved when their burst is issued
   reg  [4:0] p_reserved_reg;
+  reg  [4:0] s_reserved_reg;
   wire [4:0] p_grant_beats = burst_grant[SP] ? {1'b0, burst_len[SP]} + 5'd1 : 5'd0;
+  wire [4:0] s_grant_beats = burst_grant[SS] ? {1'b0, burst_len[SS]} + 5'd1 : 5'd0;
   assign credit[SA] = 5'd16;
   assign credit[SB] = 5'd16;
   assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
+  assign credit[SS] = S_BEATS[4:0] - s_reserved_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       p_reserved_reg <= 5'd0;
+      s_reserved_reg <= 5'd0;
     end else begin
       p_reserved_reg <= p_reserved_reg + p_grant_beats - {4'd0, beat_pop[SP]};
+      s_reserved_reg <= s_reserved_reg + s_grant_beats - {4'd0, beat_pop[SS]};
     end
   end
 
   genvar s;
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_stream
-      localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : 4;
+      localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : ((s == SS) ? S_BEATS : 4);
       localparam integer INFO_DEPTH = (s == SP) ? P_BEATS : 16;
       localparam integer MAX_BEATS = (s == SP) ? P_BEATS : 16;
 
@@ -289,6 +344,7 @@ module tmx_dma_rd #(
       wire [                 1:0] cut_last;
       wire [           JOB_W-1:0] cut_job;
       wire                        cut_half;
+      wire [                 1:0] cut_mode;
       wire                        line_room;
       wire [                 1:0] cmd_count_unused;
       wire [                 1:0] align_count_unused;
@@ -409,6 +465,7 @@ module tmx_dma_rd #(
           .s_cmd_ready   (align_ready),
           .s_cmd_job     (align_data[X_JOB+:JOB_W]),
           .s_cmd_half    (align_data[X_HALF]),
+          .s_cmd_mode    (align_data[X_MODE+:2]),
           .s_cmd_span    (align_data[X_SPAN]),
           .s_cmd_offset  (align_data[X_ADDR+:6]),
           .s_cmd_rows_m1 (align_data[X_ROWS+:8]),
@@ -429,7 +486,8 @@ module tmx_dma_rd #(
           .m_line_rowend (cut_rowend),
           .m_line_last   (cut_last),
           .m_line_job    (cut_job),
-          .m_line_half   (cut_half)
+          .m_line_half   (cut_half),
+          .m_line_mode   (cut_mode)
       );
 
       tmx_dma_rd_lbuf #(
@@ -442,6 +500,7 @@ module tmx_dma_rd #(
           .flush(flush),
           .s_push(cut_valid),
           .s_data({
+            cut_mode,
             cut_half,
             cut_job,
             cut_last[1],
@@ -450,6 +509,7 @@ module tmx_dma_rd #(
             cut_slice[13:7],
             cut_row[15:8],
             cut_data[2*LINE_W-1:LINE_W],
+            cut_mode,
             cut_half,
             cut_job,
             cut_last[0],
@@ -472,6 +532,7 @@ module tmx_dma_rd #(
   // side is complete, and the three slots left keep the first A row groups
   // coming. Otherwise the stream with the fewest beats in flight wins, so
   // that short A bursts and long B bursts share the read bandwidth evenly.
+  // Ties go to the lower stream number.
   reg ar_valid_reg;
   reg [3:0] ar_id_reg;
   reg [AXI_AW-1:0] ar_addr_reg;
@@ -486,26 +547,26 @@ module tmx_dma_rd #(
   wire data_open = rst_n && !flush && ar_free && !grant_cmd && data_slot;
 
   wire [STREAMS-1:0] ready_stream = burst_valid & info_room;
-  wire a_before_b = (inflight_reg[SA] <= inflight_reg[SB]);
-  wire a_before_p = (inflight_reg[SA] <= inflight_reg[SP]);
-  wire b_before_p = (inflight_reg[SB] <= inflight_reg[SP]);
-
   wire b_first = ready_stream[SB] && (info_count[SB] < B_FIRST);
 
-  reg [STREAMS-1:0] pick;
+  reg [STREAMS-1:0] fewest;
+  integer x;
+  integer y;
   always @* begin
-    pick = {STREAMS{1'b0}};
-    if (b_first) begin
-      pick[SB] = 1'b1;
-    end else if (ready_stream[SA] && (!ready_stream[SB] || a_before_b) &&
-        (!ready_stream[SP] || a_before_p)) begin
-      pick[SA] = 1'b1;
-    end else if (ready_stream[SB] && (!ready_stream[SP] || b_before_p)) begin
-      pick[SB] = 1'b1;
-    end else if (ready_stream[SP]) begin
-      pick[SP] = 1'b1;
+    for (x = 0; x < STREAMS; x = x + 1) begin
+      fewest[x] = ready_stream[x];
+      for (y = 0; y < STREAMS; y = y + 1) begin
+        if ((y < x) && ready_stream[y] && (inflight_reg[y] <= inflight_reg[x])) begin
+          fewest[x] = 1'b0;
+        end
+        if ((y > x) && ready_stream[y] && (inflight_reg[y] < inflight_reg[x])) begin
+          fewest[x] = 1'b0;
+        end
+      end
     end
   end
+
+  wire [STREAMS-1:0] pick = b_first ? (4'b0001 << SB) : fewest;
 
   assign burst_grant = data_open ? pick : {STREAMS{1'b0}};
   assign s_dsc_ready = grant_cmd;
@@ -535,10 +596,14 @@ module tmx_dma_rd #(
           ar_id_reg   <= stream_id[SB];
           ar_addr_reg <= burst_addr[SB];
           ar_len_reg  <= burst_len[SB];
-        end else begin
+        end else if (burst_grant[SP]) begin
           ar_id_reg   <= stream_id[SP];
           ar_addr_reg <= burst_addr[SP];
           ar_len_reg  <= burst_len[SP];
+        end else begin
+          ar_id_reg   <= stream_id[SS];
+          ar_addr_reg <= burst_addr[SS];
+          ar_len_reg  <= burst_len[SS];
         end
       end else if (m_axi_arready) begin
         ar_valid_reg <= 1'b0;
@@ -570,11 +635,12 @@ module tmx_dma_rd #(
   assign m_axi_arprot  = 3'b000;
 
   // Read data. Only a full A or B queue, after refused scratchpad ports,
-  // holds a beat back.
+  // holds a beat back. Parameter and scale beats have room reserved.
   wire [STREAMS-1:0] r_stream;
   assign r_stream[SA] = (m_axi_rid == AXI_ID_A);
   assign r_stream[SB] = (m_axi_rid == AXI_ID_B);
   assign r_stream[SP] = (m_axi_rid == AXI_ID_PARAM);
+  assign r_stream[SS] = (m_axi_rid == AXI_ID_SCALE);
   wire r_cmd = (m_axi_rid == AXI_ID_CMD);
 
   assign m_axi_rready = rst_n && !(|(r_stream & ~beat_room));
@@ -602,7 +668,8 @@ module tmx_dma_rd #(
   always @* begin
     if (r_stream[SA]) err_info = info_head[SA];
     else if (r_stream[SB]) err_info = info_head[SB];
-    else err_info = info_head[SP];
+    else if (r_stream[SP]) err_info = info_head[SP];
+    else err_info = info_head[SS];
   end
 
   always @(posedge clk) begin
@@ -649,9 +716,12 @@ module tmx_dma_rd #(
       .m_ld_bdone_half (m_ld_bdone_half)
   );
 
-  // Parameter records
+  // Parameter records and prior C lines share the parameter stream, so the
+  // mode of its head line picks the consumer
   wire prm_pop;
-  assign line_pop[SP] = {1'b0, prm_pop};
+  wire pc_pop;
+  wire p_prior = line_data[SP][ENT_W-2];
+  assign line_pop[SP] = {1'b0, prm_pop || pc_pop};
 
   tmx_dma_rd_prm #(
       .LANES (LANES),
@@ -664,7 +734,7 @@ module tmx_dma_rd #(
       .stop_valid      (stop_valid),
       .stop_job        (stop_job),
       .oldest_job      (oldest_job),
-      .s_valid         (line_valid[SP][0]),
+      .s_valid         (line_valid[SP][0] && !p_prior),
       .s_data          (line_data[SP][ENT_W-1:0]),
       .s_pop           (prm_pop),
       .m_prm_valid     (m_prm_valid),
@@ -673,6 +743,58 @@ module tmx_dma_rd #(
       .m_prm_data      (m_prm_data),
       .m_ld_pdone_valid(m_ld_pdone_valid),
       .m_ld_pdone_par  (m_ld_pdone_par)
+  );
+
+  tmx_dma_rd_pc #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .ENT_W (ENT_W)
+  ) u_pc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .stop_valid      (stop_valid),
+      .stop_job        (stop_job),
+      .oldest_job      (oldest_job),
+      .s_valid         (line_valid[SP][0] && p_prior),
+      .s_data          (line_data[SP][ENT_W-1:0]),
+      .s_pop           (pc_pop),
+      .m_pc_valid      (m_pc_valid),
+      .m_pc_ready      (m_pc_ready),
+      .m_pc_row        (m_pc_row),
+      .m_pc_line       (m_pc_line),
+      .m_pc_c16        (m_pc_c16),
+      .m_pc_data       (m_pc_data),
+      .m_ld_cdone_valid(m_ld_cdone_valid)
+  );
+
+  // Scale store lines, one row per line
+  wire scl_pop;
+  assign line_pop[SS] = {1'b0, scl_pop};
+
+  tmx_dma_rd_scl #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .ENT_W (ENT_W)
+  ) u_scl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .stop_valid      (stop_valid),
+      .stop_job        (stop_job),
+      .oldest_job      (oldest_job),
+      .s_valid         (line_valid[SS][0]),
+      .s_data          (line_data[SS][ENT_W-1:0]),
+      .s_pop           (scl_pop),
+      .m_ssw_valid     (m_ssw_valid),
+      .m_ssw_ready     (m_ssw_ready),
+      .m_ssw_half      (m_ssw_half),
+      .m_ssw_op        (m_ssw_op),
+      .m_ssw_grp       (m_ssw_grp),
+      .m_ssw_slice     (m_ssw_slice),
+      .m_ssw_data      (m_ssw_data),
+      .m_ld_sdone_valid(m_ld_sdone_valid),
+      .m_ld_sdone_half (m_ld_sdone_half)
   );
 
   assign quiet = (outstanding_reg == 5'd0);

@@ -21,6 +21,7 @@ module tmx_dma_rd_align #(
     s_cmd_ready,
     s_cmd_job,
     s_cmd_half,
+    s_cmd_mode,
     s_cmd_span,
     s_cmd_offset,
     s_cmd_rows_m1,
@@ -41,7 +42,8 @@ module tmx_dma_rd_align #(
     m_line_rowend,
     m_line_last,
     m_line_job,
-    m_line_half
+    m_line_half,
+    m_line_mode
 );
 
   `include "tmx_defs.vh"
@@ -58,6 +60,7 @@ module tmx_dma_rd_align #(
   output wire s_cmd_ready;
   input wire [JOB_W-1:0] s_cmd_job;
   input wire s_cmd_half;
+  input wire [1:0] s_cmd_mode;
   input wire s_cmd_span;
   input wire [5:0] s_cmd_offset;
   input wire [7:0] s_cmd_rows_m1;
@@ -81,6 +84,7 @@ module tmx_dma_rd_align #(
   output wire [1:0] m_line_last;
   output wire [JOB_W-1:0] m_line_job;
   output wire m_line_half;
+  output wire [1:0] m_line_mode;
 
   localparam integer OFF_W = 16;
   localparam integer CNT_W = 16;
@@ -398,5 +402,6 @@ module tmx_dma_rd_align #(
   assign m_line_last   = {b_last, a_last};
   assign m_line_job    = s_cmd_job;
   assign m_line_half   = s_cmd_half;
+  assign m_line_mode   = s_cmd_mode;
 
 endmodule

@@ -1,8 +1,11 @@
-// DMA write path. Store commands queue on their own FIFO, the packer turns
-// output rows into aligned beats and burst descriptors, and a burst's address
-// is issued only once all of its beats sit in the beat buffer, so W never waits
-// on tmx_post. At most four bursts are in flight and their write responses
-// come back in order on the store ID, which gives the block done and errors.
+// DMA write path. Store commands queue on their own FIFO, one packer turns
+// output rows into aligned beats and burst descriptors, and a second packer does
+// the same for the MX scale records of blocks that have them, so neither stream
+// waits for the other. A burst's address is issued only once all of its beats
+// sit in its beat buffer, so W never waits on tmx_post. At most four bursts are
+// in flight and their write responses come back in order on the store ID. A
+// block is done when the responses to its last data burst and its last scale
+// burst are both back.
 module tmx_dma_wr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -38,6 +41,10 @@ module tmx_dma_wr #(
     s_out_data,
     s_out_bytes,
     s_out_last,
+    s_sout_valid,
+    s_sout_ready,
+    s_sout_data,
+    s_sout_count,
     m_err_valid,
     m_err_code,
     m_err_job,
@@ -60,6 +67,8 @@ module tmx_dma_wr #(
   localparam integer CMD_DEPTH = 4;
   localparam integer BEAT_DEPTH = 16;
   localparam integer BURST_DEPTH = 8;
+  localparam integer SCMD_DEPTH = 4;
+  localparam integer BLOCK_DEPTH = 8;
   localparam integer MAX_WRITES = 4;
   localparam integer SLOT_W = 2;
 
@@ -97,6 +106,11 @@ module tmx_dma_wr #(
   input wire [511:0] s_out_data;
   input wire [6:0] s_out_bytes;
   input wire s_out_last;
+
+  input wire s_sout_valid;
+  output wire s_sout_ready;
+  input wire [SOUT_W-1:0] s_sout_data;
+  input wire [SOUT_CNT_W-1:0] s_sout_count;
 
   output wire m_err_valid;
   output wire [ERR_W-1:0] m_err_code;
@@ -142,7 +156,16 @@ module tmx_dma_wr #(
   wire [SCMD_W-1:0] cmd_data;
   wire [$clog2(CMD_DEPTH):0] unused_cmd_count;
 
-  assign s_st_ready = rst_n && cmd_in_ready && !flush;
+  // A command enters the data queue, the scale queue (when the block has MX
+  // scales) and the block queue in the same cycle, so the two packers run
+  // on their own from then on
+  wire st_scale = s_st_cmd[S_SCALE];
+  wire scmd_room;
+  wire block_room;
+  wire side_room = block_room && (scmd_room || !st_scale);
+  wire st_take = s_st_valid && s_st_ready;
+
+  assign s_st_ready = rst_n && cmd_in_ready && side_room && !flush;
 
   tmx_fifo #(
       .WIDTH(SCMD_W),
@@ -151,13 +174,64 @@ module tmx_dma_wr #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(s_st_valid),
+      .s_valid(s_st_valid && side_room),
       .s_ready(cmd_in_ready),
       .s_data (s_st_cmd),
       .m_valid(cmd_valid),
       .m_ready(cmd_ready),
       .m_data (cmd_data),
       .count  (unused_cmd_count)
+  );
+
+  // Scale rows: one record per output row at the scale address and stride
+  reg [SCMD_W-1:0] scale_cmd;
+  always @* begin
+    scale_cmd = s_st_cmd;
+    scale_cmd[S_ADDR+:AXI_AW] = s_st_cmd[S_SADDR+:AXI_AW];
+    scale_cmd[S_STRIDE+:32] = s_st_cmd[S_SSTRIDE+:32];
+  end
+
+  wire scmd_valid;
+  wire scmd_ready;
+  wire [SCMD_W-1:0] scmd_data;
+  wire [$clog2(SCMD_DEPTH):0] unused_scmd_count;
+
+  tmx_fifo #(
+      .WIDTH(SCMD_W),
+      .DEPTH(SCMD_DEPTH)
+  ) u_scmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st_take && st_scale),
+      .s_ready(scmd_room),
+      .s_data (scale_cmd),
+      .m_valid(scmd_valid),
+      .m_ready(scmd_ready),
+      .m_data (scmd_data),
+      .count  (unused_scmd_count)
+  );
+
+  // Blocks in store order, with their scale mark
+  wire block_valid;
+  wire block_pop;
+  wire [JOB_W:0] block_head;
+  wire [$clog2(BLOCK_DEPTH):0] unused_block_count;
+
+  tmx_fifo #(
+      .WIDTH(JOB_W + 1),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_block_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st_take),
+      .s_ready(block_room),
+      .s_data ({st_scale, s_st_cmd[S_JOB+:JOB_W]}),
+      .m_valid(block_valid),
+      .m_ready(block_pop),
+      .m_data (block_head),
+      .count  (unused_block_count)
   );
 
   // Packer
@@ -243,13 +317,103 @@ module tmx_dma_wr #(
       .count  (unused_burst_count)
   );
 
-  wire burst_drop = is_dropped(stop_any, burst_head[B_JOB+:JOB_W], first_job, oldest_job);
+  // Scale packer, its beat buffer and its closed bursts
+  wire               sout_ready;
+  wire               sbeat_in_valid;
+  wire               sbeat_in_ready;
+  wire [ AXI_DW-1:0] sbeat_in_data;
+  wire [ AXI_SW-1:0] sbeat_in_strb;
+  wire               sburst_in_valid;
+  wire               sburst_in_ready;
+  wire [BURST_W-1:0] sburst_in;
+
+  assign s_sout_ready = rst_n && sout_ready;
+
+  tmx_dma_wr_pack #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_scale_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .s_cmd_valid  (scmd_valid),
+      .s_cmd_ready  (scmd_ready),
+      .s_cmd        (scmd_data),
+      .s_out_valid  (s_sout_valid),
+      .s_out_ready  (sout_ready),
+      .s_out_data   ({{(AXI_DW - SOUT_W) {1'b0}}, s_sout_data}),
+      .s_out_bytes  ({{(7 - SOUT_CNT_W) {1'b0}}, s_sout_count}),
+      .s_out_last   (1'b1),
+      .m_beat_valid (sbeat_in_valid),
+      .m_beat_ready (sbeat_in_ready),
+      .m_beat_data  (sbeat_in_data),
+      .m_beat_strb  (sbeat_in_strb),
+      .m_burst_valid(sburst_in_valid),
+      .m_burst_ready(sburst_in_ready),
+      .m_burst      (sburst_in),
+      .drain_active (stop_any),
+      .drain_job    (first_job),
+      .oldest_job   (oldest_job)
+  );
+
+  wire                        sbeat_valid;
+  wire                        sbeat_pop;
+  wire [   AXI_DW+AXI_SW-1:0] sbeat_head;
+  wire [$clog2(BEAT_DEPTH):0] unused_sbeat_count;
+
+  tmx_fifo #(
+      .WIDTH(AXI_DW + AXI_SW),
+      .DEPTH(BEAT_DEPTH)
+  ) u_sbeat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(sbeat_in_valid),
+      .s_ready(sbeat_in_ready),
+      .s_data ({sbeat_in_strb, sbeat_in_data}),
+      .m_valid(sbeat_valid),
+      .m_ready(sbeat_pop),
+      .m_data (sbeat_head),
+      .count  (unused_sbeat_count)
+  );
+
+  wire                         sburst_valid;
+  wire                         sburst_pop;
+  wire [          BURST_W-1:0] sburst_head;
+  wire [$clog2(BURST_DEPTH):0] unused_sburst_count;
+
+  tmx_fifo #(
+      .WIDTH(BURST_W),
+      .DEPTH(BURST_DEPTH)
+  ) u_sburst_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(sburst_in_valid),
+      .s_ready(sburst_in_ready),
+      .s_data (sburst_in),
+      .m_valid(sburst_valid),
+      .m_ready(sburst_pop),
+      .m_data (sburst_head),
+      .count  (unused_sburst_count)
+  );
+
+  // Address source. Data and scale bursts take turns when both are ready,
+  // and a stopped job's burst is never picked.
+  wire data_drop = is_dropped(stop_any, burst_head[B_JOB+:JOB_W], first_job, oldest_job);
+  wire scale_drop = is_dropped(stop_any, sburst_head[B_JOB+:JOB_W], first_job, oldest_job);
+  wire data_ok = burst_valid && !data_drop;
+  wire scale_ok = sburst_valid && !scale_drop;
+  reg last_scale_reg;
+  wire pick_scale = scale_ok && (!data_ok || !last_scale_reg);
+  wire [BURST_W-1:0] pick_burst = pick_scale ? sburst_head : burst_head;
 
   // Bursts in flight, from address issue to write response
   reg [BEAT_AW-1:0] slot_addr_reg[0:MAX_WRITES-1];
   reg [3:0] slot_len_reg[0:MAX_WRITES-1];
   reg [JOB_W-1:0] slot_job_reg[0:MAX_WRITES-1];
   reg [MAX_WRITES-1:0] slot_last_reg;
+  reg [MAX_WRITES-1:0] slot_src_reg;
   reg [SLOT_W:0] issue_ptr_reg;
   reg [SLOT_W:0] data_ptr_reg;
   reg [SLOT_W:0] resp_ptr_reg;
@@ -263,30 +427,36 @@ module tmx_dma_wr #(
   reg [3:0] aw_len_reg;
   reg [JOB_W-1:0] aw_job_reg;
   reg aw_last_reg;
+  reg aw_src_reg;
 
   wire aw_take = aw_valid_reg && m_axi_awready;
   wire [SLOT_W:0] committed = in_flight + {{SLOT_W{1'b0}}, aw_valid_reg};
   wire aw_room = (committed < MAX_WRITES[SLOT_W:0]);
-  wire aw_load = burst_valid && !burst_drop && (!aw_valid_reg || m_axi_awready) && aw_room;
+  wire aw_load = (data_ok || scale_ok) && (!aw_valid_reg || m_axi_awready) && aw_room;
 
   // A burst of a stopped job that never got its address is not sent. It and
   // its beats wait for the flush, and every burst behind it is stopped too.
-  assign burst_pop = aw_load;
+  assign burst_pop  = aw_load && !pick_scale;
+  assign sburst_pop = aw_load && pick_scale;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      aw_valid_reg <= 1'b0;
-      aw_addr_reg  <= {BEAT_AW{1'b0}};
-      aw_len_reg   <= 4'd0;
-      aw_job_reg   <= {JOB_W{1'b0}};
-      aw_last_reg  <= 1'b0;
+      aw_valid_reg   <= 1'b0;
+      aw_addr_reg    <= {BEAT_AW{1'b0}};
+      aw_len_reg     <= 4'd0;
+      aw_job_reg     <= {JOB_W{1'b0}};
+      aw_last_reg    <= 1'b0;
+      aw_src_reg     <= 1'b0;
+      last_scale_reg <= 1'b0;
     end else begin
       if (aw_load) begin
-        aw_valid_reg <= 1'b1;
-        aw_addr_reg  <= burst_head[B_ADDR+:BEAT_AW];
-        aw_len_reg   <= burst_head[B_LEN+:4];
-        aw_job_reg   <= burst_head[B_JOB+:JOB_W];
-        aw_last_reg  <= burst_head[B_LAST];
+        aw_valid_reg   <= 1'b1;
+        aw_addr_reg    <= pick_burst[B_ADDR+:BEAT_AW];
+        aw_len_reg     <= pick_burst[B_LEN+:4];
+        aw_job_reg     <= pick_burst[B_JOB+:JOB_W];
+        aw_last_reg    <= pick_burst[B_LAST];
+        aw_src_reg     <= pick_scale;
+        last_scale_reg <= pick_scale;
       end else if (aw_take) begin
         aw_valid_reg <= 1'b0;
       end
@@ -304,7 +474,10 @@ module tmx_dma_wr #(
 
   // Write data channel
   wire [SLOT_W-1:0] data_slot = data_ptr_reg[SLOT_W-1:0];
-  wire data_drop = is_dropped(stop_any, slot_job_reg[data_slot], first_job, oldest_job);
+  wire slot_drop = is_dropped(stop_any, slot_job_reg[data_slot], first_job, oldest_job);
+  wire slot_scale = slot_src_reg[data_slot];
+  wire beat_valid_any = slot_scale ? sbeat_valid : beat_valid;
+  wire [AXI_DW+AXI_SW-1:0] beat_pick = slot_scale ? sbeat_head : beat_head;
 
   reg w_valid_reg;
   reg [AXI_DW-1:0] w_data_reg;
@@ -312,10 +485,11 @@ module tmx_dma_wr #(
   reg w_last_reg;
   reg [3:0] w_beat_reg;
 
-  wire w_load = data_owed && beat_valid && (!w_valid_reg || m_axi_wready);
+  wire w_load = data_owed && beat_valid_any && (!w_valid_reg || m_axi_wready);
   wire w_load_last = (w_beat_reg == slot_len_reg[data_slot]);
 
-  assign beat_pop = w_load;
+  assign beat_pop  = w_load && !slot_scale;
+  assign sbeat_pop = w_load && slot_scale;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -343,8 +517,8 @@ module tmx_dma_wr #(
   // the payload stays stable while the beat waits for wready.
   always @(posedge clk) begin
     if (w_load) begin
-      w_data_reg <= beat_head[AXI_DW-1:0];
-      w_strb_reg <= data_drop ? {AXI_SW{1'b0}} : beat_head[AXI_DW+:AXI_SW];
+      w_data_reg <= beat_pick[AXI_DW-1:0];
+      w_strb_reg <= slot_drop ? {AXI_SW{1'b0}} : beat_pick[AXI_DW+:AXI_SW];
     end
   end
 
@@ -378,6 +552,20 @@ module tmx_dma_wr #(
   reg done_valid_reg;
   reg [JOB_W-1:0] done_job_reg;
 
+  // Last-burst responses not yet matched to a block, per source. Each source
+  // finishes its blocks in order, so the head block is done once its data
+  // and, if it has scales, its scale count are both above zero.
+  reg [3:0] data_ends_reg;
+  reg [3:0] scale_ends_reg;
+  wire resp_end = b_take && !resp_error && slot_last_reg[resp_slot] && !resp_drop;
+  wire data_end = resp_end && !slot_src_reg[resp_slot];
+  wire scale_end = resp_end && slot_src_reg[resp_slot];
+  wire block_scale = block_head[JOB_W];
+  wire [JOB_W-1:0] block_job = block_head[JOB_W-1:0];
+  wire block_drop = is_dropped(stop_any, block_job, first_job, oldest_job);
+  assign block_pop = block_valid && !block_drop && (data_ends_reg != 4'd0) &&
+      (!block_scale || (scale_ends_reg != 4'd0));
+
   // Held high outside reset. A response on another ID, or with nothing in
   // flight, is not ours and is ignored.
   assign m_axi_bready = rst_n;
@@ -395,12 +583,19 @@ module tmx_dma_wr #(
       err_addr_reg   <= {AXI_AW{1'b0}};
       done_valid_reg <= 1'b0;
       done_job_reg   <= {JOB_W{1'b0}};
+      slot_src_reg   <= {MAX_WRITES{1'b0}};
+      data_ends_reg  <= 4'd0;
+      scale_ends_reg <= 4'd0;
     end else begin
       err_valid_reg  <= 1'b0;
-      done_valid_reg <= 1'b0;
+      done_valid_reg <= block_pop;
+      done_job_reg   <= block_job;
+      data_ends_reg  <= data_ends_reg + {3'd0, data_end} - {3'd0, block_pop};
+      scale_ends_reg <= scale_ends_reg + {3'd0, scale_end} - {3'd0, block_pop && block_scale};
       if (aw_take) begin
         issue_ptr_reg <= issue_ptr_reg + 1'b1;
         slot_last_reg[issue_slot] <= aw_last_reg;
+        slot_src_reg[issue_slot] <= aw_src_reg;
       end
       if (b_take) begin
         resp_ptr_reg <= resp_ptr_reg + 1'b1;
@@ -413,10 +608,6 @@ module tmx_dma_wr #(
           err_addr_reg   <= {slot_addr_reg[resp_slot], 6'd0};
           stop_valid_reg <= 1'b1;
           stop_job_reg   <= resp_job;
-        end
-        if (!resp_error && slot_last_reg[resp_slot] && !resp_drop) begin
-          done_valid_reg <= 1'b1;
-          done_job_reg   <= resp_job;
         end
       end
     end

@@ -1,9 +1,19 @@
 // Load side of the DMA bench and its line model
 
+// Load kinds as the load command encodes them
+localparam int KIND_A = 0;
+localparam int KIND_B = 1;
+localparam int KIND_PARAM = 2;
+localparam int KIND_PRIOR = 3;
+localparam int KIND_SCALE_A = 4;
+localparam int KIND_SCALE_B = 5;
+
 class ld_load;
   int seq;
   bit [3:0] job;
   int kind;
+  bit [1:0] flags;
+  int cmd_order;
   bit half;
   addr_t address;
   int rows;
@@ -21,6 +31,10 @@ class ld_load;
 
   function int lines();
     return (bytes + 31) / 32;
+  endfunction
+
+  function bit is_scale();
+    return kind == KIND_SCALE_A || kind == KIND_SCALE_B;
   endfunction
 
   function bit rows_written(int first, int last);
@@ -42,6 +56,9 @@ class dma_load;
   int cmd_index;
   ld_load active[4];
   ld_load active_param[2];
+  ld_load active_scale[4];
+  ld_load active_prior;
+  int slices;
 
   // Descriptor reads
   addr_t dsc_queue[$];
@@ -52,6 +69,8 @@ class dma_load;
   // Knobs
   int ld_valid_pct = 60;
   int spw_ready_pct = 70;
+  int ssw_ready_pct = 70;
+  int pc_ready_pct = 70;
   int dsc_valid_pct = 20;
 
   bit trace;
@@ -136,6 +155,27 @@ class dma_load;
     return line;
   endfunction
 
+  // Scale store line of row group g and slice l, from the layout of the MX
+  // scale store: row r of the group at bits 16*(r mod LANES), the slice's first
+  // block scale in the low byte and, for FP4 pairs, the second in the high byte
+  function bit [255:0] expected_scale_line(ld_load load, int group, int slice);
+    bit [255:0] line = 0;
+    bit pair = load.flags[1];
+    for (int i = 0; i < lanes; i++) begin
+      int row = group * lanes + i;
+      int first = pair ? 2 * slice : slice;
+      if (row >= load.rows) continue;
+      if (first < load.bytes) line[16*i+:8] = mem.peek(load.row_address(row) + addr_t'(first));
+      if (pair && first + 1 < load.bytes)
+        line[16*i+8+:8] = mem.peek(load.row_address(row) + addr_t'(first + 1));
+    end
+    return line;
+  endfunction
+
+  function int scale_groups(ld_load load);
+    return (load.rows + lanes - 1) / lanes;
+  endfunction
+
   function bit [127:0] expected_record(ld_load load, int column);
     bit [127:0] record;
     for (int b = 0; b < 16; b++) record[8*b+:8] = mem.peek(load.address + addr_t'(16 * column + b));
@@ -150,7 +190,8 @@ class dma_load;
       for (int r = 0; r < load.rows; r++) begin
         addr_t start = load.row_address(r);
         addr_t stop = start + addr_t'(load.bytes) - 1;
-        if (r + 1 < load.rows && load.stride - load.bytes <= 64) stop = load.row_address(r + 1);
+        if (r + 1 < load.rows && load.stride >= load.bytes && load.stride - load.bytes <= 64)
+          stop = load.row_address(r + 1);
         if (beat + 63 >= start && beat <= stop) return 1;
       end
     end
@@ -158,8 +199,8 @@ class dma_load;
     return 0;
   endfunction
 
-  function bit [127:0] command(ld_load load);
-    bit [127:0] value = 0;
+  function bit [255:0] command(ld_load load);
+    bit [255:0] value = 0;
     value[3:0] = load.job;
     value[4+:3] = 3'(load.kind);
     value[7] = load.half;
@@ -167,6 +208,7 @@ class dma_load;
     value[48+:9] = 9'(load.rows);
     value[57+:12] = 12'(load.bytes);
     value[69+:32] = load.stride;
+    value[101+:2] = load.flags;
     return value;
   endfunction
 
@@ -175,12 +217,16 @@ class dma_load;
   endfunction
 
   function bit target_free(ld_load load);
-    if (load.kind == 2) return active_param[load.half] == null;
+    if (load.kind == KIND_PARAM) return active_param[load.half] == null;
+    if (load.kind == KIND_PRIOR) return active_prior == null;
+    if (load.is_scale()) return active_scale[2*load.half+load.kind-KIND_SCALE_A] == null;
     return active[target(load)] == null;
   endfunction
 
   function void set_active(ld_load load, ld_load value);
-    if (load.kind == 2) active_param[load.half] = value;
+    if (load.kind == KIND_PARAM) active_param[load.half] = value;
+    else if (load.kind == KIND_PRIOR) active_prior = value;
+    else if (load.is_scale()) active_scale[2*load.half+load.kind-KIND_SCALE_A] = value;
     else active[target(load)] = value;
   endfunction
 
@@ -188,6 +234,8 @@ class dma_load;
     vif.ld_valid <= 0;
     vif.ld_cmd <= 0;
     vif.spw_ready <= 0;
+    vif.ssw_ready <= 0;
+    vif.pc_ready <= 0;
     vif.dsc_valid <= 0;
     vif.dsc_addr <= 0;
   endfunction
@@ -197,6 +245,8 @@ class dma_load;
     for (int t = 0; t < 4; t++) active[t] = null;
     active_param[0] = null;
     active_param[1] = null;
+    for (int t = 0; t < 4; t++) active_scale[t] = null;
+    active_prior = null;
     cmd_index = loads.size();
   endfunction
 
@@ -277,6 +327,7 @@ class dma_load;
             loads[cmd_index].bytes,
             loads[cmd_index].stride
         );
+      loads[cmd_index].cmd_order = cmd_index;
       set_active(loads[cmd_index], loads[cmd_index]);
       cmd_index++;
     end
@@ -388,6 +439,126 @@ class dma_load;
       else complete(load);
     end
 
+    // Scale store lines
+    if (vif.ssw_valid && vif.ssw_ready) begin
+      ld_load load = active_scale[2*vif.ssw_half+vif.ssw_op];
+      int group = vif.ssw_grp;
+      int slice = int'(vif.ssw_slice) & ((1 << slice_w) - 1);
+      lines_seen++;
+      if (load == null) begin
+        fail($sformatf(
+             "scale line half %0d op %0d group %0d slice %0d with no load",
+             vif.ssw_half,
+             vif.ssw_op,
+             group,
+             slice
+             ));
+      end else if (group >= scale_groups(load) || slice >= slices) begin
+        fail($sformatf(
+             "job %0d scale line group %0d slice %0d outside %0d rows",
+             load.job,
+             group,
+             slice,
+             load.rows
+             ));
+      end else if (load.written.exists(group * 64 + slice)) begin
+        fail($sformatf(
+             "job %0d scale line group %0d slice %0d written twice", load.job, group, slice));
+      end else begin
+        bit [255:0] want = expected_scale_line(load, group, slice);
+        bit [255:0] got = 0;
+        for (int b = 0; b < 2 * lanes; b++) got[8*b+:8] = vif.ssw_data[8*b+:8];
+        load.written[group*64+slice] = 1;
+        if (stopped_for(load, late_line_limit)) begin
+          late_lines++;
+          if (late_lines == 1)
+            fail($sformatf("scale line of stopped job %0d written late in the drain", load.job));
+        end
+        if (got != want)
+          fail($sformatf(
+               "job %0d kind %0d scale group %0d slice %0d: got %h, expected %h",
+               load.job,
+               load.kind,
+               group,
+               slice,
+               got,
+               want
+               ));
+      end
+    end
+    if (vif.sdone_valid) begin
+      ld_load load = null;
+      reports++;
+      // Scale commands finish in command order, so the oldest active one of
+      // the half is the one reported
+      for (int op = 0; op < 2; op++) begin
+        ld_load candidate = active_scale[2*vif.sdone_half+op];
+        if (candidate != null && (load == null || candidate.seq < load.seq ||
+                                  (candidate.seq == load.seq && candidate.cmd_order < load.cmd_order)))
+          load = candidate;
+      end
+      check_report(load, "scale done");
+      if (load == null) begin
+        fail($sformatf("scale done for idle half %0d", vif.sdone_half));
+      end else begin
+        for (int g = 0; g < scale_groups(load); g++)
+        for (int l = 0; l < slices; l++)
+        if (!load.written.exists(g * 64 + l)) begin
+          fail($sformatf(
+               "job %0d: scale done before group %0d slice %0d was written", load.job, g, l));
+          g = scale_groups(load);
+          break;
+        end
+        complete(load);
+      end
+    end
+
+    // Prior C lines, then their done
+    if (vif.pc_valid && vif.pc_ready) begin
+      ld_load load = active_prior;
+      int row = int'(vif.pc_row) & ((1 << blk_w) - 1);
+      int line = vif.pc_line;
+      lines_seen++;
+      if (load == null) begin
+        fail($sformatf("prior C line row %0d line %0d with no load", row, line));
+      end else if (row >= load.rows || line >= load.lines()) begin
+        fail($sformatf(
+             "job %0d prior C row %0d line %0d outside %0d rows of %0d bytes",
+             load.job,
+             row,
+             line,
+             load.rows,
+             load.bytes
+             ));
+      end else if (load.written.exists(row * 64 + line)) begin
+        fail($sformatf("job %0d prior C row %0d line %0d sent twice", load.job, row, line));
+      end else begin
+        bit [255:0] want = expected_line(load, row, line);
+        load.written[row*64+line] = 1;
+        if (vif.pc_c16 != load.flags[0])
+          fail($sformatf(
+               "job %0d prior C c16 %0d, expected %0d", load.job, vif.pc_c16, load.flags[0]));
+        if (vif.pc_data != want)
+          fail($sformatf(
+               "job %0d prior C row %0d line %0d: got %h, expected %h",
+               load.job,
+               row,
+               line,
+               vif.pc_data,
+               want
+               ));
+      end
+    end
+    if (vif.cdone_valid) begin
+      ld_load load = active_prior;
+      reports++;
+      check_report(load, "prior C done");
+      if (load == null) fail("prior C done with no load");
+      else if (!load.rows_written(0, load.rows - 1))
+        fail($sformatf("job %0d: prior C done before every line was sent", load.job));
+      else complete(load);
+    end
+
     // Descriptors, in request order
     if (vif.dsc_valid && vif.dsc_ready) begin
       dsc_sent.push_back(dsc_queue[dsc_index]);
@@ -411,6 +582,8 @@ class dma_load;
     bit [3:0] ready;
     for (int p = 0; p < 4; p++) ready[p] = chance(spw_ready_pct);
     vif.spw_ready <= ready;
+    vif.ssw_ready <= chance(ssw_ready_pct);
+    vif.pc_ready  <= chance(pc_ready_pct);
 
     if (!(vif.ld_valid && !vif.ld_ready)) begin
       if (cmd_index < loads.size() && store.age(

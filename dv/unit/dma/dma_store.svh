@@ -8,6 +8,12 @@ class st_block;
   int bytes;
   int unsigned stride;
   bit [7:0] payload[];
+  // MX output scales: count bytes per row at scale_address + row * scale_stride
+  bit has_scale;
+  addr_t scale_address;
+  int unsigned scale_stride;
+  int scale_count;
+  bit [7:0] scales[];
   bit done;
   bit shared;
   longint done_cycle;
@@ -16,6 +22,10 @@ class st_block;
 
   function addr_t row_address(int row);
     return address + addr_t'(row) * stride;
+  endfunction
+
+  function addr_t scale_row_address(int row);
+    return scale_address + addr_t'(row) * scale_stride;
   endfunction
 endclass
 
@@ -32,6 +42,9 @@ class dma_store;
   int data_index;
   int data_row;
   int data_byte;
+  int scale_index;
+  int scale_row;
+  int sout_bytes = 4;
 
   // Job bookkeeping as tmx_cmd keeps it
   int oldest_seq;
@@ -44,6 +57,7 @@ class dma_store;
   // Knobs
   int cmd_valid_pct = 60;
   int out_valid_pct = 70;
+  int sout_valid_pct = 70;
   int row_period = 0;
   longint row_offer_cycle;
 
@@ -98,6 +112,16 @@ class dma_store;
     return block;
   endfunction
 
+  // Scale records for a block, one per row with count bytes
+  function void add_scales(st_block block, addr_t address, int unsigned stride, int count);
+    block.has_scale = 1;
+    block.scale_address = address;
+    block.scale_stride = stride;
+    block.scale_count = count;
+    block.scales = new[block.rows * count];
+    foreach (block.scales[i]) block.scales[i] = 8'($urandom);
+  endfunction
+
   function bit job_stopped(int seq);
     return draining && seq >= drain_seq;
   endfunction
@@ -106,13 +130,16 @@ class dma_store;
     return seq - oldest_seq;
   endfunction
 
-  function bit [127:0] command(st_block block);
-    bit [127:0] value = 0;
+  function bit [255:0] command(st_block block);
+    bit [255:0] value = 0;
     value[3:0] = block.job;
     value[4+:40] = block.address;
     value[44+:9] = 9'(block.rows);
     value[53+:12] = 12'(block.bytes);
     value[65+:32] = block.stride;
+    value[97] = block.has_scale;
+    value[98+:40] = block.scale_address;
+    value[138+:32] = block.scale_stride;
     return value;
   endfunction
 
@@ -123,6 +150,9 @@ class dma_store;
     vif.out_data <= 0;
     vif.out_bytes <= 0;
     vif.out_last <= 0;
+    vif.sout_valid <= 0;
+    vif.sout_data <= 0;
+    vif.sout_count <= 0;
     vif.drain_active <= 0;
     vif.drain_job <= 0;
     vif.oldest_job <= 0;
@@ -138,6 +168,8 @@ class dma_store;
     data_index = blocks.size();
     data_row = 0;
     data_byte = 0;
+    scale_index = blocks.size();
+    scale_row = 0;
     draining = 0;
     mem.write_error_given = 0;
   endfunction
@@ -206,6 +238,15 @@ class dma_store;
       end
     end
     if (vif.out_valid && !vif.out_ready) stall_cycles++;
+
+    // Scale record taken
+    if (vif.sout_valid && vif.sout_ready) begin
+      scale_row++;
+      if (scale_row == blocks[scale_index].rows) begin
+        scale_row = 0;
+        scale_index++;
+      end
+    end
 
     // Rows of a stopped block whose command is in must keep flowing
     if (vif.out_valid && !vif.out_ready && draining && data_index < cmd_index && job_stopped(
@@ -297,6 +338,7 @@ class dma_store;
       oldest_seq = drain_seq;
       vif.st_valid <= 0;
       vif.out_valid <= 0;
+      vif.sout_valid <= 0;
       vif.drain_active <= 0;
       vif.oldest_job <= 4'(oldest_seq);
       return;
@@ -318,6 +360,8 @@ class dma_store;
         vif.st_valid <= 0;
       end
     end
+
+    drive_scales();
 
     // Output rows, in block order
     if (!(vif.out_valid && !vif.out_ready)) begin
@@ -347,6 +391,27 @@ class dma_store;
     end
   endfunction
 
+  function void drive_scales();
+    if (vif.sout_valid && !vif.sout_ready) return;
+    while (scale_index < blocks.size() && !blocks[scale_index].has_scale) scale_index++;
+    if (scale_index < blocks.size() && age(
+            blocks[scale_index].seq
+        ) < max_in_flight && chance(
+            sout_valid_pct
+        )) begin
+      st_block block = blocks[scale_index];
+      bit [31:0] record = $urandom;
+      // Bytes past the count are junk on purpose
+      for (int q = 0; q < block.scale_count; q++)
+      record[8*q+:8] = block.scales[scale_row*block.scale_count+q];
+      vif.sout_valid <= 1;
+      vif.sout_data  <= record;
+      vif.sout_count <= 3'(block.scale_count);
+    end else begin
+      vif.sout_valid <= 0;
+    end
+  endfunction
+
   // Record when each block and load of a stopped job became stopped, for a
   // drain and for every widening of it
   function void mark_stops(longint at);
@@ -369,21 +434,33 @@ class dma_store;
         if (!mem.writes.exists(address)) return 0;
       end
     end
+    if (block.has_scale)
+      for (int r = 0; r < block.rows; r++)
+      for (int q = 0; q < block.scale_count; q++)
+      if (!mem.writes.exists(block.scale_row_address(r) + addr_t'(q))) return 0;
     return 1;
   endfunction
 
   // Beats of a block that follow each other go out as the fewest bursts of at
   // most 16 beats that stay inside 4 KB lines
   function void check_bursts(st_block block);
+    check_rows_bursts(block, "block", block.address, block.rows, block.bytes, block.stride);
+    if (block.has_scale)
+      check_rows_bursts(block, "scales of block", block.scale_address, block.rows,
+                        block.scale_count, block.scale_stride);
+  endfunction
+
+  function void check_rows_bursts(st_block block, string what, addr_t address, int rows, int bytes,
+                                  int unsigned stride);
     bit touched[bit [33:0]];
     bit [33:0] first;
     bit [33:0] last;
     int expected = 0;
     int actual = 0;
     int run = 0;
-    for (int r = 0; r < block.rows; r++) begin
-      addr_t start = block.row_address(r);
-      addr_t stop = start + addr_t'(block.bytes) - 1;
+    for (int r = 0; r < rows; r++) begin
+      addr_t start = address + addr_t'(r) * stride;
+      addr_t stop = start + addr_t'(bytes) - 1;
       for (bit [33:0] beat = start[39:6]; beat <= stop[39:6]; beat++) touched[beat] = 1;
     end
     void'(touched.first(first));
@@ -403,11 +480,12 @@ class dma_store;
     if (mem.aw_log[i][39:6] >= first && mem.aw_log[i][39:6] <= last) actual++;
     if (actual != expected)
       fail($sformatf(
-           "block at %h (%0d rows of %0d, stride %0d) took %0d bursts, expected %0d",
-           block.address,
-           block.rows,
-           block.bytes,
-           block.stride,
+           "%s at %h (%0d rows of %0d, stride %0d) took %0d bursts, expected %0d",
+           what,
+           address,
+           rows,
+           bytes,
+           stride,
            actual,
            expected
            ));
@@ -462,6 +540,33 @@ class dma_store;
           end
         end
       end
+      if (block.has_scale) begin
+        for (int r = 0; r < block.rows; r++) begin
+          for (int q = 0; q < block.scale_count; q++) begin
+            addr_t address = block.scale_row_address(r) + addr_t'(q);
+            bit [7:0] value = block.scales[r*block.scale_count+q];
+            int count = mem.writes.exists(address) ? mem.writes[address] : 0;
+            owned[address] = 1;
+            if ((block.done && count != 1) || (!block.done && count > 1) ||
+                (count != 0 && mem.data[address] != value)) begin
+              if (checked < 8)
+                fail($sformatf(
+                     "job %0d scale row %0d byte %0d at %h written %0d times, %h, expected %h",
+                     block.job,
+                     r,
+                     q,
+                     address,
+                     count,
+                     mem.data.exists(
+                         address
+                     ) ? mem.data[address] : 8'h0,
+                     value
+                     ));
+              checked++;
+            end
+          end
+        end
+      end
     end
     foreach (blocks[i]) if (blocks[i].done && !blocks[i].shared) check_bursts(blocks[i]);
 
@@ -483,16 +588,33 @@ class dma_store;
               end
             end
           end
+          if (blocks[i].has_scale) begin
+            for (int r = 0; r < blocks[i].rows; r++) begin
+              for (int q = 0; q < blocks[i].scale_count; q++) begin
+                addr_t address = blocks[i].scale_row_address(r) + addr_t'(q);
+                if (mem.written_at.exists(
+                        address
+                    ) && mem.written_at[address] > blocks[i].stop_cycle + 1) begin
+                  bit [33:0] beat = address[39:6];
+                  if (!(beat inside {late_beats})) late_beats.push_back(beat);
+                end
+              end
+            end
+          end
         end
       end
       foreach (mem.aw_log[i]) begin
         begin
           foreach (blocks[k]) begin
             if (blocks[k].stopped && !blocks[k].done && mem.aw_cycle[i] > blocks[k].stop_cycle + 1 &&
-                mem.aw_log[i] + 63 >= blocks[k].address &&
-                mem.aw_log[i] <= blocks[k].row_address(
+                ((mem.aw_log[i] + 63 >= blocks[k].address &&
+                  mem.aw_log[i] <= blocks[k].row_address(
                     blocks[k].rows - 1
-                ) + blocks[k].bytes - 1) begin
+                ) + blocks[k].bytes - 1) ||
+                    (blocks[k].has_scale && mem.aw_log[i] + 63 >= blocks[k].scale_address &&
+                     mem.aw_log[i] <= blocks[k].scale_row_address(
+                    blocks[k].rows - 1
+                ) + blocks[k].scale_count - 1))) begin
               late_bursts++;
               break;
             end

@@ -48,6 +48,37 @@ class store_tests;
     void'(store.add_block(seq, address, rows, bytes, stride));
   endfunction
 
+  // MX output scales for a block in their own region: scale rows back to
+  // back, at most 64 bytes apart (one burst per sub-tile row), further apart
+  // (one burst per row), or on separate 4 KB pages
+  function void random_scales(st_block block);
+    int count = $urandom_range(store.sout_bytes, 1);
+    int unsigned stride;
+    addr_t address = region_base();
+    case ($urandom_range(
+        5
+    ))
+      0: stride = count;
+      1, 2: stride = count + $urandom_range(64 - count);
+      3: stride = 64;
+      4: stride = $urandom_range(400, 65);
+      default: stride = 4096 + $urandom_range(64);
+    endcase
+    if ($urandom_range(2) == 0) address += 4096 - $urandom_range(stride * 3 + 8, 1);
+    else address += $urandom_range(4095);
+    store.add_scales(block, address, stride, count);
+  endfunction
+
+  function void random_mx_jobs(int first_seq, int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      int count = $urandom_range(3, 1);
+      for (int b = 0; b < count; b++) begin
+        random_block(first_seq + j);
+        if ($urandom_range(3) != 0) random_scales(store.blocks[$]);
+      end
+    end
+  endfunction
+
   function void random_jobs(int first_seq, int jobs);
     for (int j = 0; j < jobs; j++) begin
       int count = $urandom_range(3, 1);
@@ -228,6 +259,102 @@ class store_tests;
     finish_checks("error");
   endtask
 
+  task test_mx_random(int jobs);
+    random_mx_jobs(0, jobs);
+    wait_done("mx random");
+    finish_checks("mx random");
+  endtask
+
+  // Neither stream waits for the other within the four store commands that
+  // can queue: scale records are held back until every data byte of four
+  // blocks is written, then rows are held back until every scale byte of
+  // four more is written
+  function void hold_jobs(int first_seq);
+    for (int j = 0; j < 4; j++) begin
+      random_block(first_seq + j);
+      random_scales(store.blocks[$]);
+    end
+  endfunction
+
+  task test_mx_hold();
+    int held;
+    hold_jobs(0);
+    store.sout_valid_pct = 0;
+    held = 0;
+    while (held < 20000) begin
+      bit all = 1;
+      foreach (store.blocks[i])
+      for (int r = 0; r < store.blocks[i].rows && all; r++)
+      for (int b = 0; b < store.blocks[i].bytes && all; b++)
+      if (!mem.writes.exists(store.blocks[i].row_address(r) + addr_t'(b))) all = 0;
+      if (all) break;
+      wait_cycles(1);
+      held++;
+    end
+    if (held == 20000) store.fail("data rows waited for scale records");
+    store.sout_valid_pct = 70;
+    wait_done("mx hold records");
+    hold_jobs(store.next_seq);
+    store.out_valid_pct = 0;
+    held = 0;
+    while (held < 20000) begin
+      bit all = 1;
+      foreach (store.blocks[i])
+      for (int r = 0; r < store.blocks[i].rows && all; r++)
+      for (int q = 0; q < store.blocks[i].scale_count && all; q++)
+      if (!mem.writes.exists(store.blocks[i].scale_row_address(r) + addr_t'(q))) all = 0;
+      if (all) break;
+      wait_cycles(1);
+      held++;
+    end
+    if (held == 20000) store.fail("scale records waited for data rows");
+    store.out_valid_pct = 70;
+    wait_done("mx hold rows");
+    finish_checks("mx hold");
+  endtask
+
+  // Error response on a scale burst of one job
+  task test_mx_error(bit [1:0] resp);
+    st_block victim;
+    int victim_seq = 2;
+    random_mx_jobs(0, 6);
+    foreach (store.blocks[i])
+      if (store.blocks[i].seq == victim_seq && victim == null) victim = store.blocks[i];
+    if (!victim.has_scale) random_scales(victim);
+    mem.add_fault(victim.scale_row_address(victim.rows / 2), victim.scale_row_address(
+                  victim.rows / 2), resp, 1);
+    store.expected_error_job  = victim_seq;
+    store.expected_error_code = (resp == 2'b11) ? 7 : 6;
+    wait_done("scale error drain");
+    if (victim.done) store.fail("the block whose scales got the error was reported stored");
+    if (store.error_reports != 1) store.fail($sformatf("%0d error reports", store.error_reports));
+    if (store.flushes != 1) store.fail("no flush after the drain");
+    foreach (store.blocks[i]) begin
+      if (store.blocks[i].seq < victim_seq && !store.blocks[i].done)
+        store.fail($sformatf("older job %0d block not stored", store.blocks[i].seq));
+      if (store.blocks[i].seq > victim_seq && store.blocks[i].done)
+        store.fail($sformatf("later job %0d reported done", store.blocks[i].seq));
+    end
+    store.expected_error_job = -1;
+    random_mx_jobs(store.oldest_seq, 1);
+    wait_done("clean job after flush");
+    finish_checks("scale error");
+  endtask
+
+  task test_mx_abort();
+    random_mx_jobs(0, 8);
+    wait_cycles($urandom_range(3000, 300));
+    store.draining = 1;
+    store.drain_cycle = store.cycle + 1;
+    store.drain_seq = store.oldest_seq;
+    store.mark_stops(store.cycle + 1);
+    wait_done("mx abort drain");
+    if (store.flushes != 1) store.fail("no flush after the abort");
+    random_mx_jobs(store.oldest_seq, 2);
+    wait_done("mx jobs after abort");
+    finish_checks("mx abort");
+  endtask
+
   // Drain of every job in flight at a random point, as an abort
   task test_abort(bit stall_w);
     if (stall_w) stalled_jobs(8, 300);
@@ -288,17 +415,25 @@ class store_tests;
   // One 512-byte row every 16 cycles with a 48-cycle write response and W at
   // three beats in four. Rows are 1024 bytes apart, or packed back to back
   // so that they merge into 16-beat bursts.
-  task test_rate(int rows, bit back_to_back);
+  task test_rate(int rows, bit back_to_back, int row_bytes = 512, int scale_stride = 0);
     addr_t base = region_base();
-    int unsigned stride = back_to_back ? 512 : 1024;
+    addr_t scale_base = region_base();
+    int unsigned stride = back_to_back ? row_bytes : 1024;
     real per_row;
     mem.throttle = 1;
     mem.write_latency_max = 48;
     mem.aw_ready_pct = 100;
     store.row_period = 16;
     store.cmd_valid_pct = 100;
-    for (int b = 0; b < rows / 128; b++)
-      void'(store.add_block(b / 2, base + addr_t'(b) * 128 * 1024, 128, 512, stride));
+    store.sout_valid_pct = 100;
+    for (int b = 0; b < rows / 128; b++) begin
+      st_block block = store.add_block(
+          b / 2, base + addr_t'(b) * 128 * 1024, 128, row_bytes, stride
+      );
+      if (scale_stride > 0)
+        store.add_scales(block, scale_base + addr_t'(b) * 128 * scale_stride, scale_stride,
+                         store.sout_bytes);
+    end
     wait_done("rate");
     // Rows are offered on a fixed 16-cycle grid, so a path that keeps up ends
     // at most one row period behind it

@@ -71,13 +71,158 @@ class unit_tests extends store_tests;
     finish_checks("span");
   endtask
 
-  // Read error on the A tile of one job while the jobs before it store
-  task test_read_error(bit [1:0] resp);
+  // Scale tile of one chunk. Row-major A scales sit K/32 bytes apart, packed
+  // B scales back to back.
+  function ld_load add_scale(int seq, int kind, bit half, addr_t address, int rows, int bytes,
+                             int unsigned stride, bit pair);
+    ld_load scale = load.add_load(seq, kind, half, address, rows, bytes, stride);
+    scale.flags[1] = pair;
+    return scale;
+  endfunction
+
+  function void random_scale(int seq, int kind, bit half);
+    bit pair = $urandom_range(1);
+    int full = pair ? 2 * chunk_bytes / 32 : chunk_bytes / 32;
+    int bytes = ($urandom_range(3) == 0) ? $urandom_range(full, 1) : full;
+    int rows = ($urandom_range(2) == 0) ? $urandom_range(blk, 1) : blk;
+    int unsigned stride;
+    addr_t address = region_base() + $urandom_range(4095);
+    case ($urandom_range(
+        5
+    ))
+      0, 1: stride = bytes;
+      2, 3: stride = bytes + $urandom_range(64);
+      4: stride = full * $urandom_range(8, 1);
+      default: stride = bytes + $urandom_range(3000, 65);
+    endcase
+    void'(add_scale(seq, kind, half, address, rows, bytes, stride, pair));
+  endfunction
+
+  function void random_prior(int seq);
+    bit c16 = $urandom_range(1);
+    int columns = ($urandom_range(2) == 0) ? $urandom_range(blk, 1) : blk;
+    int bytes = columns * (c16 ? 2 : 4);
+    int rows = ($urandom_range(2) == 0) ? $urandom_range(blk, 1) : blk;
+    int unsigned stride = ($urandom_range(1) == 0) ? bytes : bytes + 4 * $urandom_range(200);
+    addr_t address = region_base() + $urandom_range(4095);
+    ld_load prior = load.add_load(seq, KIND_PRIOR, 0, address, rows, bytes, stride);
+    prior.flags[0] = c16;
+  endfunction
+
+  // MX jobs: tiles with both scale sets per chunk, some with a prior C and
+  // parameters, then their output blocks
+  function void mx_jobs(int first_seq, int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      int seq = first_seq + j;
+      int chunks = $urandom_range(2, 1);
+      if ($urandom_range(1) == 0) random_prior(seq);
+      if ($urandom_range(1) == 0) random_params(seq, seq[0]);
+      for (int c = 0; c < chunks; c++) begin
+        random_tile(seq, KIND_A, chunk[0]);
+        random_tile(seq, KIND_B, chunk[0]);
+        random_scale(seq, KIND_SCALE_A, chunk[0]);
+        random_scale(seq, KIND_SCALE_B, chunk[0]);
+        chunk++;
+      end
+      random_block(seq);
+    end
+    for (int d = 0; d < 4; d++) load.dsc_queue.push_back(region_base() + 64 * $urandom_range(60));
+  endfunction
+
+  // Scale tiles in every read shape
+  task test_scale();
+    int slices = chunk_bytes / 32;
+    int seq = 0;
+    addr_t base;
+    // Row-major A, K = 1024: spans of rows 32 bytes apart
+    base = region_base();
+    void'(add_scale(seq, KIND_SCALE_A, 0, base + 8, blk, slices, 32, 0));
+    void'(add_scale(seq, KIND_SCALE_B, 0, region_base(), blk, slices, slices, 0));
+    seq++;
+    // FP4 pairs, row-major A and packed B
+    void'(add_scale(seq, KIND_SCALE_A, 1, region_base() + 16, blk, 2 * slices, 32, 1));
+    void'(add_scale(seq, KIND_SCALE_B, 1, region_base(), blk, 2 * slices, 2 * slices, 1));
+    seq++;
+    // Ragged K and rows, unaligned starts across beats
+    void'(add_scale(seq, KIND_SCALE_A, 0, region_base() + 61, blk - 3, 3, 20, 0));
+    void'(add_scale(seq, KIND_SCALE_B, 0, region_base() + 4096 - 5, 5, 5, 5, 1));
+    seq++;
+    void'(add_scale(seq, KIND_SCALE_A, 1, region_base() + 33, 1, 2 * slices - 1, 64, 1));
+    void'(add_scale(seq, KIND_SCALE_B, 1, region_base() + 7, blk / 2 + 1, 1, 1, 0));
+    seq++;
+    // Rows too far apart for a span, read one by one
+    void'(add_scale(seq, KIND_SCALE_A, 0, region_base() + 100, blk, slices, slices + 65, 0));
+    void'(add_scale(seq, KIND_SCALE_B, 0, region_base() + 3, blk - 1, 2 * slices, 4096 + 9, 1));
+    seq++;
+    // A span at its widest gap, and rows closer than a line
+    void'(add_scale(seq, KIND_SCALE_A, 1, region_base() + 50, blk, slices, slices + 64, 0));
+    void'(add_scale(seq, KIND_SCALE_B, 1, region_base() + 1, blk, slices, 12, 0));
+    seq++;
+    // Scales next to their tiles
+    for (int c = 0; c < 4; c++) begin
+      random_tile(seq, KIND_A, chunk[0]);
+      random_tile(seq, KIND_B, chunk[0]);
+      random_scale(seq, KIND_SCALE_A, chunk[0]);
+      random_scale(seq, KIND_SCALE_B, chunk[0]);
+      chunk++;
+      seq++;
+    end
+    wait_done("scale");
+    finish_checks("scale");
+  endtask
+
+  // Prior C of 32-bit and 16-bit values, with tmx_acc holding pc_ready low
+  // most of the time in the second half
+  task test_prior();
+    int seq = 0;
+    void'(load.add_load(seq, KIND_PRIOR, 0, region_base(), blk, 4 * blk, 4 * blk));
+    begin
+      ld_load prior = load.add_load(
+          seq, KIND_PRIOR, 0, region_base() + 6, blk - 1, 2 * blk - 6, 2 * blk + 10
+      );
+      prior.flags[0] = 1;
+    end
+    void'(load.add_load(seq + 1, KIND_PRIOR, 0, region_base() + 60, 3, 4 * 5, 4 * 5 + 16));
+    for (int i = 0; i < 6; i++) random_prior(seq + 2 + i);
+    wait_done("prior");
+    load.pc_ready_pct = 15;
+    for (int i = 0; i < 4; i++) random_prior(seq + 8 + i);
+    for (int i = 0; i < 2; i++) random_params(seq + 12 + i, i);
+    wait_done("prior backpressure");
+    finish_checks("prior");
+  endtask
+
+  task test_mx_mixed(int jobs);
+    mx_jobs(0, jobs);
+    wait_done("mx mixed");
+    finish_checks("mx mixed");
+  endtask
+
+  // Read error on a load of the given kind in one job while the jobs before
+  // it store
+  task test_read_error(bit [1:0] resp, int kind = KIND_A);
     ld_load victim;
     int victim_seq = 2;
-    mixed_jobs(0, 6);
+    if (kind == KIND_A) mixed_jobs(0, 6);
+    else mx_jobs(0, 6);
+    if (kind == KIND_PRIOR) begin
+      // Every job of this test gets a prior C
+      foreach (load.loads[i])
+      if (load.loads[i].seq == victim_seq && load.loads[i].kind == KIND_PRIOR)
+        victim = load.loads[i];
+      if (victim == null) begin
+        random_prior(victim_seq);
+        victim = load.loads[$];
+        load.loads.pop_back();
+        foreach (load.loads[i])
+        if (load.loads[i].seq == victim_seq) begin
+          load.loads.insert(i, victim);
+          break;
+        end
+      end
+    end
     foreach (load.loads[i])
-      if (load.loads[i].seq == victim_seq && load.loads[i].kind == 0 && victim == null)
+      if (load.loads[i].seq == victim_seq && load.loads[i].kind == kind && victim == null)
         victim = load.loads[i];
     mem.add_fault(victim.row_address(victim.rows - 1), victim.row_address(victim.rows - 1
                   ) + addr_t'(victim.bytes) - 1, resp, 0);

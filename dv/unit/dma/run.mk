@@ -3,7 +3,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma
 
-VFLAGS := --binary --timing --assert -j 0 --timescale 1ns/1ps --x-assign unique --x-initial unique \
+VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Irtl/include -Idv/unit/dma
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -21,7 +21,13 @@ TESTS := \
 	unit:un_rd_slverr:1 unit:un_rd_decerr:2 unit:un_abort:1 unit:un_reset:1 \
 	unit:un_two_errors:1 unit:un_two_errors:2 unit:un_two_errors_rd:1 unit:un_two_errors_rd:2 \
 	unit:wr_directed:1 unit:wr_random:5 unit:wr_slverr_wstall:3 unit:wr_abort:3 unit:wr_rate:1 unit:wr_rate_packed:1 \
-	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6
+	unit:un_scale:1 unit:un_scale:2 unit:un_prior:1 unit:un_prior:2 unit:un_mx_mixed:1 unit:un_mx_mixed:2 \
+	unit:un_scale_slverr:1 unit:un_prior_decerr:1 \
+	wr:wr_mx_random:1 wr:wr_mx_random:2 wr:wr_mx_hold:1 wr:wr_mx_slverr:1 wr:wr_mx_decerr:2 \
+	wr:wr_mx_abort:1 wr:wr_rate_mx:1 wr:wr_rate_mx_span:1 wr:wr_rate_mx_packed:1 \
+	unit:wr_mx_random:3 unit:wr_mx_slverr:2 unit:wr_rate_mx:1 \
+	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6 \
+	layout:un_scale:1 layout:un_prior:1 layout:un_mx_mixed:3 layout:wr_mx_random:4
 
 .PHONY: run
 

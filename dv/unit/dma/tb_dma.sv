@@ -71,12 +71,28 @@ module tb_dma #(
       .m_ld_agrp_half  (bus.agrp_half),
       .m_ld_pdone_valid(bus.pdone_valid),
       .m_ld_pdone_par  (bus.pdone_par),
+      .m_ld_sdone_valid(bus.sdone_valid),
+      .m_ld_sdone_half (bus.sdone_half),
+      .m_ld_cdone_valid(bus.cdone_valid),
       .m_spw_valid     (bus.spw_valid),
       .m_spw_ready     (bus.spw_ready),
       .m_spw_half      (bus.spw_half),
       .m_spw_row       (bus.spw_row[4*BLK_W-1:0]),
       .m_spw_slice     (bus.spw_slice[4*SLICE_W-1:0]),
       .m_spw_data      (bus.spw_data),
+      .m_ssw_valid     (bus.ssw_valid),
+      .m_ssw_ready     (bus.ssw_ready),
+      .m_ssw_half      (bus.ssw_half),
+      .m_ssw_op        (bus.ssw_op),
+      .m_ssw_grp       (bus.ssw_grp[SUB_W-1:0]),
+      .m_ssw_slice     (bus.ssw_slice[SLICE_W-1:0]),
+      .m_ssw_data      (bus.ssw_data[SCL_LINE_W-1:0]),
+      .m_pc_valid      (bus.pc_valid),
+      .m_pc_ready      (bus.pc_ready),
+      .m_pc_row        (bus.pc_row[BLK_W-1:0]),
+      .m_pc_line       (bus.pc_line[PC_LINE_W-1:0]),
+      .m_pc_c16        (bus.pc_c16),
+      .m_pc_data       (bus.pc_data),
       .m_prm_valid     (bus.prm_valid),
       .m_prm_par       (bus.prm_par),
       .m_prm_col       (bus.prm_col[BLK_W-1:0]),
@@ -91,6 +107,10 @@ module tb_dma #(
       .s_out_data      (bus.out_data),
       .s_out_bytes     (bus.out_bytes),
       .s_out_last      (bus.out_last),
+      .s_sout_valid    (bus.sout_valid),
+      .s_sout_ready    (bus.sout_ready),
+      .s_sout_data     (bus.sout_data[SOUT_W-1:0]),
+      .s_sout_count    (bus.sout_count[SOUT_CNT_W-1:0]),
       .m_err_valid     (bus.err_valid),
       .m_err_code      (bus.err_code),
       .m_err_job       (bus.err_job),
@@ -112,8 +132,10 @@ module tb_dma #(
     bus.rst_n = 0;
     mem = new(bus);
     store = new(bus, mem, SCMD_W);
+    store.sout_bytes = SOUT_BYTES;
     load = new(bus, mem, store, LANES, BLK_W, SLICE_W);
     store.load = load;
+    load.slices = SLICES;
     load.trace = $test$plusargs("trace");
     tests = new(bus, mem, store, load);
     tests.blk = BLK;
@@ -138,6 +160,14 @@ module tb_dma #(
       "wr_reset": tests.test_reset();
       "wr_rate": tests.test_rate(256, 0);
       "wr_rate_packed": tests.test_rate(256, 1);
+      "wr_mx_random": tests.test_mx_random(12);
+      "wr_mx_hold": tests.test_mx_hold();
+      "wr_mx_slverr": tests.test_mx_error(2'b10);
+      "wr_mx_decerr": tests.test_mx_error(2'b11);
+      "wr_mx_abort": tests.test_mx_abort();
+      "wr_rate_mx": tests.test_rate(256, 0, 128, 4);
+      "wr_rate_mx_span": tests.test_rate(256, 0, 128, 64);
+      "wr_rate_mx_packed": tests.test_rate(256, 1, 64, 4);
       "un_mixed": tests.test_mixed(8);
       "un_span": tests.test_span();
       "un_rd_slverr": tests.test_read_error(2'b10);
@@ -146,6 +176,11 @@ module tb_dma #(
       "un_two_errors": tests.test_two_errors(0);
       "un_two_errors_rd": tests.test_two_errors(1);
       "un_reset": tests.test_unit_reset();
+      "un_scale": tests.test_scale();
+      "un_prior": tests.test_prior();
+      "un_mx_mixed": tests.test_mx_mixed(8);
+      "un_scale_slverr": tests.test_read_error(2'b10, KIND_SCALE_B);
+      "un_prior_decerr": tests.test_read_error(2'b11, KIND_PRIOR);
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",

@@ -3,11 +3,16 @@
 interface tb_dma_if (
     input logic clk
 );
-  localparam integer SCMD_W = 97;
-  localparam integer LCMD_W = 101;
+  localparam integer SCMD_W = 170;
+  localparam integer LCMD_W = 103;
   localparam integer BLK_W = 7;
   localparam integer SLICE_W = 3;
   localparam integer PARAM_W = 128;
+  localparam integer SCL_LINE_W = 128;
+  localparam integer SUB_W = 4;
+  localparam integer PC_LINE_W = 4;
+  localparam integer SOUT_W = 32;
+  localparam integer SOUT_CNT_W = 3;
 
   logic rst_n;
   logic flush;
@@ -76,6 +81,22 @@ interface tb_dma_if (
   logic prm_par;
   logic [BLK_W-1:0] prm_col;
   logic [PARAM_W-1:0] prm_data;
+  logic sdone_valid;
+  logic sdone_half;
+  logic cdone_valid;
+  logic ssw_valid;
+  logic ssw_ready;
+  logic ssw_half;
+  logic ssw_op;
+  logic [SUB_W-1:0] ssw_grp;
+  logic [SLICE_W-1:0] ssw_slice;
+  logic [SCL_LINE_W-1:0] ssw_data;
+  logic pc_valid;
+  logic pc_ready;
+  logic [BLK_W-1:0] pc_row;
+  logic [PC_LINE_W-1:0] pc_line;
+  logic pc_c16;
+  logic [255:0] pc_data;
 
   // Stores
   logic st_valid;
@@ -88,6 +109,10 @@ interface tb_dma_if (
   logic [511:0] out_data;
   logic [6:0] out_bytes;
   logic out_last;
+  logic sout_valid;
+  logic sout_ready;
+  logic [SOUT_W-1:0] sout_data;
+  logic [SOUT_CNT_W-1:0] sout_count;
 
   // Errors and drain
   logic err_valid;

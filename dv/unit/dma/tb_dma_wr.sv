@@ -49,6 +49,10 @@ module tb_dma_wr;
       .s_out_data     (bus.out_data),
       .s_out_bytes    (bus.out_bytes),
       .s_out_last     (bus.out_last),
+      .s_sout_valid   (bus.sout_valid),
+      .s_sout_ready   (bus.sout_ready),
+      .s_sout_data    (bus.sout_data[SOUT_W-1:0]),
+      .s_sout_count   (bus.sout_count[SOUT_CNT_W-1:0]),
       .m_err_valid    (bus.err_valid),
       .m_err_code     (bus.err_code),
       .m_err_job      (bus.err_job),
@@ -73,6 +77,7 @@ module tb_dma_wr;
     bus.rst_n = 0;
     mem = new(bus);
     store = new(bus, mem, SCMD_W);
+    store.sout_bytes = SOUT_BYTES;
     tests = new(bus, mem, store);
     fork
       mem.run();
@@ -93,6 +98,14 @@ module tb_dma_wr;
       "wr_reset": tests.test_reset();
       "wr_rate": tests.test_rate(256, 0);
       "wr_rate_packed": tests.test_rate(256, 1);
+      "wr_mx_random": tests.test_mx_random(12);
+      "wr_mx_hold": tests.test_mx_hold();
+      "wr_mx_slverr": tests.test_mx_error(2'b10);
+      "wr_mx_decerr": tests.test_mx_error(2'b11);
+      "wr_mx_abort": tests.test_mx_abort();
+      "wr_rate_mx": tests.test_rate(256, 0, 128, 4);
+      "wr_rate_mx_span": tests.test_rate(256, 0, 128, 64);
+      "wr_rate_mx_packed": tests.test_rate(256, 1, 64, 4);
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d blocks stored, %0d write bursts, peak %0d writes in flight, %0d stall cycles",
