@@ -188,7 +188,8 @@ module tmx_dma_rd #(
   localparam integer X_STRIDE = X_BYTES + LBYTES_W;
   localparam integer X_BEATS = X_STRIDE + 32;  // beats of a span
   localparam integer X_MODE = X_BEATS + 16;  // scale pair and operand, or prior C and c16
-  localparam integer XCMD_W = X_MODE + 2;
+  localparam integer X_NIBBLE = X_MODE + 2;  // zero the high nibble of each row's last byte
+  localparam integer XCMD_W = X_NIBBLE + 1;
 
   // Line entry of data, row, slice, bytes, row end, last, job, half and mode
   localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1 + 2;
@@ -230,9 +231,12 @@ module tmx_dma_rd #(
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
   wire [1:0] ld_mode = ld_scale ? {ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
-      {ld_flags[LF_C16], ld_prior};
+      {ld_prior && ld_flags[LF_C16], ld_prior};
+
+  wire ld_nibble = ((ld_kind == LD_A) || (ld_kind == LD_B)) && ld_flags[LF_NIBBLE];
 
   wire [XCMD_W-1:0] ld_ext = {
+    ld_nibble,
     ld_mode,
     span_beats,
     ld_stride,
@@ -466,6 +470,7 @@ module tmx_dma_rd #(
           .s_cmd_job     (align_data[X_JOB+:JOB_W]),
           .s_cmd_half    (align_data[X_HALF]),
           .s_cmd_mode    (align_data[X_MODE+:2]),
+          .s_cmd_nibble  (align_data[X_NIBBLE]),
           .s_cmd_span    (align_data[X_SPAN]),
           .s_cmd_offset  (align_data[X_ADDR+:6]),
           .s_cmd_rows_m1 (align_data[X_ROWS+:8]),

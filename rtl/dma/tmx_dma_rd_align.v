@@ -22,6 +22,7 @@ module tmx_dma_rd_align #(
     s_cmd_job,
     s_cmd_half,
     s_cmd_mode,
+    s_cmd_nibble,
     s_cmd_span,
     s_cmd_offset,
     s_cmd_rows_m1,
@@ -61,6 +62,7 @@ module tmx_dma_rd_align #(
   input wire [JOB_W-1:0] s_cmd_job;
   input wire s_cmd_half;
   input wire [1:0] s_cmd_mode;
+  input wire s_cmd_nibble;
   input wire s_cmd_span;
   input wire [5:0] s_cmd_offset;
   input wire [7:0] s_cmd_rows_m1;
@@ -375,6 +377,7 @@ module tmx_dma_rd_align #(
       .window({win1, win0}),
       .offset({1'b0, start_reg[5:0]}),
       .nbytes(a_bytes),
+      .nibble(s_cmd_nibble && a_rowend),
       .line  (m_line_data[LINE_W-1:0])
   );
 
@@ -387,6 +390,7 @@ module tmx_dma_rd_align #(
           .window({win1, win0}),
           .offset(b_start[6:0]),
           .nbytes(b_bytes),
+          .nibble(s_cmd_nibble && b_rowend),
           .line  (m_line_data[2*LINE_W-1:LINE_W])
       );
     end else begin : g_single

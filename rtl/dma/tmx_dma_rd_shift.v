@@ -1,5 +1,6 @@
 // Byte extractor that cuts one 32-byte line from a two-beat window, with zeros
-// past the end.
+// past the end. With nibble set the high half of the last byte is zeroed too,
+// for FP4 rows of odd length.
 module tmx_dma_rd_shift #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -7,6 +8,7 @@ module tmx_dma_rd_shift #(
     window,
     offset,
     nbytes,
+    nibble,
     line
 );
 
@@ -15,6 +17,7 @@ module tmx_dma_rd_shift #(
   input wire [2*AXI_DW-1:0] window;
   input wire [6:0] offset;
   input wire [5:0] nbytes;
+  input wire nibble;
   output wire [LINE_W-1:0] line;
 
   // The stages narrow as they go, because only 32 bytes survive the last one
@@ -39,7 +42,11 @@ module tmx_dma_rd_shift #(
   genvar b;
   generate
     for (b = 0; b < 32; b = b + 1) begin : g_mask
-      assign keep[8*b+:8] = ({1'b0, nbytes} > b) ? 8'hff : 8'h00;
+      localparam [6:0] COUNT = b + 1;
+      wire present = ({1'b0, nbytes} >= COUNT);
+      wire spare = nibble && ({1'b0, nbytes} == COUNT);
+      assign keep[8*b+:4]   = present ? 4'hf : 4'h0;
+      assign keep[8*b+4+:4] = (present && !spare) ? 4'hf : 4'h0;
     end
   endgenerate
 

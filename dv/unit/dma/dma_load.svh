@@ -151,6 +151,9 @@ class dma_load;
     for (int b = 0; b < 32; b++) begin
       int offset = slice * 32 + b;
       if (offset < load.bytes) line[8*b+:8] = mem.peek(load.row_address(row) + addr_t'(offset));
+      // Odd-length FP4 rows: the spare nibble of the last byte is written as zero
+      if (offset == load.bytes - 1 && load.flags[0] && (load.kind == KIND_A || load.kind == KIND_B))
+        line[8*b+4+:4] = 0;
     end
     return line;
   endfunction

@@ -5,6 +5,7 @@ class unit_tests extends store_tests;
   int chunk;
   int blk = 128;
   int chunk_bytes = 256;
+  bit nibbles;
 
   function new(virtual tb_dma_if vif, dma_mem mem, dma_store store, dma_load load);
     super.new(vif, mem, store);
@@ -17,6 +18,7 @@ class unit_tests extends store_tests;
     int rows = $urandom_range(blk, 1);
     int unsigned stride;
     addr_t address = region_base();
+    ld_load tile;
     case ($urandom_range(
         5
     ))
@@ -26,7 +28,8 @@ class unit_tests extends store_tests;
     endcase
     if ($urandom_range(2) == 0) address += 4096 - $urandom_range(bytes + 64, 1);
     else address += $urandom_range(4095);
-    void'(load.add_load(seq, kind, half, address, rows, bytes, stride));
+    tile = load.add_load(seq, kind, half, address, rows, bytes, stride);
+    tile.flags[0] = nibbles && ($urandom_range(1) == 0);
   endfunction
 
   function void random_params(int seq, bit parity);
@@ -125,6 +128,7 @@ class unit_tests extends store_tests;
         chunk++;
       end
       random_block(seq);
+      if ($urandom_range(3) != 0) random_scales(store.blocks[$]);
     end
     for (int d = 0; d < 4; d++) load.dsc_queue.push_back(region_base() + 64 * $urandom_range(60));
   endfunction
@@ -134,6 +138,7 @@ class unit_tests extends store_tests;
     int slices = chunk_bytes / 32;
     int seq = 0;
     addr_t base;
+    nibbles = 1;
     // Row-major A, K = 1024: spans of rows 32 bytes apart
     base = region_base();
     void'(add_scale(seq, KIND_SCALE_A, 0, base + 8, blk, slices, 32, 0));
@@ -193,6 +198,7 @@ class unit_tests extends store_tests;
   endtask
 
   task test_mx_mixed(int jobs);
+    nibbles = 1;
     mx_jobs(0, jobs);
     wait_done("mx mixed");
     finish_checks("mx mixed");
