@@ -93,12 +93,39 @@ module tmx_unpack_sva (
   // zero with no special flag. 2, 3: group zero and special flags. 4: scales
   // of unscaled groups are 127. 5: at most one of zero, infinity, NaN. 6:
   // nibbles of a row that no term owns are zero. 7: nonzero INT8 terms have
-  // sign and exponent 0. Columns hold the fields of zero terms, so bits 0
-  // and 6 are checked on rows only.
-  localparam integer RULES = 8;
+  // sign and exponent 0. 8: every nonzero finite floating-point significand
+  // has its leading one in place, and FP16 quads repeat their parts in the
+  // operand's order. Columns hold the fields of zero terms, so bits 0 and 6
+  // are checked on rows only.
+  localparam integer RULES = 9;
 
-  function automatic logic [RULES-1:0] row_faults(
-      input logic [FMT_W-1:0] fmt, input logic [DROW_W-1:0] row, input bit check_slots);
+  function automatic bit significand_fault(
+      input logic [FMT_W-1:0] fmt, input logic [DROW_W-1:0] row, input int t, input bit column);
+    logic [DEC_SLOT_W-1:0] slot [4];
+    logic [DEC_SLOT_W-1:0] low;
+    logic [DEC_SLOT_W-1:0] high;
+    for (int q = 0; q < 4; q++) slot[q] = row[DR_SLOT+DEC_SLOT_W*((4*t+q)%DEC_SLOTS)+:DEC_SLOT_W];
+    if (is_fp4(fmt)) begin
+      logic [3:0] nibble = row[DR_SLOT+4*t+:4];
+      return nibble[3:1] != 3'b001;
+    end
+    if (is_byte(fmt) && fmt != FMT_INT8) begin
+      logic [DEC_SLOT_W-1:0] value = row[DR_SLOT+DEC_SLOT_W*(t%DEC_SLOTS)+:DEC_SLOT_W];
+      return value[DEC_SLOT_W-1:3] != 5'b00001;
+    end
+    if (fmt == FMT_BF16) return !slot[0][DEC_SLOT_W-1];
+    if (fmt == FMT_FP16) begin
+      low  = slot[0];
+      high = column ? slot[1] : slot[2];
+      if (column && (slot[2] != low || slot[3] != high)) return 1;
+      if (!column && (slot[1] != low || slot[3] != high)) return 1;
+      return high[DEC_SLOT_W-1:2] != 6'b000001;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [RULES-1:0] row_faults(input logic [FMT_W-1:0] fmt,
+                                                  input logic [DROW_W-1:0] row, input bit column);
     logic [RULES-1:0] fault = '0;
     logic [DEC_TERMS-1:0] zero;
     logic [DEC_TERMS-1:0] special;
@@ -110,10 +137,15 @@ module tmx_unpack_sva (
       if (int'(term[DT_ZERO]) + int'(term[DT_INF]) + int'(term[DT_NAN]) > 1) fault[5] = 1;
       if (fmt == FMT_INT8 && !term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0))
         fault[7] = 1;
-      if (check_slots && term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0))
-        fault[0] = 1;
+      if (!column && term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0)) fault[0] = 1;
+      if (t < terms_used(
+              fmt
+          ) && !term[DT_ZERO] && !term[DT_INF] && !term[DT_NAN] && significand_fault(
+              fmt, row, t, column
+          ))
+        fault[8] = 1;
     end
-    if (check_slots) begin
+    if (!column) begin
       for (int n = 0; n < NIBBLES; n++) begin
         int owner = nibble_owner(fmt, n);
         logic [3:0] nibble = row[DR_SLOT+4*n+:4];
@@ -177,8 +209,8 @@ module tmx_unpack_sva (
     for (i = 0; i < LANES; i = i + 1) begin : g_lane
       wire [DROW_W-1:0] row = m_dec_rows[DROW_W*i+:DROW_W];
       wire [DROW_W-1:0] col = m_dec_cols[DROW_W*i+:DROW_W];
-      wire [RULES-1:0] row_fault = row_faults(fmt_a, row, 1'b1);
-      wire [RULES-1:0] col_fault = row_faults(fmt_b, col, 1'b0);
+      wire [RULES-1:0] row_fault = row_faults(fmt_a, row, 1'b0);
+      wire [RULES-1:0] col_fault = row_faults(fmt_b, col, 1'b1);
       wire [DEC_TERMS-1:0] row_zero;
       wire [DEC_TERMS-1:0] col_zero;
       logic [DEC_TERMS-1:0] row_zero_expect;
@@ -273,6 +305,14 @@ module tmx_unpack_sva (
       a_col_int8_terms :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_dec_valid && col_mask[i] |-> !col_fault[7]);
+
+      a_row_significands :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[8]);
+
+      a_col_significands :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[8]);
 
       // Zero flags and scale pickup against the raw inputs
       a_row_zero_flags :
