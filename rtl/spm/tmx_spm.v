@@ -191,7 +191,14 @@ module tmx_spm #(
   // The rotation of the A lines changes only on A-load steps, because the A
   // banks keep their last read data in between.
   always @(posedge clk) begin
-    if (s_step_valid) begin
+    if (!rst_n || flush) begin
+      line_aload_reg <= 1'b0;
+      line_tag_reg <= {TAG_W{1'b0}};
+      half_a_reg <= 1'b0;
+      half_b_reg <= 1'b0;
+      rotate_a_reg <= {LANE_W{1'b0}};
+      rotate_b_reg <= {LANE_W{1'b0}};
+    end else if (s_step_valid) begin
       line_aload_reg <= s_step_aload;
       line_tag_reg <= s_step_tag;
       half_b_reg <= s_step_half;

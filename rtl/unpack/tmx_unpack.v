@@ -67,7 +67,9 @@ module tmx_unpack (
   end
 
   always @(posedge clk) begin
-    if (s_line_valid) begin
+    if (!rst_n || flush) begin
+      tag_reg <= {TAG_W{1'b0}};
+    end else if (s_line_valid) begin
       tag_reg <= s_line_tag;
     end
   end
