@@ -125,6 +125,29 @@ struct tmx_desc {
   uint32_t misc;        /* C[7:0] clamp_lo[15:8] clamp_hi[23:16], signed */
 };
 
+/* Extension record, 64 bytes at P - 64, read by jobs with an MX operand or
+   output, a floating-point output or leaky ReLU. P needs no alignment. */
+struct tmx_ext {
+  uint32_t sa_lo;       /* A scales, one E8M0 byte per 32 elements along K */
+  uint32_t sb_lo;       /* B scales, laid out like B */
+  uint32_t sd_lo;       /* D scales, one byte per 32 elements along N */
+  uint32_t s_hi;        /* SA[7:0] SB[15:8] SD[23:16] address bits 39:32 */
+  uint32_t sa_stride;   /* bytes between scale rows of A */
+  uint32_t sb_stride;   /* bytes between scale rows of B transposed */
+  uint32_t sb_blk_stride;   /* bytes between block columns of the B scales */
+  uint32_t sb_chunk_stride; /* bytes between K chunks of the B scales */
+  uint32_t sd_stride;   /* bytes between scale rows of D */
+  uint32_t clamp_lo_f;  /* FP32 clamp bounds for floating-point output */
+  uint32_t clamp_hi_f;
+  uint32_t leaky_slope; /* FP32 slope of leaky ReLU */
+  uint32_t sa_batch_stride; /* attention only */
+  uint32_t sb_batch_stride;
+  uint32_t sd_batch_stride;
+  uint32_t reserved;
+};
+
+#define TMX_EXT_BYTES      64u
+
 /* Per-column parameter record, 16 bytes at P + 16 * n */
 struct tmx_param {
   uint32_t bias;        /* INT32 or FP32 by accumulation mode */

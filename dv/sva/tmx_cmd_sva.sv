@@ -27,7 +27,8 @@ module tmx_cmd_sva (
     retire,
     head_write,
     rsp_wait,
-    job_fence
+    job_fence,
+    ext_phase
 );
 
   parameter integer LANES = 8;
@@ -63,6 +64,7 @@ module tmx_cmd_sva (
   input wire head_write;
   input wire rsp_wait;
   input wire job_fence;
+  input wire ext_phase;
 
   wire [JOB_W-1:0] count_job = {1'b0, count};
   wire [JOB_W-1:0] done_age = s_done_job - oldest_job;
@@ -97,9 +99,18 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_dsc_valid |-> rsp_wait);
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
-  ) |-> $past(
+  ) && !ext_phase |-> $past(
       cfg_enable && !cmd_halted && !fetch_stop && !drain_active
   ));
+
+  // An extension record read follows its own descriptor and ends before the job is offered
+  assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
+      m_dsc_valid
+  ) && ext_phase |-> $past(
+      s_dsc_valid && !drain_active
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ext_phase |-> !m_job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !ext_phase);
 
   // Job handoff
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,17 +121,29 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid && job_fence |-> m_job_data[J_JOB+:JOB_W] == oldest_job);
 
-  // Only what this release executes reaches tmx_seq
+  // Only accepted combinations reach tmx_seq
+  wire [FMT_W-1:0] job_fmt_a = m_job_data[J_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] job_fmt_b = m_job_data[J_FMT_B+:FMT_W];
+  wire [FMT_W-1:0] job_fmt_d = m_job_data[J_FMT_D+:FMT_W];
+  wire [ACC_W-1:0] job_acc = m_job_data[J_ACC+:ACC_W];
+  wire [2:0] job_act = m_job_data[J_ACT+:3];
+  wire job_int_pair = job_fmt_a == FMT_INT8 && job_fmt_b == FMT_INT8;
+  wire job_fp8_pair = job_fmt_a inside {FMT_E4M3, FMT_E5M2} && job_fmt_b inside {FMT_E4M3, FMT_E5M2};
+  wire job_mx8_pair = job_fmt_a inside {FMT_MXE4M3, FMT_MXE5M2} &&
+      job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2};
+  wire job_same_pair = job_fmt_a == job_fmt_b &&
+      job_fmt_a inside {FMT_FP4, FMT_MXFP4, FMT_FP16, FMT_BF16};
+  wire job_int_out = job_fmt_d inside {OUT_INT32, OUT_INT8};
+
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid |->
                    m_job_data[J_OPCODE+:4] == OP_GEMM &&
-                   m_job_data[J_FMT_A+:FMT_W] == FMT_INT8 &&
-                   m_job_data[J_FMT_B+:FMT_W] == FMT_INT8 &&
-                   m_job_data[J_ACC+:ACC_W] == ACC_INT32 &&
-                   (m_job_data[J_FMT_D+:FMT_W] == OUT_INT32 ||
-                    m_job_data[J_FMT_D+:FMT_W] == OUT_INT8) &&
-                   m_job_data[J_INIT+:2] <= INIT_BIAS &&
-                   m_job_data[J_ACT+:3] <= ACT_CLAMP &&
+                   ((job_int_pair && job_acc == ACC_INT32 && job_fmt_d <= OUT_MXFP4) ||
+                    ((job_fp8_pair || job_mx8_pair || job_same_pair) &&
+                     job_acc inside {ACC_FP32, ACC_FP16} && !job_int_out &&
+                     job_fmt_d <= OUT_MXFP4)) &&
+                   m_job_data[J_INIT+:2] <= INIT_PRIOR &&
+                   (job_act <= ACT_CLAMP || (job_act == ACT_LEAKY && !job_int_out)) &&
                    !m_job_data[J_BKN] &&
                    m_job_data[J_M+:DIM_W] != 0 &&
                    m_job_data[J_N+:DIM_W] != 0 &&
@@ -169,5 +192,6 @@ bind tmx_cmd tmx_cmd_sva #(
     .retire      (retire),
     .head_write  (head_write),
     .rsp_wait    (rsp_wait_reg),
-    .job_fence   (job_fence_reg)
+    .job_fence   (job_fence_reg),
+    .ext_phase   (ext_phase_reg)
 );

@@ -22,6 +22,9 @@ module tmx_seq_sva #(
     s_ld_agrp_half,
     s_ld_pdone_valid,
     s_ld_pdone_par,
+    s_ld_sdone_valid,
+    s_ld_sdone_half,
+    s_ld_cdone_valid,
     m_st_valid,
     m_st_ready,
     m_st_cmd,
@@ -48,7 +51,11 @@ module tmx_seq_sva #(
     a_groups,
     prm_busy_reg,
     prm_done_reg,
-    chunk_held
+    chunk_held,
+    mx_half_reg,
+    s_count,
+    prior_half_reg,
+    prior_done_reg
 );
 
   `include "tmx_defs.vh"
@@ -74,6 +81,9 @@ module tmx_seq_sva #(
   input logic s_ld_agrp_half;
   input logic s_ld_pdone_valid;
   input logic s_ld_pdone_par;
+  input logic s_ld_sdone_valid;
+  input logic s_ld_sdone_half;
+  input logic s_ld_cdone_valid;
   input logic m_st_valid;
   input logic m_st_ready;
   input logic [SCMD_W-1:0] m_st_cmd;
@@ -101,6 +111,10 @@ module tmx_seq_sva #(
   input logic [1:0] prm_busy_reg;
   input logic [1:0] prm_done_reg;
   input logic [1:0] chunk_held;
+  input logic [1:0] mx_half_reg;
+  input logic [3:0] s_count;
+  input logic prior_half_reg;
+  input logic [1:0] prior_done_reg;
 
   wire live = rst_n && !flush;
 
@@ -110,11 +124,23 @@ module tmx_seq_sva #(
   wire ld_tile_a = m_ld_valid && (ld_kind == LD_A);
   wire ld_tile_b = m_ld_valid && (ld_kind == LD_B);
   wire ld_param = m_ld_valid && (ld_kind == LD_PARAM);
+  wire ld_scale_a = m_ld_valid && (ld_kind == LD_SCALE_A);
+  wire ld_scale_b = m_ld_valid && (ld_kind == LD_SCALE_B);
+  wire ld_prior = m_ld_valid && (ld_kind == LD_PRIOR);
 
   wire [SUB_W-1:0] step_ti = m_step_tag[T_TI+:SUB_W];
   wire [SUB_W-1:0] step_tj = m_step_tag[T_TJ+:SUB_W];
   wire step_par = m_step_tag[T_PAR];
   wire step_final = m_step_tag[T_FINAL];
+  wire [FMT_W-1:0] step_fmt_a = m_step_tag[T_FMT_A+:FMT_W];
+
+  function automatic logic fmt_is_mx(logic [FMT_W-1:0] fmt);
+    return (fmt == FMT_MXE4M3) || (fmt == FMT_MXE5M2) || (fmt == FMT_MXFP4);
+  endfunction
+
+  function automatic logic fmt_is_wide(logic [FMT_W-1:0] fmt);
+    return (fmt == FMT_FP16) || (fmt == FMT_BF16);
+  endfunction
 
   // Shadow state, built from the port events only
   logic [1:0] a_sent_sh;
@@ -127,6 +153,9 @@ module tmx_seq_sva #(
   logic [1:0] prm_sent_sh;
   logic [1:0] blk_end_sh;
   logic [SUB-1:0] drain_busy_sh;
+  logic [1:0] sa_sent_sh;
+  logic [1:0] sb_sent_sh;
+  logic [1:0][1:0] s_count_sh;
 
   always_ff @(posedge clk) begin
     if (!live) begin
@@ -141,6 +170,10 @@ module tmx_seq_sva #(
       prm_sent_sh <= '0;
       blk_end_sh <= '0;
       drain_busy_sh <= '0;
+      sa_sent_sh <= '0;
+      sb_sent_sh <= '0;
+      s_count_sh[0] <= '0;
+      s_count_sh[1] <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         if (release_valid && release_half == h[0]) begin
@@ -148,7 +181,13 @@ module tmx_seq_sva #(
           b_sent_sh[h]   <= 1'b0;
           b_done_sh[h]   <= 1'b0;
           a_groups_sh[h] <= '0;
+          sa_sent_sh[h]  <= 1'b0;
+          sb_sent_sh[h]  <= 1'b0;
+          s_count_sh[h]  <= '0;
         end else begin
+          if (ld_take && ld_scale_a && ld_half == h[0]) sa_sent_sh[h] <= 1'b1;
+          if (ld_take && ld_scale_b && ld_half == h[0]) sb_sent_sh[h] <= 1'b1;
+          if (s_ld_sdone_valid && s_ld_sdone_half == h[0]) s_count_sh[h] <= s_count_sh[h] + 1'b1;
           if (ld_take && ld_tile_a && ld_half == h[0]) a_sent_sh[h] <= 1'b1;
           if (ld_take && ld_tile_b && ld_half == h[0]) b_sent_sh[h] <= 1'b1;
           if (s_ld_bdone_valid && s_ld_bdone_half == h[0]) b_done_sh[h] <= 1'b1;
@@ -181,6 +220,45 @@ module tmx_seq_sva #(
   a_step_semaphore :
   assert property (@(posedge clk) !live || !m_step_valid ||
                    (b_done_sh[m_step_half] && (groups_in > {1'b0, step_ti})));
+
+  // An MX step also needs both scale loads of its half
+  a_step_scales :
+  assert property (@(posedge clk) !live || !m_step_valid || !fmt_is_mx(step_fmt_a) ||
+                   (s_count_sh[m_step_half] == 2'd2));
+
+  // Scale loads go to an owned half after its B tile, A scales first
+  a_scale_a_order :
+  assert property (@(posedge clk) !live || !ld_scale_a ||
+                   (!half_free_reg[ld_half] && b_sent_sh[ld_half] && !sa_sent_sh[ld_half]));
+
+  a_scale_b_order :
+  assert property (@(posedge clk) !live || !ld_scale_b ||
+                   (!half_free_reg[ld_half] && sa_sent_sh[ld_half] && !sb_sent_sh[ld_half]));
+
+  wire [1:0] scales_sent_0 = 2'(sa_sent_sh[0]) + 2'(sb_sent_sh[0]);
+  wire [1:0] scales_sent_1 = 2'(sa_sent_sh[1]) + 2'(sb_sent_sh[1]);
+
+  a_scale_count_bound :
+  assert property (@(posedge clk) !live || ((s_count_sh[0] <= scales_sent_0) && (s_count_sh[1] <= scales_sent_1)));
+
+  a_scale_count_matches :
+  assert property (@(posedge clk) !live ||
+                   (s_count == {s_count_sh[1], s_count_sh[0]}));
+
+  a_scale_free_clear :
+  assert property (@(posedge clk) !live || ((half_free_reg & (sa_sent_sh | sb_sent_sh)) == 2'b00));
+
+  a_scale_after_b :
+  assert property (@(posedge clk) !live || (((sa_sent_sh & ~b_sent_sh) | (sb_sent_sh & ~sa_sent_sh)) == 2'b00));
+
+  a_step_mx_half :
+  assert property (@(posedge clk) !live || !m_step_valid ||
+                   (fmt_is_mx(step_fmt_a) == mx_half_reg[m_step_half]));
+
+  wire [1:0] held_mx = {fmt_is_mx(u_step.fmt_a_reg[1]), fmt_is_mx(u_step.fmt_a_reg[0])};
+
+  a_mx_held :
+  assert property (@(posedge clk) !live || (((held_mx ^ mx_half_reg) & chunk_held) == 2'b00));
 
   // Ping-pong: A goes only to a released half, B only after its own A
   a_load_a_released :
@@ -234,6 +312,10 @@ module tmx_seq_sva #(
 
   // While the load walker waits to send B, its A is sent or on the bus
   wire load_b_next = u_load.state_reg == u_load.LS_LOAD_B;
+  wire scale_a_next = u_load.state_reg == u_load.LS_SCALE_A;
+  wire scale_b_next = u_load.state_reg == u_load.LS_SCALE_B;
+  wire prior_next = u_load.state_reg == u_load.LS_PRIOR;
+  wire chunk_open = load_b_next || scale_a_next || scale_b_next || prior_next;
   wire load_half = u_load.half_reg;
 
   a_load_b_state :
@@ -241,6 +323,31 @@ module tmx_seq_sva #(
                    (!half_free_reg[load_half] && !b_sent_sh[load_half] &&
                     !(ld_tile_b && (ld_half == load_half)) &&
                     (a_sent_sh[load_half] || (ld_tile_a && (ld_half == load_half)))));
+
+  // The scale and prior C states follow the B tile of the same half
+  a_scale_a_state :
+  assert property (@(posedge clk) !live || !scale_a_next ||
+                   (u_load.mx_reg && mx_half_reg[load_half] && !half_free_reg[load_half] &&
+                    !sa_sent_sh[load_half] && !(ld_scale_a && (ld_half == load_half)) &&
+                    (b_sent_sh[load_half] || (ld_tile_b && (ld_half == load_half)))));
+
+  a_scale_b_state :
+  assert property (@(posedge clk) !live || !scale_b_next ||
+                   (u_load.mx_reg && mx_half_reg[load_half] && !half_free_reg[load_half] &&
+                    !sb_sent_sh[load_half] && !(ld_scale_b && (ld_half == load_half)) &&
+                    (sa_sent_sh[load_half] || (ld_scale_a && (ld_half == load_half)))));
+
+  a_prior_state :
+  assert property (@(posedge clk) !live || !prior_next ||
+                   (!half_free_reg[load_half] && (u_load.mx_reg ? (sb_sent_sh[load_half] ||
+                    (ld_scale_b && (ld_half == load_half))) : (b_sent_sh[load_half] ||
+                    (ld_tile_b && (ld_half == load_half))))));
+
+  a_load_mx_half :
+  assert property (@(posedge clk) !live || !chunk_open || (mx_half_reg[load_half] == u_load.mx_reg));
+
+  a_no_scale_plain :
+  assert property (@(posedge clk) !live || !(ld_scale_a || ld_scale_b) || mx_half_reg[ld_half]);
 
   // Drain slots. The walker's busy bits run one step ahead of the shadow.
   wire [SUB-1:0] final_slot = (m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0;
@@ -272,7 +379,7 @@ module tmx_seq_sva #(
 
   a_loader_walker_half :
   assert property (@(posedge clk) !live ||
-                   (load_half == (load_b_next ? (walk_half ^ both_held) : (walk_half ^ only_walk_held))));
+                   (load_half == (chunk_open ? (walk_half ^ both_held) : (walk_half ^ only_walk_held))));
 
   a_walk_order :
   assert property (@(posedge clk) !live || !chunk_held[!walk_half] || chunk_held[walk_half]);
@@ -299,7 +406,7 @@ module tmx_seq_sva #(
 
   wire load_active = u_load.state_reg != u_load.LS_IDLE;
   wire load_needs_out = u_load.fmt_d_reg != OUT_INT32;
-  wire chunk_state = (u_load.state_reg == u_load.LS_CHUNK) || (u_load.state_reg == u_load.LS_LOAD_B);
+  wire chunk_state = (u_load.state_reg == u_load.LS_CHUNK) || chunk_open;
 
   a_load_need :
   assert property (@(posedge clk) !live || !load_active ||
@@ -321,7 +428,7 @@ module tmx_seq_sva #(
     a_loader_ahead :
     assert property (@(posedge clk) !live || !(chunk_state || prm_state) || !chunk_held[h] ||
                      (held_par[h] != load_par) || !held_last[h] ||
-                     (load_b_next && (load_half == h[0])));
+                     (chunk_open && (load_half == h[0])));
   end
 
   a_loader_ahead_step :
@@ -329,7 +436,7 @@ module tmx_seq_sva #(
                    (step_par != load_par));
 
   a_load_b_chunk :
-  assert property (@(posedge clk) !live || !load_b_next ||
+  assert property (@(posedge clk) !live || !chunk_open ||
                    (chunk_held[load_half] && (held_par[load_half] == load_par) &&
                     (held_last[load_half] == (u_load.c_reg == u_load.c_last_reg))));
 
@@ -389,6 +496,84 @@ module tmx_seq_sva #(
   end
 
 
+  // Prior C shadow state
+  localparam integer SINCE_W = $clog2(PRIOR_GAP + 1);
+  logic prior_pend_sh;
+  logic prior_half_sh;
+  logic [1:0] prior_done_sh;
+  logic [SINCE_W-1:0] since_step_sh;
+  logic [2:0] blk_started_sh;
+  logic [2:0] blk_ended_sh;
+  logic ld_wait_sh;
+
+  // A command first offered in this cycle
+  wire ld_prior_new = ld_prior && !ld_wait_sh;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      ld_wait_sh <= 1'b0;
+      prior_pend_sh <= 1'b0;
+      prior_half_sh <= 1'b0;
+      prior_done_sh <= '0;
+      since_step_sh <= SINCE_W'(PRIOR_GAP);
+      blk_started_sh <= '0;
+      blk_ended_sh <= '0;
+    end else begin
+      ld_wait_sh <= m_ld_valid && !m_ld_ready;
+      if (ld_take && ld_prior) begin
+        prior_pend_sh <= 1'b1;
+        prior_half_sh <= ld_half;
+      end else if (s_ld_cdone_valid) begin
+        prior_pend_sh <= 1'b0;
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (release_valid && release_half == h[0]) prior_done_sh[h] <= 1'b0;
+        else if (s_ld_cdone_valid && prior_half_sh == h[0]) prior_done_sh[h] <= 1'b1;
+      end
+      if (m_step_valid) since_step_sh <= SINCE_W'(1);
+      else if (int'(since_step_sh) < PRIOR_GAP) since_step_sh <= since_step_sh + 1'b1;
+      if (m_blk_valid) blk_started_sh <= blk_started_sh + 1'b1;
+      if (step_blkend) blk_ended_sh <= blk_ended_sh + 1'b1;
+    end
+  end
+
+  a_prior_done_matches :
+  assert property (@(posedge clk) !live || (prior_done_reg == prior_done_sh));
+
+  // While a prior C load is out, compute waits on the block's first chunk
+  wire walk_need_prior = u_step.need_prior_reg[u_step.half_reg];
+
+  a_prior_walker :
+  assert property (@(posedge clk) !live || !prior_pend_sh ||
+                   (chunk_held[walk_half] && walk_need_prior && (prior_half_sh == walk_half) &&
+                    !prior_done_reg[walk_half] && !m_step_valid));
+
+  a_prior_one_pending :
+  assert property (@(posedge clk) !live || !ld_prior || !prior_pend_sh);
+
+  a_prior_half_matches :
+  assert property (@(posedge clk) !live || !prior_pend_sh || (prior_half_reg == prior_half_sh));
+
+  a_prior_free_clear :
+  assert property (@(posedge clk) !live || ((half_free_reg & prior_done_reg) == 2'b00));
+
+  // An LD_PRIOR on the bus names the waiting first chunk, and the loader is between chunks
+  wire [1:0] held_need_prior = {u_step.need_prior_reg[1], u_step.need_prior_reg[0]};
+
+  a_prior_on_bus :
+  assert property (@(posedge clk) !live || !ld_prior ||
+                   (chunk_held[ld_half] && held_need_prior[ld_half] && !prior_done_reg[ld_half] &&
+                    !chunk_open && (ld_half == walk_half)));
+
+  a_prior_state_chunk :
+  assert property (@(posedge clk) !live || !(chunk_open && u_load.prior_here) ||
+                   (held_need_prior[load_half] && !prior_done_reg[load_half] &&
+                    !(prior_pend_sh && (prior_half_sh == load_half))));
+
+  a_load_mx_fmt :
+  assert property (@(posedge clk) !live || !load_active ||
+                   (u_load.mx_reg == fmt_is_mx(u_load.fmt_a_reg)));
+
   // What the neighbours must respect, assumed in a formal run
 `ifdef FORMAL
   logic formal_started = 1'b0;
@@ -424,6 +609,13 @@ module tmx_seq_sva #(
 
   m_drain_free_expected :
   assume property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+
+  m_cdone_expected :
+  assume property (@(posedge clk) !live || !s_ld_cdone_valid || prior_pend_sh);
+
+  m_sdone_expected :
+  assume property (@(posedge clk) !live || !s_ld_sdone_valid ||
+                   (s_ld_sdone_half ? (s_count_sh[1] < scales_sent_1) : (s_count_sh[0] < scales_sent_0)));
 `else
   a_bdone_expected :
   assert property (@(posedge clk) !live || !s_ld_bdone_valid ||
@@ -442,14 +634,38 @@ module tmx_seq_sva #(
 
   a_drain_free_expected :
   assert property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+
+  a_cdone_expected :
+  assert property (@(posedge clk) !live || !s_ld_cdone_valid || prior_pend_sh);
+
+  a_sdone_expected :
+  assert property (@(posedge clk) !live || !s_ld_sdone_valid ||
+                   (s_ld_sdone_half ? (s_count_sh[1] < scales_sent_1) : (s_count_sh[0] < scales_sent_0)));
 `endif
 
   // The remaining checks use sequence operators that the formal front end does not take
 `ifndef FORMAL
+  // Prior C, checked in simulation only: the LD_PRIOR of a block waits for
+  // every earlier block's last step and PRIOR_GAP cycles after the last step,
+  // and the block's steps wait for cdone.
+  a_prior_no_step :
+  assert property (@(posedge clk) !live || !m_step_valid || !prior_pend_sh);
+
+  a_prior_init_after_cdone :
+  assert property (@(posedge clk) !live || !m_step_valid || !m_step_tag[T_INIT] ||
+                   (m_step_tag[T_INITSEL+:2] != INIT_PRIOR) || prior_done_sh[m_step_half]);
+
+  a_prior_blocks_ended :
+  assert property (@(posedge clk) !live || !ld_prior_new || (blk_started_sh - blk_ended_sh == 3'd1));
+
+  a_prior_gap :
+  assert property (@(posedge clk) !live || !ld_prior_new || (int'(since_step_sh) >= PRIOR_GAP));
+
   // Step shape
   a_step_shape :
   assert property (@(posedge clk) disable iff (!live)
-      m_step_valid |-> (m_step_aload == (step_tj == '0)) && !m_step_tag[T_KHALF] &&
+      m_step_valid |-> (m_step_aload == (step_tj == '0)) &&
+      (!m_step_tag[T_KHALF] || fmt_is_wide(step_fmt_a)) &&
       (m_step_tag[T_ROWM+:LANES] != '0) && (m_step_tag[T_COLM+:LANES] != '0) &&
       (!m_step_tag[T_ROWEND] || step_final) && (!m_step_tag[T_BLKEND] || m_step_tag[T_ROWEND]));
 
@@ -544,4 +760,6 @@ endmodule
 bind tmx_seq tmx_seq_sva #(
     .LANES (LANES),
     .SPM_KB(SPM_KB)
-) u_seq_sva (.*);
+) u_seq_sva (
+    .*
+);

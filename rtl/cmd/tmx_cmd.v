@@ -5,6 +5,8 @@
 // An error, a rejected descriptor or an abort drains the later jobs, lets the
 // earlier ones retire, flushes the engine and halts the ring at the failed job.
 // A job with the fence bit is held here until every earlier job has retired.
+// Floating-point and MX jobs also read their 64-byte extension record below the
+// parameter records on the descriptor stream before they are handed over.
 module tmx_cmd #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -127,6 +129,13 @@ module tmx_cmd #(
   reg  [ AXI_AW-1:0] dsc_addr_reg;
   reg  [  JOB_W-1:0] fetch_job_reg;
 
+  // Extension record fetch, one or two beats
+  reg                ext_phase_reg;
+  reg                ext_beat_reg;
+  reg                ext_two_reg;
+  reg  [        5:0] ext_shift_reg;
+  reg  [ DESC_W-1:0] ext_low_reg;
+
   // Decoded job waiting for tmx_seq
   reg                job_valid_reg;
   reg                job_fence_reg;
@@ -152,6 +161,7 @@ module tmx_cmd #(
   // Decode
   wire [ JOBD_W-1:0] decoded_job;
   wire [  ERR_W-1:0] reject_code;
+  wire               decoded_ext;
   wire               decoded_irq;
   wire               decoded_fence;
 
@@ -163,6 +173,7 @@ module tmx_cmd #(
       .job        (fetch_job_reg),
       .job_data   (decoded_job),
       .reject_code(reject_code),
+      .ext_needed (decoded_ext),
       .irq_flag   (decoded_irq),
       .fence_flag (decoded_fence)
   );
@@ -189,7 +200,7 @@ module tmx_cmd #(
   wire [JOB_W-1:0] oldest_after = retire ? oldest_reg + 1'b1 : oldest_reg;
 
   // Drain completion
-  wire fetch_busy = req_valid_reg || rsp_wait_reg;
+  wire fetch_busy = req_valid_reg || rsp_wait_reg || ext_phase_reg;
   wire older_retired = (count_reg == {COUNT_W{1'b0}}) || oldest_blocked;
   wire drain_done = draining_reg && older_retired && !fetch_busy && dma_quiet;
 
@@ -205,8 +216,22 @@ module tmx_cmd #(
       rsp_error ? ((s_dsc_resp == AXI_RESP_DECERR) ? ERR_RD_DECERR : ERR_RD_SLVERR) : reject_code;
   wire drain_start = ctl_abort || take_dma_err;
   wire rsp_keep = rsp_take && !draining_reg && !drain_start;
-  wire rsp_fail = rsp_keep && (rsp_error || reject_code != ERR_NONE);
-  wire rsp_job = rsp_keep && !rsp_fail;
+  wire rsp_fail = rsp_keep && (rsp_error || (!ext_phase_reg && (reject_code != ERR_NONE)));
+  wire dsc_ok = rsp_keep && !ext_phase_reg && !rsp_fail;
+  wire ext_start = dsc_ok && decoded_ext;
+  wire ext_ok = rsp_keep && ext_phase_reg && !rsp_error;
+  wire ext_more = ext_ok && !ext_beat_reg && ext_two_reg;
+  wire rsp_job = (dsc_ok && !decoded_ext) || (ext_ok && !ext_more);
+
+  // The record sits at P - 64 with no alignment, so it may span two beats
+  wire [AXI_AW-1:0] p_addr = {s_dsc_data[D_P_HI+:8], s_dsc_data[D_P_LO+:32]};
+  wire [AXI_AW-1:0] ext_addr = p_addr - {{(AXI_AW - 7) {1'b0}}, 7'd64};
+  wire [AXI_AW-1:0] ext_first = {ext_addr[AXI_AW-1:6], 6'b000000};
+  wire [AXI_AW-1:0] ext_second = dsc_addr_reg + {{(AXI_AW - 7) {1'b0}}, 7'd64};
+  wire [2*DESC_W-1:0] ext_pair = ext_two_reg ? {s_dsc_data, ext_low_reg} :
+      {{DESC_W{1'b0}}, s_dsc_data};
+  wire [2*DESC_W-1:0] ext_shifted = ext_pair >> {ext_shift_reg, 3'b000};
+  wire [DESC_W-1:0] ext_record = ext_shifted[DESC_W-1:0];
 
   // Fetch launch
   wire fetch_open = cfg_enable && !halted_reg && !draining_reg && !fetch_stop &&
@@ -261,13 +286,14 @@ module tmx_cmd #(
     end
   end
 
-  // Descriptor fetch
+  // Descriptor and extension record fetch
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
       rsp_wait_reg  <= 1'b0;
+      ext_phase_reg <= 1'b0;
     end else begin
-      if (launch) begin
+      if (launch || ext_start || ext_more) begin
         req_valid_reg <= 1'b1;
       end else if (m_dsc_ready) begin
         req_valid_reg <= 1'b0;
@@ -277,6 +303,11 @@ module tmx_cmd #(
       end else if (s_dsc_valid) begin
         rsp_wait_reg <= 1'b0;
       end
+      if (ext_start) begin
+        ext_phase_reg <= 1'b1;
+      end else if (rsp_take && ext_phase_reg && !ext_more) begin
+        ext_phase_reg <= 1'b0;
+      end
     end
   end
 
@@ -284,8 +315,20 @@ module tmx_cmd #(
     if (launch) begin
       dsc_addr_reg  <= launch_addr;
       fetch_job_reg <= oldest_reg + count_job;
+    end else if (ext_start) begin
+      dsc_addr_reg <= ext_first;
+    end else if (ext_more) begin
+      dsc_addr_reg <= ext_second;
     end
-    if (rsp_job) begin
+    if (ext_start) begin
+      ext_beat_reg  <= 1'b0;
+      ext_two_reg   <= ext_addr[5:0] != 6'd0;
+      ext_shift_reg <= ext_addr[5:0];
+    end else if (ext_more) begin
+      ext_beat_reg <= 1'b1;
+      ext_low_reg  <= s_dsc_data;
+    end
+    if (dsc_ok) begin
       irq_flag_reg[fetch_job_reg] <= decoded_irq;
     end
   end
@@ -308,11 +351,26 @@ module tmx_cmd #(
   end
 
   always @(posedge clk) begin
-    if (rsp_job) begin
+    if (dsc_ok) begin
       job_data_reg  <= decoded_job;
       job_fence_reg <= decoded_fence;
+    end else if (ext_ok && !ext_more) begin
+      job_data_reg[J_SA_ADDR+:AXI_AW] <= {ext_record[X_SA_HI+:8], ext_record[X_SA_LO+:32]};
+      job_data_reg[J_SB_ADDR+:AXI_AW] <= {ext_record[X_SB_HI+:8], ext_record[X_SB_LO+:32]};
+      job_data_reg[J_SD_ADDR+:AXI_AW] <= {ext_record[X_SD_HI+:8], ext_record[X_SD_LO+:32]};
+      job_data_reg[J_SA_STRIDE+:32] <= ext_record[X_SA_STRIDE+:32];
+      job_data_reg[J_SB_STRIDE+:32] <= ext_record[X_SB_STRIDE+:32];
+      job_data_reg[J_SB_BLKSTR+:32] <= ext_record[X_SB_BLKSTR+:32];
+      job_data_reg[J_SB_CHKSTR+:32] <= ext_record[X_SB_CHKSTR+:32];
+      job_data_reg[J_SD_STRIDE+:32] <= ext_record[X_SD_STRIDE+:32];
+      job_data_reg[J_CLAMP_LO_F+:32] <= ext_record[X_CLAMP_LO_F+:32];
+      job_data_reg[J_CLAMP_HI_F+:32] <= ext_record[X_CLAMP_HI_F+:32];
+      job_data_reg[J_LEAKY+:32] <= ext_record[X_LEAKY+:32];
     end
   end
+
+  // Batch strides are for attention jobs
+  wire unused_ext = ^{ext_record[DESC_W-1:X_SA_BSTR], ext_record[X_SD_HI+8+:8], ext_shifted[2*DESC_W-1:DESC_W]};
 
   // Drain
   always @(posedge clk) begin

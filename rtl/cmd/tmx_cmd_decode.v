@@ -7,6 +7,7 @@ module tmx_cmd_decode #(
     job,
     job_data,
     reject_code,
+    ext_needed,
     irq_flag,
     fence_flag
 );
@@ -17,6 +18,7 @@ module tmx_cmd_decode #(
   input wire [JOB_W-1:0] job;
   output wire [JOBD_W-1:0] job_data;
   output wire [ERR_W-1:0] reject_code;
+  output wire ext_needed;
   output wire irq_flag;
   output wire fence_flag;
 
@@ -34,25 +36,55 @@ module tmx_cmd_decode #(
   wire [31:0] d_stride = desc[D_D_STRIDE+:32];
   wire b_kn = desc[D_BKN];
 
+  // Operand classes
+  wire a_fp8 = (fmt_a == FMT_E4M3) || (fmt_a == FMT_E5M2);
+  wire b_fp8 = (fmt_b == FMT_E4M3) || (fmt_b == FMT_E5M2);
+  wire a_mx8 = (fmt_a == FMT_MXE4M3) || (fmt_a == FMT_MXE5M2);
+  wire b_mx8 = (fmt_b == FMT_MXE4M3) || (fmt_b == FMT_MXE5M2);
+  wire a_mx = a_mx8 || (fmt_a == FMT_MXFP4);
+  wire b_mx = b_mx8 || (fmt_b == FMT_MXFP4);
+
+  wire pair_int8 = (fmt_a == FMT_INT8) && (fmt_b == FMT_INT8);
+  wire pair_float = (a_fp8 && b_fp8) || (a_mx8 && b_mx8) ||
+      ((fmt_a == FMT_FP4) && (fmt_b == FMT_FP4)) ||
+      ((fmt_a == FMT_MXFP4) && (fmt_b == FMT_MXFP4)) ||
+      ((fmt_a == FMT_FP16) && (fmt_b == FMT_FP16)) ||
+      ((fmt_a == FMT_BF16) && (fmt_b == FMT_BF16));
+
+  // Output classes
+  wire out_int = (fmt_d == OUT_INT32) || (fmt_d == OUT_INT8);
+  wire out_known = fmt_d <= OUT_MXFP4;
+
   // Support check
-  wire out_int8 = (fmt_d == OUT_INT8);
-  wire out_built = (fmt_d == OUT_INT32) || out_int8;
-  wire init_built = (init == INIT_ZERO) || (init == INIT_BIAS);
-  wire act_built = (act == ACT_NONE) || (act == ACT_RELU) || (act == ACT_CLAMP);
-  wire operands_built = (fmt_a == FMT_INT8) && (fmt_b == FMT_INT8) && (acc == ACC_INT32);
-  wire [DIM_W+1:0] d_row_bytes = out_int8 ? {2'b00, dim_n} : {dim_n, 2'b00};
+  wire int8_ok = pair_int8 && (acc == ACC_INT32);
+  wire float_ok = pair_float && ((acc == ACC_FP32) || (acc == ACC_FP16)) && !out_int;
+  wire act_ok = (act <= ACT_CLAMP) || ((act == ACT_LEAKY) && !out_int);
+  wire init_ok = init != 2'd3;
+  wire format_ok = (int8_ok || float_ok) && out_known && act_ok && init_ok && !b_kn;
+
+  // Output row bytes: N times the element size, two MXFP4 elements per byte
+  reg [DIM_W+1:0] d_row_bytes;
+
+  always @(*) begin
+    case (fmt_d)
+      OUT_INT32, OUT_FP32: d_row_bytes = {dim_n, 2'b00};
+      OUT_FP16, OUT_BF16: d_row_bytes = {1'b0, dim_n, 1'b0};
+      OUT_MXFP4: d_row_bytes = {3'b000, dim_n[DIM_W-1:1]} + {{(DIM_W + 1) {1'b0}}, dim_n[0]};
+      default: d_row_bytes = {2'b00, dim_n};
+    endcase
+  end
 
   wire bad_opcode = (opcode != OP_GEMM);
-  wire bad_format = !(operands_built && out_built && init_built && act_built) || b_kn;
   wire bad_shape = (dim_m == {DIM_W{1'b0}}) || (dim_n == {DIM_W{1'b0}}) ||
       (dim_k == {KDIM_W{1'b0}}) || (d_stride < {{(32 - DIM_W - 2) {1'b0}}, d_row_bytes});
 
-  assign reject_code = bad_opcode ? ERR_OPCODE : bad_format ? ERR_FORMAT : bad_shape ? ERR_SHAPE :
+  assign reject_code = bad_opcode ? ERR_OPCODE : !format_ok ? ERR_FORMAT : bad_shape ? ERR_SHAPE :
       ERR_NONE;
+  assign ext_needed = a_mx || b_mx || !out_int || (act == ACT_LEAKY);
   assign irq_flag = desc[D_IRQ];
   assign fence_flag = desc[D_FENCE];
 
-  // Job bus
+  // Job bus. The extension record fields are filled in by tmx_cmd.
   assign job_data[J_JOB+:JOB_W] = job;
   assign job_data[J_OPCODE+:4] = opcode;
   assign job_data[J_FMT_A+:FMT_W] = fmt_a;
@@ -76,17 +108,11 @@ module tmx_cmd_decode #(
   assign job_data[J_B_CHKSTR+:32] = desc[D_B_CHKSTR+:32];
   assign job_data[J_CLAMP_LO+:8] = desc[D_CLAMP_LO+:8];
   assign job_data[J_CLAMP_HI+:8] = desc[D_CLAMP_HI+:8];
-  assign job_data[JOBD_W-1:J_C_ADDR] = {(JOBD_W - J_C_ADDR) {1'b0}};
+  assign job_data[J_C_ADDR+:AXI_AW] = {desc[D_C_HI+:8], desc[D_C_LO+:32]};
+  assign job_data[J_C_STRIDE+:32] = desc[D_C_STRIDE+:32];
+  assign job_data[JOBD_W-1:J_SA_ADDR] = {(JOBD_W - J_SA_ADDR) {1'b0}};
 
-  // Batch and prior C are not built, and the rest is reserved
-  wire unused_fields = ^{
-    desc[7:4],
-    desc[31:30],
-    desc[D_BATCH+:8],
-    desc[D_C_LO+:32],
-    desc[D_C_STRIDE+:32],
-    desc[D_C_HI+:8],
-    desc[DESC_W-1:D_CLAMP_HI+8]
-  };
+  // Batch is for attention jobs, and the rest is reserved
+  wire unused_fields = ^{desc[7:4], desc[31:30], desc[D_BATCH+:8], desc[DESC_W-1:D_CLAMP_HI+8]};
 
 endmodule

@@ -1,8 +1,9 @@
 // Loop-nest sequencer. The load walker cuts each GEMM job into blocks and K
 // chunks and sends their tile loads, and the compute walker issues the steps
 // of every loaded chunk. The two meet in the per-half semaphores kept here
-// (B complete and A row groups), in the parameter parities shared with
-// tmx_post, and in the job tracker that reports jobs done in order.
+// (B side complete, with both scale loads for MX jobs, and A row groups), in
+// the parameter parities shared with tmx_post, in the prior C handshake and in
+// the job tracker that reports jobs done in order.
 module tmx_seq #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -54,6 +55,10 @@ module tmx_seq #(
   localparam integer SLOT_W = 2;
   localparam integer PENDING_W = 8;
   localparam integer GROUP_W = SUB_W + 1;
+  localparam integer BLKCNT_W = 3;
+  localparam integer PGAP_W = $clog2(PRIOR_GAP);
+  localparam integer PGAP_START = PRIOR_GAP - 2;  // ld_valid follows the go by one cycle
+  localparam [PGAP_W-1:0] PGAP_LOAD = PGAP_START[PGAP_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -112,6 +117,8 @@ module tmx_seq #(
   wire load_idle;
   wire [1:0] chunk_held;
   wire drain_busy;
+  wire load_busy;
+  wire prior_ok;
 
   wire chunk_half;
   wire [JOB_W-1:0] chunk_job;
@@ -121,6 +128,9 @@ module tmx_seq #(
   wire [1:0] chunk_init;
   wire chunk_par;
   wire chunk_need_prm;
+  wire chunk_wide;
+  wire chunk_mx;
+  wire chunk_need_prior;
   wire [SUB_W-1:0] chunk_ti_last;
   wire [SUB_W-1:0] chunk_tj_last;
   wire [SLICE_W-1:0] chunk_k_last;
@@ -132,8 +142,17 @@ module tmx_seq #(
   // Half ownership and load semaphores
   reg [1:0] half_free_reg;
   reg [1:0] b_done_reg;
+  reg [1:0] mx_half_reg;
+  reg [1:0] s_count_reg[0:1];
   reg [GROUP_W-1:0] a_groups_reg[0:1];
   wire [2*GROUP_W-1:0] a_groups = {a_groups_reg[1], a_groups_reg[0]};
+  wire [3:0] s_count = {s_count_reg[1], s_count_reg[0]};
+
+  // An MX half needs its B tile and both scale loads before the B side is complete
+  wire [1:0] b_side;
+
+  assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2));
+  assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2));
 
   integer h;
 
@@ -141,7 +160,9 @@ module tmx_seq #(
     if (!rst_n || flush) begin
       half_free_reg <= 2'b11;
       b_done_reg <= 2'b00;
+      mx_half_reg <= 2'b00;
       for (h = 0; h < 2; h = h + 1) begin
+        s_count_reg[h]  <= 2'd0;
         a_groups_reg[h] <= {GROUP_W{1'b0}};
       end
     end else begin
@@ -149,17 +170,72 @@ module tmx_seq #(
         if (release_valid && (release_half == h[0])) begin
           half_free_reg[h] <= 1'b1;
           b_done_reg[h] <= 1'b0;
+          s_count_reg[h] <= 2'd0;
           a_groups_reg[h] <= {GROUP_W{1'b0}};
         end else begin
           if (half_acquire && (chunk_half == h[0])) begin
             half_free_reg[h] <= 1'b0;
+            mx_half_reg[h]   <= chunk_mx;
           end
           if (s_ld_bdone_valid && (s_ld_bdone_half == h[0])) begin
             b_done_reg[h] <= 1'b1;
           end
+          if (s_ld_sdone_valid && (s_ld_sdone_half == h[0])) begin
+            s_count_reg[h] <= s_count_reg[h] + 1'b1;
+          end
           if (s_ld_agrp_valid && (s_ld_agrp_half == h[0])) begin
             a_groups_reg[h] <= a_groups_reg[h] + 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Prior C. An LD_PRIOR goes out once compute has issued the last step of
+  // every earlier block and PRIOR_GAP cycles have passed since its last step.
+  // Its L_HALF names the half of the block's first chunk, which waits for
+  // cdone. Only one prior C load is outstanding, because the next one waits
+  // for this block's steps.
+  reg [BLKCNT_W-1:0] blk_started_reg;
+  reg [BLKCNT_W-1:0] blk_ended_reg;
+  reg [PGAP_W-1:0] prior_gap_reg;
+  reg prior_half_reg;
+  reg [1:0] prior_done_reg;
+
+  wire step_blkend = m_step_valid && m_step_tag[T_ROWEND] && m_step_tag[T_BLKEND];
+  wire prior_take = m_ld_valid && m_ld_ready && (m_ld_cmd[L_KIND+:LK_W] == LD_PRIOR);
+  wire [BLKCNT_W-1:0] blk_open = blk_started_reg - blk_ended_reg;
+
+  assign prior_ok = (blk_open == {{(BLKCNT_W - 1) {1'b0}}, 1'b1}) &&
+      (prior_gap_reg == {PGAP_W{1'b0}}) && !m_step_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      blk_started_reg <= {BLKCNT_W{1'b0}};
+      blk_ended_reg   <= {BLKCNT_W{1'b0}};
+      prior_gap_reg   <= {PGAP_W{1'b0}};
+      prior_half_reg  <= 1'b0;
+      prior_done_reg  <= 2'b00;
+    end else begin
+      if (block_issue) begin
+        blk_started_reg <= blk_started_reg + 1'b1;
+      end
+      if (step_blkend) begin
+        blk_ended_reg <= blk_ended_reg + 1'b1;
+      end
+      if (m_step_valid) begin
+        prior_gap_reg <= PGAP_LOAD;
+      end else if (prior_gap_reg != {PGAP_W{1'b0}}) begin
+        prior_gap_reg <= prior_gap_reg - 1'b1;
+      end
+      if (prior_take) begin
+        prior_half_reg <= m_ld_cmd[L_HALF];
+      end
+      for (h = 0; h < 2; h = h + 1) begin
+        if (release_valid && (release_half == h[0])) begin
+          prior_done_reg[h] <= 1'b0;
+        end else if (s_ld_cdone_valid && (prior_half_reg == h[0])) begin
+          prior_done_reg[h] <= 1'b1;
         end
       end
     end
@@ -277,6 +353,7 @@ module tmx_seq #(
       .m_blk_info      (m_blk_info),
       .half_free       (half_free_reg),
       .prm_busy        (prm_busy_reg),
+      .prior_ok        (prior_ok),
       .half_acquire    (half_acquire),
       .prm_acquire     (prm_acquire),
       .block_issue     (block_issue),
@@ -289,6 +366,9 @@ module tmx_seq #(
       .chunk_init      (chunk_init),
       .chunk_par       (chunk_par),
       .chunk_need_prm  (chunk_need_prm),
+      .chunk_wide      (chunk_wide),
+      .chunk_mx        (chunk_mx),
+      .chunk_need_prior(chunk_need_prior),
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
@@ -296,6 +376,7 @@ module tmx_seq #(
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),
       .chunk_last      (chunk_last),
+      .load_busy       (load_busy),
       .load_idle       (load_idle)
   );
 
@@ -303,46 +384,47 @@ module tmx_seq #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_step (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .chunk_valid   (half_acquire),
-      .chunk_half    (chunk_half),
-      .chunk_job     (chunk_job),
-      .chunk_fmt_a   (chunk_fmt_a),
-      .chunk_fmt_b   (chunk_fmt_b),
-      .chunk_acc     (chunk_acc),
-      .chunk_init    (chunk_init),
-      .chunk_par     (chunk_par),
-      .chunk_need_prm(chunk_need_prm),
-      .chunk_ti_last (chunk_ti_last),
-      .chunk_tj_last (chunk_tj_last),
-      .chunk_k_last  (chunk_k_last),
-      .chunk_row_mask(chunk_row_mask),
-      .chunk_col_mask(chunk_col_mask),
-      .chunk_first   (chunk_first),
-      .chunk_last    (chunk_last),
-      .b_done        (b_done_reg),
-      .a_groups      (a_groups),
-      .prm_done      (prm_done_reg),
-      .s_drain_free  (s_drain_free),
-      .m_step_valid  (m_step_valid),
-      .m_step_half   (m_step_half),
-      .m_step_aload  (m_step_aload),
-      .m_step_k      (m_step_k),
-      .m_step_tag    (m_step_tag),
-      .release_valid (release_valid),
-      .release_half  (release_half),
-      .stall_load    (stall_load),
-      .stall_drain   (stall_drain),
-      .chunk_held    (chunk_held),
-      .drain_busy    (drain_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .chunk_valid     (half_acquire),
+      .chunk_half      (chunk_half),
+      .chunk_job       (chunk_job),
+      .chunk_fmt_a     (chunk_fmt_a),
+      .chunk_fmt_b     (chunk_fmt_b),
+      .chunk_acc       (chunk_acc),
+      .chunk_init      (chunk_init),
+      .chunk_par       (chunk_par),
+      .chunk_need_prm  (chunk_need_prm),
+      .chunk_wide      (chunk_wide),
+      .chunk_need_prior(chunk_need_prior),
+      .chunk_ti_last   (chunk_ti_last),
+      .chunk_tj_last   (chunk_tj_last),
+      .chunk_k_last    (chunk_k_last),
+      .chunk_row_mask  (chunk_row_mask),
+      .chunk_col_mask  (chunk_col_mask),
+      .chunk_first     (chunk_first),
+      .chunk_last      (chunk_last),
+      .b_done          (b_side),
+      .a_groups        (a_groups),
+      .prm_done        (prm_done_reg),
+      .prior_done      (prior_done_reg),
+      .load_busy       (load_busy),
+      .s_drain_free    (s_drain_free),
+      .m_step_valid    (m_step_valid),
+      .m_step_half     (m_step_half),
+      .m_step_aload    (m_step_aload),
+      .m_step_k        (m_step_k),
+      .m_step_tag      (m_step_tag),
+      .release_valid   (release_valid),
+      .release_half    (release_half),
+      .stall_load      (stall_load),
+      .stall_drain     (stall_drain),
+      .chunk_held      (chunk_held),
+      .drain_busy      (drain_busy)
   );
 
   assign seq_idle = load_idle && (chunk_held == 2'b00) && !m_step_valid && !drain_busy && (slot_valid_reg == {SLOTS{1'b0}}) &&
       (half_free_reg == 2'b11) && (prm_busy_reg == 2'b00) && !done_valid_reg;
-
-  // Scale and prior C loads, not built yet
-  wire unused_ld_done = ^{s_ld_sdone_valid, s_ld_sdone_half, s_ld_cdone_valid};
 
 endmodule

@@ -2,8 +2,11 @@
 // blocks in (block row, block column) order with the K chunks innermost. Per
 // block it claims the parameter parity, announces the block to tmx_post and
 // queues the store command, and per chunk it claims the next scratchpad half
-// and sends the A and B tile loads. It runs ahead of compute by at most one
-// chunk, because a half is claimed only after compute has released it.
+// and sends the A and B tile loads, then the two scale loads of MX jobs. A
+// prior C job sends the block's LD_PRIOR after the loads of its first chunk,
+// once compute has left every earlier block (prior_ok). The walker runs ahead
+// of compute by at most one chunk, because a half is claimed only after
+// compute has released it.
 module tmx_seq_load #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -26,6 +29,7 @@ module tmx_seq_load #(
     m_blk_info,
     half_free,
     prm_busy,
+    prior_ok,
     half_acquire,
     prm_acquire,
     block_issue,
@@ -38,6 +42,9 @@ module tmx_seq_load #(
     chunk_init,
     chunk_par,
     chunk_need_prm,
+    chunk_wide,
+    chunk_mx,
+    chunk_need_prior,
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
@@ -45,6 +52,7 @@ module tmx_seq_load #(
     chunk_col_mask,
     chunk_first,
     chunk_last,
+    load_busy,
     load_idle
 );
 
@@ -53,14 +61,20 @@ module tmx_seq_load #(
   localparam integer CHUNK_SH = $clog2(CHUNK_BYTES);
   localparam integer LINE_SH = $clog2(LINE_BYTES);
   localparam integer BI_W = DIM_W - BLK_W;
-  localparam integer CHUNK_W = KDIM_W - CHUNK_SH;
+  localparam integer KB_W = KDIM_W + 1;  // K bytes of a row, 16-bit formats included
+  localparam integer CHUNK_W = KB_W - CHUNK_SH;
   localparam integer STORE_DEPTH = 4;
+  localparam integer MX_SH = 5;  // 32 elements per MX block
+  localparam integer SCL_W = CHUNK_SH + 1 - MX_SH;  // scale bytes of a row and chunk, less one
 
   localparam [2:0] LS_IDLE = 3'd0;
   localparam [2:0] LS_BLOCK = 3'd1;
   localparam [2:0] LS_PARAM = 3'd2;
   localparam [2:0] LS_CHUNK = 3'd3;
   localparam [2:0] LS_LOAD_B = 3'd4;
+  localparam [2:0] LS_SCALE_A = 3'd5;
+  localparam [2:0] LS_SCALE_B = 3'd6;
+  localparam [2:0] LS_PRIOR = 3'd7;
 
   localparam integer BLK_LAST = BLK - 1;
   localparam integer CHUNK_LAST = CHUNK_BYTES - 1;
@@ -69,6 +83,11 @@ module tmx_seq_load #(
   localparam [AXI_AW-1:0] CHUNK_STEP = {{(AXI_AW - 32) {1'b0}}, CHUNK_BYTES[31:0]};
   localparam [AXI_AW-1:0] PARAM_STEP = {{(AXI_AW - 32) {1'b0}}, PARAM_BYTES[31:0]};
   localparam [AXI_AW-1:0] BLK_STEP = {{(AXI_AW - 32) {1'b0}}, BLK[31:0]};
+  localparam [AXI_AW-1:0] SOUT_STEP = {{(AXI_AW - 32) {1'b0}}, SOUT_BYTES[31:0]};
+  localparam integer SCL_CHUNK = CHUNK_BYTES / 32;
+  localparam [AXI_AW-1:0] SCL_STEP8 = {{(AXI_AW - 32) {1'b0}}, SCL_CHUNK[31:0]};
+  localparam [SCL_W-1:0] SCL_FULL8 = SCL_CHUNK[SCL_W-1:0] - 1'b1;
+  localparam [SCL_W-1:0] SCL_FULL4 = 2 * SCL_CHUNK[SCL_W-1:0] - 1'b1;
   localparam [BLK_W-1:0] BLK_M1 = BLK_LAST[BLK_W-1:0];
   localparam [CHUNK_SH-1:0] CHUNK_M1 = CHUNK_LAST[CHUNK_SH-1:0];
 
@@ -95,6 +114,7 @@ module tmx_seq_load #(
 
   input wire [1:0] half_free;
   input wire [1:0] prm_busy;
+  input wire prior_ok;
   output wire half_acquire;
   output wire prm_acquire;
   output wire block_issue;
@@ -108,6 +128,9 @@ module tmx_seq_load #(
   output wire [1:0] chunk_init;
   output wire chunk_par;
   output wire chunk_need_prm;
+  output wire chunk_wide;
+  output wire chunk_mx;
+  output wire chunk_need_prior;
   output wire [SUB_W-1:0] chunk_ti_last;
   output wire [SUB_W-1:0] chunk_tj_last;
   output wire [SLICE_W-1:0] chunk_k_last;
@@ -116,16 +139,40 @@ module tmx_seq_load #(
   output wire chunk_first;
   output wire chunk_last;
 
+  output wire load_busy;
   output wire load_idle;
 
   // Job fields
   wire [JOB_W-1:0] in_job = s_job_data[J_JOB+:JOB_W];
+  wire [FMT_W-1:0] in_fmt_a = s_job_data[J_FMT_A+:FMT_W];
   wire [FMT_W-1:0] in_fmt_d = s_job_data[J_FMT_D+:FMT_W];
   wire [1:0] in_init = s_job_data[J_INIT+:2];
   wire [DIM_W-1:0] in_m1 = s_job_data[J_M+:DIM_W] - 1'b1;
   wire [DIM_W-1:0] in_n1 = s_job_data[J_N+:DIM_W] - 1'b1;
   wire [KDIM_W-1:0] in_k1 = s_job_data[J_K+:KDIM_W] - 1'b1;
   wire unused_job = ^{s_job_data[J_OPCODE+:4], s_job_data[J_BKN]};
+
+  // Both operands have the same element size, so fmt_a decides the chunking
+  wire in_fp4 = (in_fmt_a == FMT_FP4) || (in_fmt_a == FMT_MXFP4);
+  wire in_wide = (in_fmt_a == FMT_FP16) || (in_fmt_a == FMT_BF16);
+  wire in_mx = (in_fmt_a == FMT_MXE4M3) || (in_fmt_a == FMT_MXE5M2) || (in_fmt_a == FMT_MXFP4);
+  wire in_mx_out = (in_fmt_d == OUT_MXE4M3) || (in_fmt_d == OUT_MXE5M2) || (in_fmt_d == OUT_MXFP4);
+
+  // K bytes of a row less one
+  reg [KB_W-1:0] in_kb1;
+
+  always @(*) begin
+    if (in_fp4) begin
+      in_kb1 = {2'b00, in_k1[KDIM_W-1:1]};
+    end else if (in_wide) begin
+      in_kb1 = {in_k1, 1'b1};
+    end else begin
+      in_kb1 = {1'b0, in_k1};
+    end
+  end
+
+  // Scale bytes of a row in the last chunk less one
+  wire [SCL_W-1:0] in_scl_tail = in_fp4 ? in_k1[CHUNK_SH:MX_SH] : {1'b0, in_k1[CHUNK_SH-1:MX_SH]};
 
   reg [2:0] state_reg;
   reg [JOB_W-1:0] job_reg;
@@ -137,15 +184,31 @@ module tmx_seq_load #(
   reg [2:0] act_reg;
   reg [7:0] clamp_lo_reg;
   reg [7:0] clamp_hi_reg;
+  reg [31:0] clamp_lo_f_reg;
+  reg [31:0] clamp_hi_f_reg;
+  reg [31:0] leaky_reg;
   reg need_prm_reg;
+  reg prior_reg;
+  reg fp4_reg;
+  reg wide_reg;
+  reg mx_reg;
+  reg mx_out_reg;
+  reg nibble_reg;
   reg [1:0] esize_sh_reg;
   reg [31:0] a_stride_reg;
   reg [31:0] b_stride_reg;
   reg [31:0] d_stride_reg;
   reg [31:0] b_blk_stride_reg;
   reg [31:0] b_chunk_stride_reg;
+  reg [31:0] c_stride_reg;
+  reg [31:0] sa_stride_reg;
+  reg [31:0] sb_stride_reg;
+  reg [31:0] sb_blk_stride_reg;
+  reg [31:0] sb_chunk_stride_reg;
+  reg [31:0] sd_stride_reg;
   reg [AXI_AW-1:0] b_base_reg;
   reg [AXI_AW-1:0] p_base_reg;
+  reg [AXI_AW-1:0] sb_base_reg;
 
   reg [BI_W-1:0] bi_last_reg;
   reg [BI_W-1:0] bj_last_reg;
@@ -153,6 +216,7 @@ module tmx_seq_load #(
   reg [BLK_W-1:0] rows_tail_reg;
   reg [BLK_W-1:0] cols_tail_reg;
   reg [CHUNK_SH-1:0] bytes_tail_reg;
+  reg [SCL_W-1:0] scl_tail_reg;
 
   reg [BI_W-1:0] bi_reg;
   reg [BI_W-1:0] bj_reg;
@@ -167,6 +231,14 @@ module tmx_seq_load #(
   reg [AXI_AW-1:0] d_row_reg;
   reg [AXI_AW-1:0] d_addr_reg;
   reg [AXI_AW-1:0] p_addr_reg;
+  reg [AXI_AW-1:0] c_row_reg;
+  reg [AXI_AW-1:0] c_addr_reg;
+  reg [AXI_AW-1:0] sa_row_reg;
+  reg [AXI_AW-1:0] sa_addr_reg;
+  reg [AXI_AW-1:0] sb_blk_reg;
+  reg [AXI_AW-1:0] sb_addr_reg;
+  reg [AXI_AW-1:0] sd_row_reg;
+  reg [AXI_AW-1:0] sd_addr_reg;
 
   reg ld_valid_reg;
   reg [LCMD_W-1:0] ld_cmd_reg;
@@ -178,13 +250,17 @@ module tmx_seq_load #(
   wire bi_is_last = bi_reg == bi_last_reg;
   wire bj_is_last = bj_reg == bj_last_reg;
   wire c_is_last = c_reg == c_last_reg;
+  wire c_is_first = c_reg == {CHUNK_W{1'b0}};
 
   wire [BLK_W-1:0] rows_m1 = bi_is_last ? rows_tail_reg : BLK_M1;
   wire [BLK_W-1:0] cols_m1 = bj_is_last ? cols_tail_reg : BLK_M1;
   wire [CHUNK_SH-1:0] bytes_m1 = c_is_last ? bytes_tail_reg : CHUNK_M1;
+  wire [SCL_W-1:0] scl_full = fp4_reg ? SCL_FULL4 : SCL_FULL8;
+  wire [SCL_W-1:0] scl_m1 = c_is_last ? scl_tail_reg : scl_full;
   wire [ROWS_W-1:0] rows = {1'b0, rows_m1} + 1'b1;
   wire [ROWS_W-1:0] cols = {1'b0, cols_m1} + 1'b1;
   wire [CHUNK_SH:0] bytes = {1'b0, bytes_m1} + 1'b1;
+  wire [SCL_W:0] scl_bytes = {1'b0, scl_m1} + 1'b1;
 
   // Handshakes
   wire job_take = s_job_valid && s_job_ready;
@@ -194,16 +270,34 @@ module tmx_seq_load #(
   wire param_go = (state_reg == LS_PARAM) && ld_free;
   wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg];
   wire load_b_go = (state_reg == LS_LOAD_B) && ld_free;
+  wire scale_a_go = (state_reg == LS_SCALE_A) && ld_free;
+  wire scale_b_go = (state_reg == LS_SCALE_B) && ld_free;
+  wire prior_go = (state_reg == LS_PRIOR) && ld_free && prior_ok;
+  wire ld_go = param_go || chunk_go || load_b_go || scale_a_go || scale_b_go || prior_go;
+
+  // The chunk ends with its last command: B, the B scales or the prior C
+  wire prior_here = prior_reg && c_is_first;
+  wire chunk_done = (load_b_go && !mx_reg && !prior_here) || (scale_b_go && !prior_here) || prior_go;
+  wire [2:0] after_b = mx_reg ? LS_SCALE_A : LS_PRIOR;
 
   assign s_job_ready = rst_n && !flush && (state_reg == LS_IDLE) && job_slot_open;
 
   // Address steps
   wire [AXI_AW-1:0] a_block_step = {{(AXI_AW - 32) {1'b0}}, a_stride_reg} << BLK_W;
   wire [AXI_AW-1:0] d_block_step = {{(AXI_AW - 32) {1'b0}}, d_stride_reg} << BLK_W;
+  wire [AXI_AW-1:0] c_block_step = {{(AXI_AW - 32) {1'b0}}, c_stride_reg} << BLK_W;
+  wire [AXI_AW-1:0] sa_block_step = {{(AXI_AW - 32) {1'b0}}, sa_stride_reg} << BLK_W;
+  wire [AXI_AW-1:0] sd_block_step = {{(AXI_AW - 32) {1'b0}}, sd_stride_reg} << BLK_W;
   wire [AXI_AW-1:0] a_row_next = a_row_reg + a_block_step;
   wire [AXI_AW-1:0] d_row_next = d_row_reg + d_block_step;
+  wire [AXI_AW-1:0] c_row_next = c_row_reg + c_block_step;
+  wire [AXI_AW-1:0] sa_row_next = sa_row_reg + sa_block_step;
+  wire [AXI_AW-1:0] sd_row_next = sd_row_reg + sd_block_step;
   wire [AXI_AW-1:0] b_blk_next = b_blk_reg + {{(AXI_AW - 32) {1'b0}}, b_blk_stride_reg};
-  wire [AXI_AW-1:0] d_col_step = BLK_STEP << esize_sh_reg;
+  wire [AXI_AW-1:0] sb_blk_next = sb_blk_reg + {{(AXI_AW - 32) {1'b0}}, sb_blk_stride_reg};
+  wire [AXI_AW-1:0] d_col_step = (fmt_d_reg == OUT_MXFP4) ? (BLK_STEP >> 1) : (BLK_STEP << esize_sh_reg);
+  wire [AXI_AW-1:0] c_col_step = (acc_reg == ACC_FP16) ? (BLK_STEP << 1) : (BLK_STEP << 2);
+  wire [AXI_AW-1:0] sa_chunk_step = fp4_reg ? (SCL_STEP8 << 1) : SCL_STEP8;
 
   // Walker
   always @(posedge clk) begin
@@ -234,18 +328,32 @@ module tmx_seq_load #(
           end
         end
         LS_LOAD_B: begin
-          if (load_b_go) begin
-            half_reg <= !half_reg;
-            if (!c_is_last) begin
-              state_reg <= LS_CHUNK;
-            end else begin
-              par_reg   <= !par_reg;
-              state_reg <= (bi_is_last && bj_is_last) ? LS_IDLE : LS_BLOCK;
-            end
+          if (load_b_go && !chunk_done) begin
+            state_reg <= after_b;
           end
         end
-        default: state_reg <= LS_IDLE;
+        LS_SCALE_A: begin
+          if (scale_a_go) begin
+            state_reg <= LS_SCALE_B;
+          end
+        end
+        LS_SCALE_B: begin
+          if (scale_b_go && !chunk_done) begin
+            state_reg <= LS_PRIOR;
+          end
+        end
+        default: ;
       endcase
+
+      if (chunk_done) begin
+        half_reg <= !half_reg;
+        if (!c_is_last) begin
+          state_reg <= LS_CHUNK;
+        end else begin
+          par_reg   <= !par_reg;
+          state_reg <= (bi_is_last && bj_is_last) ? LS_IDLE : LS_BLOCK;
+        end
+      end
     end
   end
 
@@ -253,7 +361,7 @@ module tmx_seq_load #(
   always @(posedge clk) begin
     if (job_take) begin
       job_reg <= in_job;
-      fmt_a_reg <= s_job_data[J_FMT_A+:FMT_W];
+      fmt_a_reg <= in_fmt_a;
       fmt_b_reg <= s_job_data[J_FMT_B+:FMT_W];
       fmt_d_reg <= in_fmt_d;
       acc_reg <= s_job_data[J_ACC+:ACC_W];
@@ -261,7 +369,16 @@ module tmx_seq_load #(
       act_reg <= s_job_data[J_ACT+:3];
       clamp_lo_reg <= s_job_data[J_CLAMP_LO+:8];
       clamp_hi_reg <= s_job_data[J_CLAMP_HI+:8];
+      clamp_lo_f_reg <= s_job_data[J_CLAMP_LO_F+:32];
+      clamp_hi_f_reg <= s_job_data[J_CLAMP_HI_F+:32];
+      leaky_reg <= s_job_data[J_LEAKY+:32];
       need_prm_reg <= (in_init == INIT_BIAS) || (in_fmt_d != OUT_INT32);
+      prior_reg <= in_init == INIT_PRIOR;
+      fp4_reg <= in_fp4;
+      wide_reg <= in_wide;
+      mx_reg <= in_mx;
+      mx_out_reg <= in_mx_out;
+      nibble_reg <= in_fp4 && !in_k1[0];
       case (in_fmt_d)
         OUT_INT32, OUT_FP32: esize_sh_reg <= 2'd2;
         OUT_FP16, OUT_BF16: esize_sh_reg <= 2'd1;
@@ -272,15 +389,23 @@ module tmx_seq_load #(
       d_stride_reg <= s_job_data[J_D_STRIDE+:32];
       b_blk_stride_reg <= s_job_data[J_B_BLKSTR+:32];
       b_chunk_stride_reg <= s_job_data[J_B_CHKSTR+:32];
+      c_stride_reg <= s_job_data[J_C_STRIDE+:32];
+      sa_stride_reg <= s_job_data[J_SA_STRIDE+:32];
+      sb_stride_reg <= s_job_data[J_SB_STRIDE+:32];
+      sb_blk_stride_reg <= s_job_data[J_SB_BLKSTR+:32];
+      sb_chunk_stride_reg <= s_job_data[J_SB_CHKSTR+:32];
+      sd_stride_reg <= s_job_data[J_SD_STRIDE+:32];
       b_base_reg <= s_job_data[J_B_ADDR+:AXI_AW];
       p_base_reg <= s_job_data[J_P_ADDR+:AXI_AW];
+      sb_base_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
 
       bi_last_reg <= in_m1[DIM_W-1:BLK_W];
       bj_last_reg <= in_n1[DIM_W-1:BLK_W];
-      c_last_reg <= in_k1[KDIM_W-1:CHUNK_SH];
+      c_last_reg <= in_kb1[KB_W-1:CHUNK_SH];
       rows_tail_reg <= in_m1[BLK_W-1:0];
       cols_tail_reg <= in_n1[BLK_W-1:0];
-      bytes_tail_reg <= in_k1[CHUNK_SH-1:0];
+      bytes_tail_reg <= in_kb1[CHUNK_SH-1:0];
+      scl_tail_reg <= in_scl_tail;
 
       bi_reg <= {BI_W{1'b0}};
       bj_reg <= {BI_W{1'b0}};
@@ -292,11 +417,21 @@ module tmx_seq_load #(
       d_row_reg <= s_job_data[J_D_ADDR+:AXI_AW];
       d_addr_reg <= s_job_data[J_D_ADDR+:AXI_AW];
       p_addr_reg <= s_job_data[J_P_ADDR+:AXI_AW];
-    end else if (load_b_go) begin
+      c_row_reg <= s_job_data[J_C_ADDR+:AXI_AW];
+      c_addr_reg <= s_job_data[J_C_ADDR+:AXI_AW];
+      sa_row_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
+      sa_addr_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
+      sb_blk_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
+      sb_addr_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
+      sd_row_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
+      sd_addr_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
+    end else if (chunk_done) begin
       if (!c_is_last) begin
         c_reg <= c_reg + 1'b1;
         a_addr_reg <= a_addr_reg + CHUNK_STEP;
         b_addr_reg <= b_addr_reg + {{(AXI_AW - 32) {1'b0}}, b_chunk_stride_reg};
+        sa_addr_reg <= sa_addr_reg + sa_chunk_step;
+        sb_addr_reg <= sb_addr_reg + {{(AXI_AW - 32) {1'b0}}, sb_chunk_stride_reg};
       end else if (!bj_is_last) begin
         c_reg <= {CHUNK_W{1'b0}};
         bj_reg <= bj_reg + 1'b1;
@@ -305,6 +440,11 @@ module tmx_seq_load #(
         b_addr_reg <= b_blk_next;
         d_addr_reg <= d_addr_reg + d_col_step;
         p_addr_reg <= p_addr_reg + PARAM_STEP;
+        c_addr_reg <= c_addr_reg + c_col_step;
+        sa_addr_reg <= sa_row_reg;
+        sb_blk_reg <= sb_blk_next;
+        sb_addr_reg <= sb_blk_next;
+        sd_addr_reg <= sd_addr_reg + SOUT_STEP;
       end else begin
         c_reg <= {CHUNK_W{1'b0}};
         bj_reg <= {BI_W{1'b0}};
@@ -316,17 +456,31 @@ module tmx_seq_load #(
         d_row_reg <= d_row_next;
         d_addr_reg <= d_row_next;
         p_addr_reg <= p_base_reg;
+        c_row_reg <= c_row_next;
+        c_addr_reg <= c_row_next;
+        sa_row_reg <= sa_row_next;
+        sa_addr_reg <= sa_row_next;
+        sb_blk_reg <= sb_base_reg;
+        sb_addr_reg <= sb_base_reg;
+        sd_row_reg <= sd_row_next;
+        sd_addr_reg <= sd_row_next;
       end
     end
   end
 
   // Load commands
-  reg  [  LCMD_W-1:0] ld_cmd_next;
+  reg [LCMD_W-1:0] ld_cmd_next;
   wire [LBYTES_W-1:0] param_bytes = {{(LBYTES_W - ROWS_W) {1'b0}}, cols} << 4;
+  wire [LBYTES_W-1:0] prior_bytes = {{(LBYTES_W - ROWS_W) {1'b0}}, cols} <<
+      ((acc_reg == ACC_FP16) ? 1 : 2);
+  wire [LROWS_W-1:0] rows_field = {{(LROWS_W - ROWS_W) {1'b0}}, rows};
+  wire [LROWS_W-1:0] cols_field = {{(LROWS_W - ROWS_W) {1'b0}}, cols};
+  wire [LBYTES_W-1:0] scl_field = {{(LBYTES_W - SCL_W - 1) {1'b0}}, scl_bytes};
 
   always @(*) begin
     ld_cmd_next = {LCMD_W{1'b0}};
     ld_cmd_next[L_JOB+:JOB_W] = job_reg;
+    ld_cmd_next[L_HALF] = half_reg;
     ld_cmd_next[L_BYTES+:LBYTES_W] = {{(LBYTES_W - CHUNK_SH - 1) {1'b0}}, bytes};
     case (state_reg)
       LS_PARAM: begin
@@ -338,17 +492,41 @@ module tmx_seq_load #(
       end
       LS_CHUNK: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_A;
-        ld_cmd_next[L_HALF] = half_reg;
         ld_cmd_next[L_ADDR+:AXI_AW] = a_addr_reg;
-        ld_cmd_next[L_ROWS+:LROWS_W] = {{(LROWS_W - ROWS_W) {1'b0}}, rows};
+        ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
         ld_cmd_next[L_STRIDE+:32] = a_stride_reg;
+        ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last;
+      end
+      LS_LOAD_B: begin
+        ld_cmd_next[L_KIND+:LK_W] = LD_B;
+        ld_cmd_next[L_ADDR+:AXI_AW] = b_addr_reg;
+        ld_cmd_next[L_ROWS+:LROWS_W] = cols_field;
+        ld_cmd_next[L_STRIDE+:32] = b_stride_reg;
+        ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last;
+      end
+      LS_SCALE_A: begin
+        ld_cmd_next[L_KIND+:LK_W] = LD_SCALE_A;
+        ld_cmd_next[L_ADDR+:AXI_AW] = sa_addr_reg;
+        ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
+        ld_cmd_next[L_BYTES+:LBYTES_W] = scl_field;
+        ld_cmd_next[L_STRIDE+:32] = sa_stride_reg;
+        ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
+      end
+      LS_SCALE_B: begin
+        ld_cmd_next[L_KIND+:LK_W] = LD_SCALE_B;
+        ld_cmd_next[L_ADDR+:AXI_AW] = sb_addr_reg;
+        ld_cmd_next[L_ROWS+:LROWS_W] = cols_field;
+        ld_cmd_next[L_BYTES+:LBYTES_W] = scl_field;
+        ld_cmd_next[L_STRIDE+:32] = sb_stride_reg;
+        ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
       end
       default: begin
-        ld_cmd_next[L_KIND+:LK_W] = LD_B;
-        ld_cmd_next[L_HALF] = half_reg;
-        ld_cmd_next[L_ADDR+:AXI_AW] = b_addr_reg;
-        ld_cmd_next[L_ROWS+:LROWS_W] = {{(LROWS_W - ROWS_W) {1'b0}}, cols};
-        ld_cmd_next[L_STRIDE+:32] = b_stride_reg;
+        ld_cmd_next[L_KIND+:LK_W] = LD_PRIOR;
+        ld_cmd_next[L_ADDR+:AXI_AW] = c_addr_reg;
+        ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
+        ld_cmd_next[L_BYTES+:LBYTES_W] = prior_bytes;
+        ld_cmd_next[L_STRIDE+:32] = c_stride_reg;
+        ld_cmd_next[L_FLAGS+LF_C16] = acc_reg == ACC_FP16;
       end
     endcase
   end
@@ -356,7 +534,7 @@ module tmx_seq_load #(
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       ld_valid_reg <= 1'b0;
-    end else if (param_go || chunk_go || load_b_go) begin
+    end else if (ld_go) begin
       ld_valid_reg <= 1'b1;
     end else if (m_ld_ready) begin
       ld_valid_reg <= 1'b0;
@@ -364,7 +542,7 @@ module tmx_seq_load #(
   end
 
   always @(posedge clk) begin
-    if (param_go || chunk_go || load_b_go) begin
+    if (ld_go) begin
       ld_cmd_reg <= ld_cmd_next;
     end
   end
@@ -374,15 +552,18 @@ module tmx_seq_load #(
 
   // Store commands, queued apart from the loads
   wire [SCMD_W-1:0] store_cmd;
-  wire [ROWS_W+1:0] store_bytes = {2'b00, cols} << esize_sh_reg;
+  wire [ROWS_W+1:0] store_bytes = (fmt_d_reg == OUT_MXFP4) ?
+      {3'b000, cols[ROWS_W-1:1]} + {{(ROWS_W + 1) {1'b0}}, cols[0]} : {2'b00, cols} << esize_sh_reg;
   wire [$clog2(STORE_DEPTH):0] store_count;
 
   assign store_cmd[S_JOB+:JOB_W] = job_reg;
   assign store_cmd[S_ADDR+:AXI_AW] = d_addr_reg;
-  assign store_cmd[S_ROWS+:LROWS_W] = {{(LROWS_W - ROWS_W) {1'b0}}, rows};
+  assign store_cmd[S_ROWS+:LROWS_W] = rows_field;
   assign store_cmd[S_BYTES+:LBYTES_W] = {{(LBYTES_W - ROWS_W - 2) {1'b0}}, store_bytes};
   assign store_cmd[S_STRIDE+:32] = d_stride_reg;
-  assign store_cmd[SCMD_W-1:S_SCALE] = {(SCMD_W - S_SCALE) {1'b0}};
+  assign store_cmd[S_SCALE] = mx_out_reg;
+  assign store_cmd[S_SADDR+:AXI_AW] = sd_addr_reg;
+  assign store_cmd[S_SSTRIDE+:32] = sd_stride_reg;
 
   tmx_fifo #(
       .WIDTH(SCMD_W),
@@ -420,7 +601,9 @@ module tmx_seq_load #(
       blk_info_reg[PJ_COLS+:ROWS_W] <= cols;
       blk_info_reg[PJ_ROWS+:ROWS_W] <= rows;
       blk_info_reg[PJ_JOB+:JOB_W] <= job_reg;
-      blk_info_reg[PJOB_W-1:PJ_CLAMP_LO_F] <= {(PJOB_W - PJ_CLAMP_LO_F) {1'b0}};
+      blk_info_reg[PJ_CLAMP_LO_F+:32] <= clamp_lo_f_reg;
+      blk_info_reg[PJ_CLAMP_HI_F+:32] <= clamp_hi_f_reg;
+      blk_info_reg[PJ_LEAKY+:32] <= leaky_reg;
     end
   end
 
@@ -457,12 +640,16 @@ module tmx_seq_load #(
   assign chunk_init = init_reg;
   assign chunk_par = par_reg;
   assign chunk_need_prm = need_prm_reg;
+  assign chunk_wide = wide_reg;
+  assign chunk_mx = mx_reg;
+  assign chunk_need_prior = prior_here;
   assign chunk_ti_last = rows_m1[BLK_W-1:LANE_W];
   assign chunk_tj_last = cols_m1[BLK_W-1:LANE_W];
   assign chunk_k_last = bytes_m1[CHUNK_SH-1:LINE_SH];
-  assign chunk_first = c_reg == {CHUNK_W{1'b0}};
+  assign chunk_first = c_is_first;
   assign chunk_last = c_is_last;
 
+  assign load_busy = state_reg != LS_IDLE;
   assign load_idle = (state_reg == LS_IDLE) && (store_count == 0);
 
 endmodule

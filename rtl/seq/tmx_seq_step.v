@@ -1,6 +1,7 @@
 // Compute walker of the sequencer. It walks each loaded chunk in ti, k, tj
-// order and issues one step per cycle when the half's semaphores, the block's
-// parameters and the drain slot allow it. A sweep over tj that is shorter than
+// order, with the slice half between k and tj for 16-bit formats, and issues
+// one step per cycle when the half's semaphores, the block's parameters, its
+// prior C and the drain slot allow it. A sweep over tj that is shorter than
 // the accumulator read-to-write distance is padded with idle cycles, so two
 // updates of one entry are never closer than MIN_GAP cycles.
 module tmx_seq_step #(
@@ -19,6 +20,8 @@ module tmx_seq_step #(
     chunk_init,
     chunk_par,
     chunk_need_prm,
+    chunk_wide,
+    chunk_need_prior,
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
@@ -29,6 +32,8 @@ module tmx_seq_step #(
     b_done,
     a_groups,
     prm_done,
+    prior_done,
+    load_busy,
     s_drain_free,
     m_step_valid,
     m_step_half,
@@ -64,6 +69,8 @@ module tmx_seq_step #(
   input wire [1:0] chunk_init;
   input wire chunk_par;
   input wire chunk_need_prm;
+  input wire chunk_wide;
+  input wire chunk_need_prior;
   input wire [SUB_W-1:0] chunk_ti_last;
   input wire [SUB_W-1:0] chunk_tj_last;
   input wire [SLICE_W-1:0] chunk_k_last;
@@ -75,6 +82,8 @@ module tmx_seq_step #(
   input wire [1:0] b_done;
   input wire [2*GROUP_W-1:0] a_groups;
   input wire [1:0] prm_done;
+  input wire [1:0] prior_done;
+  input wire load_busy;
   input wire [SUB-1:0] s_drain_free;
 
   output wire m_step_valid;
@@ -99,6 +108,8 @@ module tmx_seq_step #(
   reg [1:0] init_reg[0:1];
   reg par_reg[0:1];
   reg need_prm_reg[0:1];
+  reg wide_reg[0:1];
+  reg need_prior_reg[0:1];
   reg [SUB_W-1:0] ti_last_reg[0:1];
   reg [SUB_W-1:0] tj_last_reg[0:1];
   reg [SLICE_W-1:0] k_last_reg[0:1];
@@ -116,6 +127,8 @@ module tmx_seq_step #(
       init_reg[chunk_half] <= chunk_init;
       par_reg[chunk_half] <= chunk_par;
       need_prm_reg[chunk_half] <= chunk_need_prm;
+      wide_reg[chunk_half] <= chunk_wide;
+      need_prior_reg[chunk_half] <= chunk_need_prior;
       ti_last_reg[chunk_half] <= chunk_ti_last;
       tj_last_reg[chunk_half] <= chunk_tj_last;
       k_last_reg[chunk_half] <= chunk_k_last;
@@ -130,6 +143,7 @@ module tmx_seq_step #(
   reg half_reg;
   reg [SUB_W-1:0] ti_reg;
   reg [SLICE_W-1:0] k_reg;
+  reg khalf_reg;
   reg [SUB_W-1:0] tj_reg;
   reg [GAP_W-1:0] gap_reg;
   reg [SUB-1:0] busy_reg;
@@ -142,17 +156,21 @@ module tmx_seq_step #(
   wire ti_end = ti_reg == cur_ti_last;
   wire k_end = k_reg == k_last_reg[half_reg];
   wire tj_end = tj_reg == cur_tj_last;
-  wire chunk_end = ti_end && k_end && tj_end;
-  wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}});
-  wire last_update = last_reg[half_reg] && k_end;
+  wire khalf_end = khalf_reg || !wide_reg[half_reg];
+  wire slice_end = k_end && khalf_end;
+  wire chunk_end = ti_end && slice_end && tj_end;
+  wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}}) && !khalf_reg;
+  wire last_update = last_reg[half_reg] && slice_end;
 
   // Issue conditions
   wire [GROUP_W-1:0] groups = half_reg ? a_groups[GROUP_W+:GROUP_W] : a_groups[0+:GROUP_W];
   wire load_ok = b_done[half_reg] && (groups > {1'b0, ti_reg});
   wire prm_ok = !need_prm_reg[half_reg] || prm_done[cur_par];
+  wire prior_ok = !need_prior_reg[half_reg] || prior_done[half_reg];
   wire gap_ok = (tj_reg != {SUB_W{1'b0}}) || (gap_reg == {GAP_W{1'b0}});
   wire drain_ok = !last_update || !busy_reg[tj_reg];
-  wire issue = active && load_ok && prm_ok && gap_ok && drain_ok;
+  wire inputs_ok = load_ok && prm_ok && prior_ok;
+  wire issue = active && inputs_ok && gap_ok && drain_ok;
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
   wire short_sweep = cur_tj_last < GAP_LIMIT;
@@ -165,6 +183,7 @@ module tmx_seq_step #(
       half_reg <= 1'b0;
       ti_reg <= {SUB_W{1'b0}};
       k_reg <= {SLICE_W{1'b0}};
+      khalf_reg <= 1'b0;
       tj_reg <= {SUB_W{1'b0}};
       gap_reg <= {GAP_W{1'b0}};
     end else begin
@@ -183,16 +202,19 @@ module tmx_seq_step #(
           tj_reg <= tj_reg + 1'b1;
         end else begin
           tj_reg <= {SUB_W{1'b0}};
-          if (!k_end) begin
-            k_reg <= k_reg + 1'b1;
-          end else begin
-            k_reg <= {SLICE_W{1'b0}};
-            if (!ti_end) begin
-              ti_reg <= ti_reg + 1'b1;
+          khalf_reg <= !khalf_end;
+          if (khalf_end) begin
+            if (!k_end) begin
+              k_reg <= k_reg + 1'b1;
             end else begin
-              ti_reg <= {SUB_W{1'b0}};
-              held_reg[half_reg] <= 1'b0;
-              half_reg <= !half_reg;
+              k_reg <= {SLICE_W{1'b0}};
+              if (!ti_end) begin
+                ti_reg <= ti_reg + 1'b1;
+              end else begin
+                ti_reg <= {SUB_W{1'b0}};
+                held_reg[half_reg] <= 1'b0;
+                half_reg <= !half_reg;
+              end
             end
           end
         end
@@ -229,6 +251,7 @@ module tmx_seq_step #(
     tag[T_ROWEND] = last_update && tj_end;
     tag[T_BLKEND] = last_update && tj_end && ti_end;
     tag[T_PAR] = cur_par;
+    tag[T_KHALF] = khalf_reg;
     tag[T_JOB+:JOB_W] = job_reg[half_reg];
   end
 
@@ -254,8 +277,8 @@ module tmx_seq_step #(
       step_valid_reg <= issue;
       release_valid_reg <= issue && chunk_end;
       release_half_reg <= half_reg;
-      stall_load_reg <= active && gap_ok && !(load_ok && prm_ok);
-      stall_drain_reg <= active && gap_ok && load_ok && prm_ok && !drain_ok;
+      stall_load_reg <= gap_ok && (active ? !inputs_ok : load_busy);
+      stall_drain_reg <= active && gap_ok && inputs_ok && !drain_ok;
     end
   end
 
