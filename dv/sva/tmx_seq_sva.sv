@@ -55,7 +55,8 @@ module tmx_seq_sva #(
     mx_half_reg,
     s_count,
     prior_half_reg,
-    prior_done_reg
+    prior_done_reg,
+    prior_wait_reg
 );
 
   `include "tmx_defs.vh"
@@ -115,6 +116,7 @@ module tmx_seq_sva #(
   input logic [3:0] s_count;
   input logic prior_half_reg;
   input logic [1:0] prior_done_reg;
+  input logic prior_wait_reg;
 
   wire live = rst_n && !flush;
 
@@ -540,14 +542,6 @@ module tmx_seq_sva #(
   a_prior_done_matches :
   assert property (@(posedge clk) !live || (prior_done_reg == prior_done_sh));
 
-  // While a prior C load is out, compute waits on the block's first chunk
-  wire walk_need_prior = u_step.need_prior_reg[u_step.half_reg];
-
-  a_prior_walker :
-  assert property (@(posedge clk) !live || !prior_pend_sh ||
-                   (chunk_held[walk_half] && walk_need_prior && (prior_half_sh == walk_half) &&
-                    !prior_done_reg[walk_half] && !m_step_valid));
-
   a_prior_one_pending :
   assert property (@(posedge clk) !live || !ld_prior || !prior_pend_sh);
 
@@ -563,12 +557,23 @@ module tmx_seq_sva #(
   a_prior_on_bus :
   assert property (@(posedge clk) !live || !ld_prior ||
                    (chunk_held[ld_half] && held_need_prior[ld_half] && !prior_done_reg[ld_half] &&
-                    !chunk_open && (ld_half == walk_half)));
+                    !chunk_open && !prior_pend_sh));
 
   a_prior_state_chunk :
   assert property (@(posedge clk) !live || !(chunk_open && u_load.prior_here) ||
                    (held_need_prior[load_half] && !prior_done_reg[load_half] &&
                     !(prior_pend_sh && (prior_half_sh == load_half))));
+
+  a_prior_state_here :
+  assert property (@(posedge clk) !live || !prior_next || u_load.prior_here);
+
+  a_prior_pend_held :
+  assert property (@(posedge clk) !live || !prior_pend_sh ||
+                   (chunk_held[prior_half_sh] && held_need_prior[prior_half_sh] &&
+                    !prior_done_reg[prior_half_sh] && prior_wait_reg));
+
+  a_prior_wait_matches :
+  assert property (@(posedge clk) !live || (prior_wait_reg == prior_pend_sh));
 
   a_load_mx_fmt :
   assert property (@(posedge clk) !live || !load_active ||
@@ -648,6 +653,14 @@ module tmx_seq_sva #(
   // Prior C, checked in simulation only: the LD_PRIOR of a block waits for
   // every earlier block's last step and PRIOR_GAP cycles after the last step,
   // and the block's steps wait for cdone.
+  // While a prior C load is out, compute waits on the block's first chunk
+  wire walk_need_prior = u_step.need_prior_reg[u_step.half_reg];
+
+  a_prior_walker :
+  assert property (@(posedge clk) !live || !prior_pend_sh ||
+                   (chunk_held[walk_half] && walk_need_prior && (prior_half_sh == walk_half) &&
+                    !prior_done_reg[walk_half] && !m_step_valid));
+
   a_prior_no_step :
   assert property (@(posedge clk) !live || !m_step_valid || !prior_pend_sh);
 

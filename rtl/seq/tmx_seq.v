@@ -200,14 +200,18 @@ module tmx_seq #(
   reg [BLKCNT_W-1:0] blk_ended_reg;
   reg [PGAP_W-1:0] prior_gap_reg;
   reg prior_half_reg;
+  reg prior_wait_reg;
   reg [1:0] prior_done_reg;
 
   wire step_blkend = m_step_valid && m_step_tag[T_ROWEND] && m_step_tag[T_BLKEND];
-  wire prior_take = m_ld_valid && m_ld_ready && (m_ld_cmd[L_KIND+:LK_W] == LD_PRIOR);
+  wire prior_offered = m_ld_valid && (m_ld_cmd[L_KIND+:LK_W] == LD_PRIOR);
+  wire prior_take = prior_offered && m_ld_ready;
   wire [BLKCNT_W-1:0] blk_open = blk_started_reg - blk_ended_reg;
 
+  // The block count already keeps a second LD_PRIOR back until cdone, and
+  // the explicit wait terms make that visible to the semaphore proof.
   assign prior_ok = (blk_open == {{(BLKCNT_W - 1) {1'b0}}, 1'b1}) &&
-      (prior_gap_reg == {PGAP_W{1'b0}}) && !m_step_valid;
+      (prior_gap_reg == {PGAP_W{1'b0}}) && !m_step_valid && !prior_wait_reg && !prior_offered;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -215,6 +219,7 @@ module tmx_seq #(
       blk_ended_reg   <= {BLKCNT_W{1'b0}};
       prior_gap_reg   <= {PGAP_W{1'b0}};
       prior_half_reg  <= 1'b0;
+      prior_wait_reg  <= 1'b0;
       prior_done_reg  <= 2'b00;
     end else begin
       if (block_issue) begin
@@ -230,6 +235,9 @@ module tmx_seq #(
       end
       if (prior_take) begin
         prior_half_reg <= m_ld_cmd[L_HALF];
+        prior_wait_reg <= 1'b1;
+      end else if (s_ld_cdone_valid) begin
+        prior_wait_reg <= 1'b0;
       end
       for (h = 0; h < 2; h = h + 1) begin
         if (release_valid && (release_half == h[0])) begin
