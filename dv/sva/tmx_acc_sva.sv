@@ -1,11 +1,16 @@
-// Accumulator checks: update spacing, init/final bracketing, drain slots and
-// the drain stream handshake.
+// Accumulator checks: update spacing, init/final bracketing, drain slots,
+// prior C against steps and the drain stream handshake.
 module tmx_acc_sva (
     clk,
     rst_n,
     flush,
     s_gs_valid,
     s_gs_tag,
+    s_pc_valid,
+    s_pc_ready,
+    pc_busy,
+    pc_wen,
+    valid_reg,
     m_drain_free,
     m_drn_valid,
     m_drn_ready,
@@ -31,6 +36,11 @@ module tmx_acc_sva (
   input logic flush;
   input logic s_gs_valid;
   input logic [TAG_W-1:0] s_gs_tag;
+  input logic s_pc_valid;
+  input logic s_pc_ready;
+  input logic pc_busy;
+  input logic [NLANE-1:0] pc_wen;
+  input logic [10:1] valid_reg;
   input logic [SUB-1:0] m_drain_free;
   input logic m_drn_valid;
   input logic m_drn_ready;
@@ -106,15 +116,32 @@ module tmx_acc_sva (
   assert property (@(posedge clk) disable iff (!rst_n || flush) (m_drain_free & ~busy_reg) == '0)
   else $error("tmx_acc: release of a drain slot that holds nothing");
 
-  // Step tags this release supports
+  // Step tags. Two-group (FP4) steps never accumulate in INT32 in a job,
+  // but the accumulator handles them, so only the encodings are checked.
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      s_gs_valid |-> s_gs_tag[T_ACC+:ACC_W] == ACC_INT32 &&
-      (!init || s_gs_tag[T_INITSEL+:2] inside {INIT_ZERO, INIT_BIAS}) &&
+      s_gs_valid |-> s_gs_tag[T_ACC+:ACC_W] inside {ACC_INT32, ACC_FP32, ACC_FP16} &&
+      (!init || s_gs_tag[T_INITSEL+:2] inside {INIT_ZERO, INIT_BIAS, INIT_PRIOR}) &&
       rowm != '0 && ((rowm & (rowm + 1'b1)) == '0) &&
       colm != '0 && ((colm & (colm + 1'b1)) == '0) &&
       (!s_gs_tag[T_ROWEND] || final_) && (!s_gs_tag[T_BLKEND] || s_gs_tag[T_ROWEND]))
   else $error("tmx_acc: unsupported or inconsistent step tag %h", s_gs_tag);
+
+  // Prior C is written while no step is in the pipeline, and a step never
+  // arrives before the last line of its block is in the banks
+  a_prior_step :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) s_gs_valid |-> !pc_busy)
+  else $error("tmx_acc: step arrived while a prior C line was still being written");
+
+  a_prior_write :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (pc_wen != '0) |-> (valid_reg == '0) && !s_gs_valid)
+  else $error("tmx_acc: prior C write with a step in the pipeline");
+
+  a_prior_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (s_pc_valid && !s_pc_ready) |=> s_pc_valid)
+  else $error("tmx_acc: prior C line withdrawn before it was taken");
 
   // Drain stream
   a_count :
@@ -172,6 +199,11 @@ bind tmx_acc tmx_acc_sva #(
     .flush       (flush),
     .s_gs_valid  (s_gs_valid),
     .s_gs_tag    (s_gs_tag),
+    .s_pc_valid  (s_pc_valid),
+    .s_pc_ready  (s_pc_ready),
+    .pc_busy     (pc_busy),
+    .pc_wen      (pc_wen),
+    .valid_reg   (valid_reg),
     .m_drain_free(m_drain_free),
     .m_drn_valid (m_drn_valid),
     .m_drn_ready (m_drn_ready),

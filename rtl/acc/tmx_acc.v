@@ -1,8 +1,9 @@
 // Output-stationary accumulator. Every step reads one sub-tile entry from the
-// 1R1W banks, adds the lanes' group sums and writes the entry back eight
-// cycles after the read, bypassing the write that meets a read of the same
-// entry. The first update of an entry starts from zero or the column bias,
-// and the last one goes to the drain buffer, which streams finished rows on.
+// 1R1W banks, adds the lanes' group sums in INT32, FP32 or FP16 as its tag
+// says and writes the entry back ten cycles after the read. A write that
+// lands between the read and the first adder is forwarded. The first update
+// of an entry starts from zero, the column bias or the prior C written into
+// the banks beforehand, and the last one goes to the drain buffer.
 module tmx_acc (
     clk,
     rst_n,
@@ -37,8 +38,9 @@ module tmx_acc (
 
   `include "tmx_defs.vh"
 
-  localparam integer STAGES = 8;
+  localparam integer STAGES = 10;
   localparam integer BANK_DEPTH = SUB * SUB / 2;
+  localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer COUNT_W = $clog2(2 * LANES + 1);
 
   // Control carried with each stage
@@ -46,7 +48,9 @@ module tmx_acc (
   localparam integer C_COLM = C_ROWM + LANES;
   localparam integer C_ENTRY = C_COLM + LANES;
   localparam integer C_TWO = C_ENTRY + ENTRY_W;
-  localparam integer C_FINAL = C_TWO + 1;
+  localparam integer C_ACC = C_TWO + 1;
+  localparam integer C_READ = C_ACC + ACC_W;
+  localparam integer C_FINAL = C_READ + 1;
   localparam integer C_ROWEND = C_FINAL + 1;
   localparam integer C_BLKEND = C_ROWEND + 1;
   localparam integer C_PAR = C_BLKEND + 1;
@@ -92,15 +96,20 @@ module tmx_acc (
   wire arrive = s_gs_valid && rst_n && !flush;
   wire [ENTRY_W-1:0] entry_in = {s_gs_tag[T_TI+:SUB_W], s_gs_tag[T_TJ+:SUB_W]};
   wire init_in = s_gs_tag[T_INIT];
-  wire bias_in = (s_gs_tag[T_INITSEL+:2] == INIT_BIAS);
+  wire [1:0] initsel_in = s_gs_tag[T_INITSEL+:2];
+  wire read_in = !init_in || initsel_in == INIT_PRIOR;
+  wire bias_in = initsel_in == INIT_BIAS;
   wire [FMT_W-1:0] fmt_in = s_gs_tag[T_FMT_A+:FMT_W];
   wire two_in = (fmt_in == FMT_FP4) || (fmt_in == FMT_MXFP4);
+  wire [ACC_W-1:0] acc_in = s_gs_tag[T_ACC+:ACC_W];
 
   wire [CTL_W-1:0] ctl_in;
   assign ctl_in[C_ROWM+:LANES] = s_gs_tag[T_ROWM+:LANES];
   assign ctl_in[C_COLM+:LANES] = s_gs_tag[T_COLM+:LANES];
   assign ctl_in[C_ENTRY+:ENTRY_W] = entry_in;
   assign ctl_in[C_TWO] = two_in;
+  assign ctl_in[C_ACC+:ACC_W] = acc_in;
+  assign ctl_in[C_READ] = read_in;
   assign ctl_in[C_FINAL] = s_gs_tag[T_FINAL];
   assign ctl_in[C_ROWEND] = s_gs_tag[T_ROWEND];
   assign ctl_in[C_BLKEND] = s_gs_tag[T_BLKEND];
@@ -138,14 +147,22 @@ module tmx_acc (
   wire [CTL_W-1:0] write_ctl = ctl_reg[STAGES];
   wire [ENTRY_W-1:0] write_entry = write_ctl[C_ENTRY+:ENTRY_W];
   wire write_final = write_ctl[C_FINAL];
+  wire write_ram = write_valid && !write_final;
 
-  // A read that meets the write of the same entry gets the old RAM word, so
-  // the lanes capture the write value instead.
-  wire hit_in = arrive && !init_in && write_valid && !write_final && write_entry == entry_in;
+  // Forwarding. The sequencer keeps two updates of an entry at least eight
+  // cycles apart, so the earlier one reaches the write stage at most ten
+  // cycles after the later one's read (stage 0), and then at most one such
+  // write exists. At stage 0 the RAM would return the old word, so the lanes
+  // capture the write value. At stages 1 and 2 it replaces the start value.
+  wire hit_in = arrive && read_in && write_ram && write_entry == entry_in;
+  wire hit_1 = valid_reg[1] && ctl_reg[1][C_READ] && write_ram &&
+      write_entry == ctl_reg[1][C_ENTRY+:ENTRY_W];
+  wire hit_2 = valid_reg[2] && ctl_reg[2][C_READ] && write_ram &&
+      write_entry == ctl_reg[2][C_ENTRY+:ENTRY_W];
 
   always @(posedge clk) begin
     if (arrive) begin
-      init_1_reg <= init_in;
+      init_1_reg <= !read_in;
       bias_1_reg <= bias_in;
       hit_1_reg  <= hit_in;
     end
@@ -171,21 +188,56 @@ module tmx_acc (
     end
   endgenerate
 
-  // Bias of each lane column, picked as the step arrives
+  // Bias of each lane column, picked as the step arrives and rounded to FP16
+  // in the next cycle for FP16 accumulation
   reg [31:0] bias_1_col[0:LANES-1];
+  wire [LANES*32-1:0] bias_start;
+  wire acc16_1 = ctl_reg[1][C_ACC+:ACC_W] == ACC_FP16;
 
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_bias_col
       localparam [LANE_W-1:0] J = j;
       wire [BLK_W:0] bias_index = {s_gs_tag[T_PAR], s_gs_tag[T_TJ+:SUB_W], J};
+      wire [15:0] bias_half;
       always @(posedge clk) begin
         if (arrive && init_in && bias_in && s_gs_tag[T_COLM+j]) begin
           bias_1_col[j] <= bias_words[bias_index*32+:32];
         end
       end
+      tmx_acc_half u_half (
+          .value(bias_1_col[j]),
+          .half (bias_half)
+      );
+      assign bias_start[j*32+:32] = acc16_1 ? {16'd0, bias_half} : bias_1_col[j];
     end
   endgenerate
+
+  // Prior C
+  wire pc_busy;
+  wire [NLANE-1:0] pc_wen;
+  wire [BANK_AW-1:0] pc_waddr;
+  wire [NLANE*64-1:0] pc_wdata;
+
+  tmx_acc_prior #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_prior (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .hold      (arrive || (|valid_reg)),
+      .s_pc_valid(s_pc_valid),
+      .s_pc_ready(s_pc_ready),
+      .s_pc_row  (s_pc_row),
+      .s_pc_line (s_pc_line),
+      .s_pc_c16  (s_pc_c16),
+      .s_pc_data (s_pc_data),
+      .m_busy    (pc_busy),
+      .m_wen     (pc_wen),
+      .m_waddr   (pc_waddr),
+      .m_wdata   (pc_wdata)
+  );
 
   // Banks, one per lane pair and entry half
   wire [NLANE*32-1:0] write_values;
@@ -198,10 +250,11 @@ module tmx_acc (
     for (pair = 0; pair < NLANE / 2; pair = pair + 1) begin : g_pair
       wire [127:0] rdata;
       for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire read = arrive && !init_in && !hit_in && entry_in[0] == half &&
+        wire read = arrive && read_in && !hit_in && entry_in[0] == half &&
             (active_in[2*pair] || active_in[2*pair+1]);
-        wire write = write_valid && !write_final && write_entry[0] == half &&
+        wire step_write = write_ram && write_entry[0] == half &&
             (active_write[2*pair] || active_write[2*pair+1]);
+        wire prior_write = pc_wen[2*pair+half];
         tmx_ram_1r1w #(
             .DEPTH(BANK_DEPTH),
             .WIDTH(64)
@@ -211,9 +264,9 @@ module tmx_acc (
             .ren  (read),
             .raddr(entry_in[ENTRY_W-1:1]),
             .rdata(rdata[half*64+:64]),
-            .wen  (write),
-            .waddr(write_entry[ENTRY_W-1:1]),
-            .wdata(write_values[pair*64+:64])
+            .wen  (step_write || prior_write),
+            .waddr(step_write ? write_entry[ENTRY_W-1:1] : pc_waddr),
+            .wdata(step_write ? write_values[pair*64+:64] : pc_wdata[(2*pair+half)*64+:64])
         );
       end
       assign read_values[pair*64+:64] = ctl_reg[1][C_ENTRY] ? rdata[127:64] : rdata[63:0];
@@ -221,54 +274,57 @@ module tmx_acc (
   endgenerate
 
   // Lanes
-  wire [NLANE-1:0] unused_gs;
   genvar i, stage;
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       for (j = 0; j < LANES; j = j + 1) begin : g_col
         localparam integer L = i * LANES + j;
-        wire [GS_W-1:0] gs0 = s_gs_data[(L*GS_SLOTS)*GS_W+:GS_W];
-        wire [GS_W-1:0] gs1 = s_gs_data[(L*GS_SLOTS+1)*GS_W+:GS_W];
         wire [STAGES:0] active;
+        wire [STAGES:0] two;
         wire [STAGES:1] load;
-        wire [5:1] load_two;
 
         assign active[0] = s_gs_tag[T_ROWM+i] && s_gs_tag[T_COLM+j];
+        assign two[0] = two_in;
         assign load[1] = arrive && active[0];
-        assign load_two[1] = load[1] && two_in;
         for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
           assign active[stage] = ctl_reg[stage][C_ROWM+i] && ctl_reg[stage][C_COLM+j];
+          assign two[stage] = ctl_reg[stage][C_TWO];
           if (stage < STAGES) begin : g_load
             assign load[stage+1] = valid_reg[stage] && active[stage];
-          end
-          if (stage < 5) begin : g_load_two
-            assign load_two[stage+1] = valid_reg[stage] && active[stage] && ctl_reg[stage][C_TWO];
           end
         end
         assign active_in[L] = active[0];
         assign active_write[L] = active[STAGES];
-        assign unused_gs[L] = ^{gs0[GS_W-1:32], gs1[GS_W-1:32]};
 
-        tmx_acc_lane u_lane (
-            .clk        (clk),
-            .load       (load),
-            .load_two   (load_two),
-            .add_two    (ctl_reg[5][C_TWO]),
-            .start      (start_1),
-            .bias       (bias_1_col[j]),
-            .rdata      (read_values[L*32+:32]),
-            .bypass_load(hit_in && active[0]),
-            .s_gs0      (gs0[GS_MANT+:32]),
-            .s_gs1      (gs1[GS_MANT+:32]),
-            .wr_value   (write_values[L*32+:32])
+        tmx_acc_lane #(
+            .LANES (LANES),
+            .SPM_KB(SPM_KB)
+        ) u_lane (
+            .clk         (clk),
+            .load        (load),
+            .two         (two),
+            .int_in      (acc_in == ACC_INT32),
+            .acc16_2     (ctl_reg[2][C_ACC+:ACC_W] == ACC_FP16),
+            .int_2       (ctl_reg[2][C_ACC+:ACC_W] == ACC_INT32),
+            .acc16_6     (ctl_reg[6][C_ACC+:ACC_W] == ACC_FP16),
+            .int_6       (ctl_reg[6][C_ACC+:ACC_W] == ACC_INT32),
+            .start       (start_1),
+            .take_write_1(hit_1),
+            .take_write_2(hit_2),
+            .bias        (bias_start[j*32+:32]),
+            .rdata       (read_values[L*32+:32]),
+            .bypass_load (hit_in && active[0]),
+            .s_gs0       (s_gs_data[(L*GS_SLOTS)*GS_W+:GS_W]),
+            .s_gs1       (s_gs_data[(L*GS_SLOTS+1)*GS_W+:GS_W]),
+            .m_value     (write_values[L*32+:32])
         );
       end
     end
   endgenerate
 
-  // Tag fields the INT32 datapath does not use
-  wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_ACC+:ACC_W], s_gs_tag[T_KHALF],
-      s_gs_tag[T_JOB+:JOB_W], s_prm_data[PARAM_W-1:P_BIAS+32]};
+  // Tag fields the accumulator does not use
+  wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_KHALF], s_gs_tag[T_JOB+:JOB_W],
+      s_prm_data[PARAM_W-1:P_BIAS+32], pc_busy};
 
   // Drain
 
@@ -298,9 +354,5 @@ module tmx_acc (
       .m_drn_blkend(m_drn_blkend),
       .m_drn_par   (m_drn_par)
   );
-
-  // Prior C, not built yet
-  assign s_pc_ready = 1'b0;
-  wire unused_pc = ^{s_pc_valid, s_pc_row, s_pc_line, s_pc_c16, s_pc_data};
 
 endmodule

@@ -1,39 +1,116 @@
-// One accumulator lane. It picks the start value of an update (stored value,
-// bypassed write, zero or bias), adds the step's group sums on two adders in
-// series and hands the result to the write stage eight cycles after the read.
-// Each adder owns three stages so that the rounding FP adders can take their
-// place later. In INT32 the sum is formed in the first stage and carried.
+// One accumulator lane. The group sums are normalized while the entry is
+// read, then slot 0 joins the start value on the first adder and, on FP4
+// steps, slot 1 joins that rounded result on the second adder. Other steps
+// pass the first result down a delay line and leave the second adder still,
+// so every step reaches the write stage ten cycles after its read.
 module tmx_acc_lane (
-    input wire clk,
-
-    input wire [8:1] load,
-    input wire [5:1] load_two,
-    input wire       add_two,
-
-    input wire [1:0] start,
-    input wire [31:0] bias,
-    input wire [31:0] rdata,
-    input wire bypass_load,
-
-    input wire [31:0] s_gs0,
-    input wire [31:0] s_gs1,
-
-    output wire [31:0] wr_value
+    clk,
+    load,
+    two,
+    int_in,
+    acc16_2,
+    int_2,
+    acc16_6,
+    int_6,
+    start,
+    take_write_1,
+    take_write_2,
+    bias,
+    rdata,
+    bypass_load,
+    s_gs0,
+    s_gs1,
+    m_value
 );
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+
+  `include "tmx_defs.vh"
+
+  localparam integer STAGES = 10;
+  localparam integer EXP_W = 14;
 
   localparam [1:0] START_BYPASS = 2'd1;
   localparam [1:0] START_ZERO = 2'd2;
   localparam [1:0] START_BIAS = 2'd3;
 
-  reg [31:0] gs0_1_reg;
-  reg [31:0] gs0_2_reg;
-  reg [31:0] gs1_reg[1:5];
-  reg [31:0] start_2_reg;
-  reg [31:0] bypass_reg;
-  reg [31:0] sum_reg[3:8];
+  input wire clk;
+  input wire [STAGES:1] load;
+  input wire [STAGES:0] two;
+  input wire int_in;
+  input wire acc16_2;
+  input wire int_2;
+  input wire acc16_6;
+  input wire int_6;
+  input wire [1:0] start;
+  input wire take_write_1;
+  input wire take_write_2;
+  input wire [31:0] bias;
+  input wire [31:0] rdata;
+  input wire bypass_load;
+  input wire [GS_W-1:0] s_gs0;
+  input wire [GS_W-1:0] s_gs1;
+  output wire [31:0] m_value;
 
+  wire [STAGES:1] load_two;
+  wire [STAGES:1] load_one;
+
+  genvar stage;
+  generate
+    for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_load
+      assign load_two[stage] = load[stage] && two[stage-1];
+      assign load_one[stage] = load[stage] && !two[stage-1];
+    end
+  endgenerate
+
+  // Group sums
+  wire sign0;
+  wire [GS_MANT_W-1:0] mant0;
+  wire [EXP_W-1:0] exp0;
+  wire zero0;
+  wire [GS_SPC_W-1:0] spc0;
+
+  tmx_acc_norm #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_norm0 (
+      .clk     (clk),
+      .load    (load[2:1]),
+      .int_mode(int_in),
+      .s_gs    (s_gs0),
+      .m_sign  (sign0),
+      .m_mant  (mant0),
+      .m_exp   (exp0),
+      .m_zero  (zero0),
+      .m_spc   (spc0)
+  );
+
+  wire sign1;
+  wire [GS_MANT_W-1:0] mant1;
+  wire [EXP_W-1:0] exp1;
+  wire zero1;
+  wire [GS_SPC_W-1:0] spc1;
+
+  tmx_acc_norm #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_norm1 (
+      .clk     (clk),
+      .load    (load_two[2:1]),
+      .int_mode(int_in),
+      .s_gs    (s_gs1),
+      .m_sign  (sign1),
+      .m_mant  (mant1),
+      .m_exp   (exp1),
+      .m_zero  (zero1),
+      .m_spc   (spc1)
+  );
+
+  // Start value
+  reg [31:0] bypass_reg;
+  reg [31:0] start_2_reg;
   reg [31:0] start_value;
-  integer s;
 
   always @(*) begin
     case (start)
@@ -44,62 +121,93 @@ module tmx_acc_lane (
     endcase
   end
 
-  // Group sums in
+  // A write of the same entry that lands after the read is taken from the
+  // write stage in the cycle it appears there.
   always @(posedge clk) begin
-    if (load[1]) begin
-      gs0_1_reg <= s_gs0;
+    if (bypass_load) begin
+      bypass_reg <= m_value;
     end
     if (load[2]) begin
-      gs0_2_reg   <= gs0_1_reg;
-      start_2_reg <= start_value;
+      start_2_reg <= take_write_1 ? m_value : start_value;
     end
   end
 
-  // Second group, only on two-group steps
+  wire [31:0] first_start = take_write_2 ? m_value : start_2_reg;
+
+  // First adder, stages 3 to 6
+  wire [31:0] first_sum;
+
+  tmx_acc_add #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_add0 (
+      .clk     (clk),
+      .load    (load[6:3]),
+      .acc16   (acc16_2),
+      .int_mode(int_2),
+      .s_acc   (first_start),
+      .s_sign  (sign0),
+      .s_mant  (mant0),
+      .s_exp   (exp0),
+      .s_zero  (zero0),
+      .s_spc   (spc0),
+      .m_sum   (first_sum)
+  );
+
+  // Second group waits for the first result
+  localparam integer G_W = 1 + GS_MANT_W + EXP_W + 1 + GS_SPC_W;
+  reg [G_W-1:0] group1_reg[3:6];
+  integer s;
+
   always @(posedge clk) begin
-    if (load_two[1]) begin
-      gs1_reg[1] <= s_gs1;
+    if (load_two[3]) begin
+      group1_reg[3] <= {sign1, mant1, exp1, zero1, spc1};
     end
-    for (s = 2; s <= 5; s = s + 1) begin
+    for (s = 4; s <= 6; s = s + 1) begin
       if (load_two[s]) begin
-        gs1_reg[s] <= gs1_reg[s-1];
+        group1_reg[s] <= group1_reg[s-1];
       end
     end
   end
 
-  // Bypass of the value written while the entry is read
+  wire [G_W-1:0] group1 = group1_reg[6];
+
+  // Second adder, stages 7 to 10, FP4 steps only
+  wire [31:0] second_sum;
+
+  tmx_acc_add #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_add1 (
+      .clk     (clk),
+      .load    (load_two[10:7]),
+      .acc16   (acc16_6),
+      .int_mode(int_6),
+      .s_acc   (first_sum),
+      .s_sign  (group1[G_W-1]),
+      .s_mant  (group1[G_W-2-:GS_MANT_W]),
+      .s_exp   (group1[GS_SPC_W+1+:EXP_W]),
+      .s_zero  (group1[GS_SPC_W]),
+      .s_spc   (group1[GS_SPC_W-1:0]),
+      .m_sum   (second_sum)
+  );
+
+  // Single-group steps
+  reg [31:0] one_reg[7:10];
+
   always @(posedge clk) begin
-    if (bypass_load) begin
-      bypass_reg <= sum_reg[8];
+    if (load_one[7]) begin
+      one_reg[7] <= first_sum;
+    end
+    for (s = 8; s <= 10; s = s + 1) begin
+      if (load_one[s]) begin
+        one_reg[s] <= one_reg[s-1];
+      end
     end
   end
 
-  // First adder
-  always @(posedge clk) begin
-    if (load[3]) begin
-      sum_reg[3] <= start_2_reg + gs0_2_reg;
-    end
-    if (load[4]) begin
-      sum_reg[4] <= sum_reg[3];
-    end
-    if (load[5]) begin
-      sum_reg[5] <= sum_reg[4];
-    end
-  end
+  assign m_value = two[STAGES] ? second_sum : one_reg[10];
 
-  // Second adder, held still on one-group steps
-  always @(posedge clk) begin
-    if (load[6]) begin
-      sum_reg[6] <= add_two ? sum_reg[5] + gs1_reg[5] : sum_reg[5];
-    end
-    if (load[7]) begin
-      sum_reg[7] <= sum_reg[6];
-    end
-    if (load[8]) begin
-      sum_reg[8] <= sum_reg[7];
-    end
-  end
-
-  assign wr_value = sum_reg[8];
+  wire unused_load = ^load_one[6:1];
 
 endmodule

@@ -1,11 +1,15 @@
 # Accumulator and post-processor unit tests, both builds
 BUILD ?= build
+JOBS ?= 2
 VERILATOR ?= verilator
 HERE := $(dir $(lastword $(MAKEFILE_LIST)))
 ROOT := $(abspath $(HERE)/../../..)
 OUT := $(abspath $(BUILD))/unit/acc
 
+MODEL_PKG ?= $(ROOT)/dv/model/tmx_model_pkg.sv
+
 SOURCES := \
+	$(MODEL_PKG) \
 	$(ROOT)/rtl/lib/tmx_ram_model_1r1w.v \
 	$(ROOT)/rtl/lib/tmx_ram_1r1w.v \
 	$(addprefix $(ROOT)/rtl/acc/,$(shell cat $(ROOT)/rtl/acc/tmx_acc.f)) \
@@ -17,7 +21,7 @@ SOURCES := \
 
 # The bench is small at run time, so the C++ is built with light optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j 0 \
+	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
@@ -37,7 +41,18 @@ TESTS := \
 	layout:random:14:60:90 \
 	layout:reset:7:18:60 \
 	layout:reset:15:30:40 \
-	layout:queue:9:60:60
+	layout:queue:9:60:60 \
+	ship:mixed:21:12:80 \
+	ship:mixed_narrow:24:12:100 \
+	ship:edges:26:4:100 \
+	ship:modes:28:18:90 \
+	ship:mixed_reset:30:18:70 \
+	layout:mixed:22:60:60 \
+	layout:mixed:32:60:30 \
+	layout:mixed_narrow:23:36:100 \
+	layout:edges:25:16:100 \
+	layout:modes:27:27:80 \
+	layout:mixed_reset:29:30:50
 
 .PHONY: run build
 .NOTPARALLEL:

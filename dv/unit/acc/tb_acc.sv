@@ -10,11 +10,14 @@ module tb_acc;
   `include "tmx_defs.vh"
 
   import tb_acc_pkg::*;
+  import tmx_model_pkg::tmx_gs_t;
 
   localparam integer SEG = 2 * LANES;
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer MIN_DISTANCE = 8;
   localparam integer IDLE_LIMIT = 20000;
+  localparam integer ACC_STAGES = 10;  // read to write, in cycles
+  localparam integer CDONE_DELAY = 6;  // last prior C line to the first step
 
   // Clock and reset
   logic clk = 1'b0;
@@ -35,6 +38,11 @@ module tb_acc;
   logic blk_par;
   logic [PJOB_W-1:0] blk_info;
   logic out_ready;
+  logic pc_valid;
+  logic [BLK_W-1:0] pc_row;
+  logic [PC_LINE_W-1:0] pc_line;
+  logic pc_c16;
+  logic [LINE_W-1:0] pc_data;
 
   // Outputs
   wire [SUB-1:0] drain_free;
@@ -53,6 +61,10 @@ module tb_acc;
   wire prm_free_valid;
   wire prm_free_par;
   wire stall_store;
+  wire pc_ready;
+  wire sout_valid;
+  wire [SOUT_W-1:0] sout_data;
+  wire [SOUT_CNT_W-1:0] sout_count;
 
   tmx_acc #(
       .LANES (LANES),
@@ -69,6 +81,12 @@ module tb_acc;
       .s_prm_par   (prm_par),
       .s_prm_col   (prm_col),
       .s_prm_data  (prm_data),
+      .s_pc_valid  (pc_valid),
+      .s_pc_ready  (pc_ready),
+      .s_pc_row    (pc_row),
+      .s_pc_line   (pc_line),
+      .s_pc_c16    (pc_c16),
+      .s_pc_data   (pc_data),
       .m_drain_free(drain_free),
       .m_drn_valid (drn_valid),
       .m_drn_ready (drn_ready),
@@ -109,6 +127,10 @@ module tb_acc;
       .m_out_last      (out_last),
       .m_prm_free_valid(prm_free_valid),
       .m_prm_free_par  (prm_free_par),
+      .m_sout_valid    (sout_valid),
+      .m_sout_ready    (1'b1),
+      .m_sout_data     (sout_data),
+      .m_sout_count    (sout_count),
       .stall_store     (stall_store)
   );
 
@@ -127,6 +149,18 @@ module tb_acc;
   int bypass_hits;
   int queue_meets;
   int stall_cycles;
+  bit float_test;
+  int gen_count[GEN_KINDS];
+  int mode_steps[3];
+  int two_steps[3];
+  int init_count[3][3];
+  int hit_count[3][3];
+  int prior_lines[3];
+  int toggle_checks;
+  longint last_step_cycle;
+  bit pc_taken;
+  logic [NLANE-1:0] active_hist[16];
+  int mode_hist[16];
   bit abort_traffic;
   bit verbose;
   bit resume_pending;
@@ -158,6 +192,11 @@ module tb_acc;
     b.cols = $urandom_range(1, BLK);
     b.slices = $urandom_range(1, 3 * SLICES);
     b.init = ($urandom_range(0, 1) != 0) ? INIT_BIAS : INIT_ZERO;
+    b.acc = ACC_MODE_INT32;
+    if (float_test) begin
+      b.acc  = $urandom_range(0, 2);
+      b.init = $urandom_range(0, 2);
+    end
     b.fmt_d = ($urandom_range(0, 1) != 0) ? OUT_INT8 : OUT_INT32;
     b.act = $urandom_range(0, 2);
     b.two = ($urandom_range(0, 4) == 0);
@@ -180,7 +219,7 @@ module tb_acc;
         b.two = 1'b0;
         b.bubble_pct = 0;
       end
-      "reset": begin
+      "reset", "mixed_reset": begin
         // Blocks that need no parameters put a step in the first cycle after
         // each reset or flush
         if (index == n_blocks / 3 || index == 2 * (n_blocks / 3)) begin
@@ -202,15 +241,74 @@ module tb_acc;
         b.slices = $urandom_range(2, 2 * SLICES);
         b.bubble_pct = 0;
       end
+      "mixed_narrow": begin
+        // Updates of an entry 8 to 10 cycles apart reach every forwarding
+        // point, in every accumulation mode
+        b.cols = $urandom_range(1, 8 * LANES);
+        b.slices = $urandom_range(2, 6);
+        b.acc = index % 3;
+        b.two = (b.acc != ACC_MODE_INT32) && index[2];
+        b.bubble_pct = 20;
+      end
+      "edges": begin
+        // One update per entry, from a prior C aimed at the edge cases
+        b.rows = BLK;
+        b.cols = BLK;
+        b.slices = 1;
+        b.init = INIT_PRIOR;
+        b.acc = (index % 4 < 2) ? ACC_MODE_FP32 : ACC_MODE_FP16;
+        b.two = index[0];
+        b.bubble_pct = 0;
+      end
+      "modes": begin
+        // Short blocks back to back, each in another mode and start value
+        b.slices = $urandom_range(1, 3);
+        b.acc = index % 3;
+        b.init = (index / 3) % 3;
+        b.two = (b.acc != ACC_MODE_INT32) && $urandom_range(0, 1);
+        b.bubble_pct = 0;
+      end
       default: begin
       end
     endcase
+    if (b.acc != ACC_MODE_INT32) b.fmt_d = OUT_INT32;
     b.fill_params();
+    foreach (b.prior[n]) b.prior[n] = random_prior(b.acc);
     return b;
   endfunction
 
   function automatic bit needs_params(block_t b);
     return b.init == INIT_BIAS || b.fmt_d != OUT_INT32;
+  endfunction
+
+  // Floating-point group sums: every kind in turn, with ties and
+  // cancellation more often than the rest
+  function automatic tmx_gs_t next_gs(block_t b, int unsigned value);
+    int kind;
+    case ($urandom_range(0, 19))
+      0: kind = GEN_ZERO;
+      1: kind = GEN_SPECIAL;
+      2, 3, 4, 5: kind = GEN_TIE;
+      6, 7, 8: kind = GEN_CANCEL;
+      9: kind = GEN_OVERFLOW;
+      10, 11: kind = GEN_SUBNORMAL;
+      12: kind = GEN_EXTREME;
+      13: kind = GEN_WIDE;
+      default: kind = GEN_RANDOM;
+    endcase
+    // Specials stay rare so that most accumulators stay finite
+    if (kind == GEN_SPECIAL && $urandom_range(0, 3) != 0) kind = GEN_RANDOM;
+    gen_count[kind]++;
+    return make_gs(b.acc, value, kind);
+  endfunction
+
+  function automatic tmx_gs_t int_gs(block_t b);
+    tmx_gs_t g;
+    int unsigned v = random_sum(b.in_range);
+    g.spc  = GS_FINITE;
+    g.mant = longint'(int'(v));
+    g.exp  = 0;
+    return g;
   endfunction
 
   // Expected stream of one finished sub-tile row
@@ -271,7 +369,7 @@ module tb_acc;
     for (int j = 0; j < LANES; j++) tag[T_COLM+j] = (j < cols_here);
     tag[T_FMT_A+:FMT_W] = b.two ? FMT_FP4 : FMT_INT8;
     tag[T_FMT_B+:FMT_W] = b.two ? FMT_FP4 : FMT_INT8;
-    tag[T_ACC+:ACC_W] = ACC_INT32;
+    tag[T_ACC+:ACC_W] = b.acc[ACC_W-1:0];
     tag[T_TJ+:SUB_W] = tj[SUB_W-1:0];
     tag[T_TI+:SUB_W] = ti[SUB_W-1:0];
     tag[T_INIT] = init;
@@ -291,20 +389,29 @@ module tb_acc;
       for (int j = 0; j < cols_here; j++) begin
         int l = i * LANES + j;
         int idx = (ti * LANES + i) * BLK + tj * LANES + j;
-        int unsigned g0 = random_sum(b.in_range);
-        int unsigned g1 = random_sum(b.in_range);
-        data[(l*GS_SLOTS)*GS_W+:GS_W] = {{GS_SPC_W{1'b0}}, {GS_EXP_W{1'b0}}, {4{g0[31]}}, g0};
-        if (b.two)
-          data[(l*GS_SLOTS+1)*GS_W+:GS_W] = {{GS_SPC_W{1'b0}}, {GS_EXP_W{1'b0}}, {4{g1[31]}}, g1};
-        if (init) model[idx] = (b.init == INIT_BIAS) ? b.bias[tj*LANES+j] : 0;
-        model[idx] += g0;
-        if (b.two) model[idx] += g1;
+        tmx_gs_t g;
+        if (init) begin
+          int unsigned source = (b.init == INIT_BIAS) ? b.bias[tj*LANES+j] : b.prior[idx];
+          model[idx] = tmx_model_pkg::tmx_acc_start(b.acc, b.init, source);
+          init_count[b.acc][b.init]++;
+        end
+        g = (b.acc == ACC_MODE_INT32) ? int_gs(b) : next_gs(b, model[idx]);
+        data[(l*GS_SLOTS)*GS_W+:GS_W] = tmx_model_pkg::tmx_gs_pack(g);
+        model[idx] = tmx_model_pkg::tmx_acc_add(b.acc, model[idx], g);
+        if (b.two) begin
+          g = (b.acc == ACC_MODE_INT32) ? int_gs(b) : next_gs(b, model[idx]);
+          data[(l*GS_SLOTS+1)*GS_W+:GS_W] = tmx_model_pkg::tmx_gs_pack(g);
+          model[idx] = tmx_model_pkg::tmx_acc_add(b.acc, model[idx], g);
+        end
       end
     end
 
     if (!init && last_issue[entry] == cycle - MIN_DISTANCE && !last_was_final[entry])
       bypass_cases++;
     last_issue[entry] = cycle;
+    last_step_cycle = cycle;
+    mode_steps[b.acc]++;
+    if (b.two) two_steps[b.acc]++;
     last_was_final[entry] = final_;
     if (final_) slot_busy[tj] = 1'b1;
     if (resume_pending) begin
@@ -331,11 +438,46 @@ module tb_acc;
     if (tag[T_ROWEND]) expect_row(b, ti);
   endtask
 
+  // Prior C of a block, sent after the earlier blocks' steps, one line of
+  // eight 32-bit or sixteen FP16 values at a time
+  task automatic load_prior(block_t b);
+    int per_line = (b.acc == ACC_MODE_FP16) ? 16 : 8;
+    int lines = (b.cols + per_line - 1) / per_line;
+    int gap = $urandom_range(0, PRIOR_GAP);
+    while (cycle - last_step_cycle < gap && !abort_traffic) idle_cycle();
+    for (int r = 0; r < b.rows && !abort_traffic; r++) begin
+      for (int l = 0; l < lines && !abort_traffic; l++) begin
+        logic [LINE_W-1:0] line;
+        for (int v = 0; v < per_line; v++) begin
+          int c = l * per_line + v;
+          int unsigned value = (c < b.cols) ? b.prior[r*BLK+c] : $urandom();
+          if (per_line == 16) line[16*v+:16] = value[15:0];
+          else line[32*v+:32] = value;
+        end
+        pc_valid = 1'b1;
+        pc_row = r[BLK_W-1:0];
+        pc_line = l[PC_LINE_W-1:0];
+        pc_c16 = (per_line == 16);
+        pc_data = line;
+        pc_taken = 1'b0;
+        @(negedge clk);
+        while (!pc_taken && !abort_traffic) @(negedge clk);
+        // On an interruption the line stays offered until the reset or flush
+        if (abort_traffic) return;
+        pc_valid = 1'b0;
+        prior_lines[b.acc]++;
+        while ($urandom_range(0, 3) == 0 && !abort_traffic) @(negedge clk);
+      end
+    end
+    repeat (CDONE_DELAY) idle_cycle();
+  endtask
+
   // Walk of one block: chunks, sub-tile rows, slices, sub-tile columns
   task automatic run_block(block_t b);
     int chunks = b.chunks();
     int index = b.index;
     wait (params_ready[index] || abort_traffic);
+    if (b.init == INIT_PRIOR && !abort_traffic) load_prior(b);
     for (int c = 0; c < chunks; c++) begin
       int chunk_len = (c == chunks - 1) ? b.slices - c * b.chunk_slices : b.chunk_slices;
       for (int ti = 0; ti < b.sub_rows(LANES); ti++) begin
@@ -428,10 +570,12 @@ module tb_acc;
     blk_valid = 1'b0;
     if (use_flush) begin
       flush = 1'b1;
+      pc_valid = 1'b0;
       @(negedge clk);
       flush = 1'b0;
     end else begin
       rst_n = 1'b0;
+      pc_valid = 1'b0;
       repeat ($urandom_range(1, 4)) @(negedge clk);
       rst_n = 1'b1;
     end
@@ -451,6 +595,18 @@ module tb_acc;
     if (rst_n) begin
       slot_busy = slot_busy & ~drain_free;
       if (u_acc.hit_in) bypass_hits++;
+      if (pc_valid && pc_ready) pc_taken = 1'b1;
+      active_hist[cycle%16] = '0;
+      if (gs_valid) begin
+        for (int i = 0; i < LANES; i++)
+          for (int j = 0; j < LANES; j++)
+            active_hist[cycle%16][i*LANES+j] = gs_tag[T_ROWM+i] && gs_tag[T_COLM+j];
+        mode_hist[cycle%16] = gs_tag[T_ACC+:ACC_W];
+      end
+      if (u_acc.hit_in) hit_count[gs_tag[T_ACC+:ACC_W]][0]++;
+      if (u_acc.hit_1) hit_count[mode_hist[(cycle-1)%16]][1]++;
+      if (u_acc.hit_2) hit_count[mode_hist[(cycle-2)%16]][2]++;
+      check_toggles();
       if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
       if (out_valid && !out_ready) stall_cycles++;
       if (drn_valid && drn_ready) check_segment();
@@ -468,6 +624,60 @@ module tb_acc;
       end
     end
   end
+
+  // A lane whose last step with it active left the pipeline must hold
+  // every register still, even while steps with it masked pass through
+  logic [63:0] digest_prev[NLANE];
+  wire [63:0] digest[NLANE];
+
+  genvar gi, gj;
+  generate
+    for (gi = 0; gi < LANES; gi++) begin : g_dig_row
+      for (gj = 0; gj < LANES; gj++) begin : g_dig_col
+        assign digest[gi*LANES+gj] = fold({
+          u_acc.g_row[gi].g_col[gj].u_lane.bypass_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.start_2_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.one_reg[7],
+          u_acc.g_row[gi].g_col[gj].u_lane.one_reg[10],
+          u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[3],
+          u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[6],
+          u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mag_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mant_2_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.exp_2_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mag_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mant_2_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.big_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.minor_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.value_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.mag_2_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.norm_3_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.sum_4_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.big_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.mag_2_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.sum_4_reg
+        });
+      end
+    end
+  endgenerate
+
+  function automatic logic [63:0] fold(logic [1023:0] bits);
+    logic [63:0] f = '0;
+    for (int n = 0; n < 1024; n += 64) f = {f[62:0], f[63]} ^ bits[n+:64];
+    return f;
+  endfunction
+
+  task automatic check_toggles();
+    for (int l = 0; l < NLANE; l++) begin
+      bit quiet = 1'b1;
+      for (int d = 1; d <= ACC_STAGES + 3; d++) if (active_hist[(cycle-d)%16][l]) quiet = 1'b0;
+      if (quiet && cycle > 32) begin
+        toggle_checks++;
+        if (digest[l] !== digest_prev[l])
+          fail($sformatf("lane %0d loaded a pipeline register with no active step", l));
+      end
+      digest_prev[l] = digest[l];
+    end
+  endtask
 
   task automatic check_segment();
     seg_item item;
@@ -536,7 +746,39 @@ module tb_acc;
 
   task automatic finish_test();
     bit pass = (errors == 0) && (seg_checks > 0) && (beat_checks > 0) && (free_checks > 0);
-    if (test_name == "reset" && resumes != 2) begin
+    if (toggle_checks == 0) begin
+      $display("ERROR: no masked-lane toggle check ran");
+      pass = 0;
+    end
+    if (float_test) begin
+      for (int k = 0; k < GEN_KINDS; k++) begin
+        if (gen_count[k] == 0) begin
+          $display("ERROR: no group sum of kind %0d", k);
+          pass = 0;
+        end
+      end
+    end
+    if (test_name == "mixed_narrow") begin
+      for (int m = 0; m < 3; m++) begin
+        for (int d = 0; d < 3; d++) begin
+          if (hit_count[m][d] == 0) begin
+            $display("ERROR: no forwarding at stage %0d in mode %0d", d, m);
+            pass = 0;
+          end
+        end
+      end
+    end
+    if (test_name == "modes") begin
+      for (int m = 0; m < 3; m++) begin
+        for (int n = 0; n < 3; n++) begin
+          if (init_count[m][n] == 0) begin
+            $display("ERROR: no start value %0d in mode %0d", n, m);
+            pass = 0;
+          end
+        end
+      end
+    end
+    if ((test_name == "reset" || test_name == "mixed_reset") && resumes != 2) begin
       $display("ERROR: %0d of 2 restarts checked", resumes);
       pass = 0;
     end
@@ -552,6 +794,11 @@ module tb_acc;
              seg_checks, beat_checks, free_checks, errors);
     $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d stall cycles", test_name,
              bypass_cases, bypass_hits, queue_meets, stall_cycles);
+    $display("%s: steps by mode %0d %0d %0d, two-group %0d %0d %0d, prior lines %0d %0d %0d",
+             test_name, mode_steps[0], mode_steps[1], mode_steps[2], two_steps[0], two_steps[1],
+             two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
+    $display("%s: forwarding by mode and stage %p, group sums by kind %p, %0d toggle checks",
+             test_name, hit_count, gen_count, toggle_checks);
     $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
     $finish;
   endtask
@@ -563,6 +810,7 @@ module tb_acc;
     if (!$value$plusargs("blocks=%d", n_blocks)) n_blocks = 6;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    float_test = test_name inside {"mixed", "mixed_narrow", "edges", "modes", "mixed_reset"};
 
     model = new[BLK * BLK];
     params_ready = new[n_blocks];
@@ -582,13 +830,19 @@ module tb_acc;
     blk_valid = 1'b0;
     blk_par = 1'b0;
     blk_info = '0;
+    pc_valid = 1'b0;
+    pc_row = '0;
+    pc_line = '0;
+    pc_c16 = 1'b0;
+    pc_data = '0;
+    last_step_cycle = 0;
     flush = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
     // Traffic starts in the first cycle after reset
-    if (test_name == "reset") begin
+    if (test_name == "reset" || test_name == "mixed_reset") begin
       automatic int third = n_blocks / 3;
       fork
         run_phase(0, third - 1);

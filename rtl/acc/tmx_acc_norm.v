@@ -1,0 +1,98 @@
+// Group sum to sign, magnitude and exponent for the floating-point adders.
+// The first stage takes the magnitude of S and counts its leading zeros, and
+// the second shifts the leading one to the top of 36 bits, so that the
+// adders always see a normalized group sum. INT32 steps carry S unchanged.
+module tmx_acc_norm (
+    clk,
+    load,
+    int_mode,
+    s_gs,
+    m_sign,
+    m_mant,
+    m_exp,
+    m_zero,
+    m_spc
+);
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+
+  `include "tmx_defs.vh"
+
+  localparam integer EXP_W = 14;
+  localparam integer LZC_W = 6;
+  localparam integer TOP_I = GS_MANT_W - 1;
+  localparam [EXP_W-1:0] TOP = TOP_I[EXP_W-1:0];
+
+  input wire clk;
+  input wire [2:1] load;
+  input wire int_mode;
+  input wire [GS_W-1:0] s_gs;
+
+  output wire m_sign;
+  output wire [GS_MANT_W-1:0] m_mant;
+  output wire [EXP_W-1:0] m_exp;
+  output wire m_zero;
+  output wire [GS_SPC_W-1:0] m_spc;
+
+  // Magnitude and leading zeros
+  wire [GS_MANT_W-1:0] sum = s_gs[GS_MANT+:GS_MANT_W];
+  wire negative = sum[GS_MANT_W-1] && !int_mode;
+  wire [GS_MANT_W-1:0] magnitude = negative ? -sum : sum;
+  wire [LZC_W-1:0] zeros;
+
+  tmx_acc_lzc #(
+      .WIDTH  (GS_MANT_W),
+      .COUNT_W(LZC_W)
+  ) u_lzc (
+      .value(magnitude),
+      .count(zeros)
+  );
+
+  reg sign_1_reg;
+  reg int_1_reg;
+  reg zero_1_reg;
+  reg [GS_MANT_W-1:0] mag_1_reg;
+  reg [LZC_W-1:0] zeros_1_reg;
+  reg [GS_EXP_W-1:0] exp_1_reg;
+  reg [GS_SPC_W-1:0] spc_1_reg;
+
+  always @(posedge clk) begin
+    if (load[1]) begin
+      sign_1_reg  <= negative;
+      int_1_reg   <= int_mode;
+      zero_1_reg  <= (sum == {GS_MANT_W{1'b0}});
+      mag_1_reg   <= magnitude;
+      zeros_1_reg <= zeros;
+      exp_1_reg   <= s_gs[GS_EXP+:GS_EXP_W];
+      spc_1_reg   <= s_gs[GS_SPC+:GS_SPC_W];
+    end
+  end
+
+  // Normalize
+  wire [EXP_W-1:0] exp_wide = {{(EXP_W - GS_EXP_W) {exp_1_reg[GS_EXP_W-1]}}, exp_1_reg};
+  wire [EXP_W-1:0] top_exp = exp_wide + TOP - {{(EXP_W - LZC_W) {1'b0}}, zeros_1_reg};
+
+  reg sign_2_reg;
+  reg zero_2_reg;
+  reg [GS_MANT_W-1:0] mant_2_reg;
+  reg [EXP_W-1:0] exp_2_reg;
+  reg [GS_SPC_W-1:0] spc_2_reg;
+
+  always @(posedge clk) begin
+    if (load[2]) begin
+      sign_2_reg <= sign_1_reg;
+      zero_2_reg <= zero_1_reg;
+      mant_2_reg <= int_1_reg ? mag_1_reg : mag_1_reg << zeros_1_reg;
+      exp_2_reg  <= top_exp;
+      spc_2_reg  <= spc_1_reg;
+    end
+  end
+
+  assign m_sign = sign_2_reg;
+  assign m_mant = mant_2_reg;
+  assign m_exp  = exp_2_reg;
+  assign m_zero = zero_2_reg;
+  assign m_spc  = spc_2_reg;
+
+endmodule
