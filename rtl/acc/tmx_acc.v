@@ -304,6 +304,7 @@ module tmx_acc (
             .load        (load),
             .two         (two),
             .int_in      (acc_in == ACC_INT32),
+            .acc16_in    (acc_in == ACC_FP16),
             .acc16_2     (ctl_reg[2][C_ACC+:ACC_W] == ACC_FP16),
             .int_2       (ctl_reg[2][C_ACC+:ACC_W] == ACC_INT32),
             .acc16_6     (ctl_reg[6][C_ACC+:ACC_W] == ACC_FP16),

@@ -1,17 +1,8 @@
-// One accumulator adder: a stored value joins a normalized group sum with a
+// One accumulator adder. A stored value joins a normalized group sum with a
 // single round-to-nearest-even in FP32 or FP16, or adds it modulo 2^32 in
-// INT32. It has four stages (align, add, normalize, round). Results that need
-// no rounding (INT32, an exact-zero group sum, NaN and infinity) are formed in
-// the align stage and ride along, so the rounding registers then hold still.
-//
-// The larger operand by exponent is placed with its leading one at bit 36 of
-// a 38-bit window and the other is shifted right, the bits shifted out
-// leaving a sticky bit. When the subtrahend lost bits we subtract one more
-// place and keep the sticky, so the window plus sticky always reads as V + f
-// with 0 <= f < 1 place. Bits are lost only when the exponents differ by two
-// or more, and then the result keeps its leading one at bit 35 or above, or
-// sits at the subnormal exponent, so at most two places of normalization
-// shift are applied to a value with f > 0 and the rounding is exact.
+// INT32, over four stages (align, add, normalize, round). Results that need no
+// rounding (INT32, an exact-zero group sum, NaN, infinity) are formed in the
+// align stage and ride along while the rounding registers hold still.
 module tmx_acc_add (
     clk,
     load,
@@ -39,10 +30,6 @@ module tmx_acc_add (
   localparam [31:0] NAN32 = 32'h7FC0_0000;
   localparam [31:0] NAN16 = 32'h0000_7E00;
   localparam [EXP_W-1:0] EXP_ONE = 1;
-  localparam [EXP_W-1:0] BIAS32 = 127;
-  localparam [EXP_W-1:0] BIAS16 = 15;
-  localparam [EXP_W-1:0] BASE32 = 128;
-  localparam [EXP_W-1:0] BASE16 = 16;
   localparam [EXP_W-1:0] LIMIT_MAX = 63;
   localparam [EXP_W-1:0] INF32 = 255;
   localparam [EXP_W-1:0] INF16 = 31;
@@ -74,8 +61,7 @@ module tmx_acc_add (
   wire acc_nan = exp_max && frac_any;
   wire acc_inf = exp_max && !frac_any;
   wire [EXP_W-1:0] biased = acc16 ? {{(EXP_W - 5) {1'b0}}, exp16} : {{(EXP_W - 8) {1'b0}}, exp32};
-  wire [EXP_W-1:0] bias = acc16 ? BIAS16 : BIAS32;
-  wire [EXP_W-1:0] acc_exp = (hidden ? biased : EXP_ONE) - bias;
+  wire [EXP_W-1:0] acc_exp = hidden ? biased : EXP_ONE;
   wire [23:0] acc_mant = acc16 ? {hidden, s_acc[9:0], 13'd0} : {hidden, s_acc[22:0]};
   wire [31:0] acc_kept = acc16 ? {16'd0, s_acc[15:0]} : s_acc;
 
@@ -105,7 +91,10 @@ module tmx_acc_add (
     end
   end
 
-  // Align
+  // Align. Exponents are biased for the accumulation format, the group
+  // sum's for the weight of its leading one. The operand with the larger
+  // exponent gets its leading one at bit 36 of the window and the other is
+  // shifted right, the bits shifted out leaving a sticky bit.
   wire [EXP_W:0] acc_over = {acc_exp[EXP_W-1], acc_exp} - {s_exp[EXP_W-1], s_exp};
   wire [EXP_W:0] sum_over = {s_exp[EXP_W-1], s_exp} - {acc_exp[EXP_W-1], acc_exp};
   wire acc_big = !acc_over[EXP_W];
@@ -145,15 +134,19 @@ module tmx_acc_add (
     end
   end
 
-  // Add
+  // Add. When the subtrahend lost bits we subtract one more place and keep
+  // the sticky, so the window always reads as V + f with 0 <= f < 1 place.
+  // Bits are lost only when the exponents differ by two or more, and then the
+  // sum keeps its leading one at bit 35 or above or sits at the subnormal
+  // exponent. At most two places of normalization shift then meet f > 0, far
+  // below the rounding bit, so the rounding is that of the exact sum.
   wire subtract = sign_big_1_reg ^ sign_minor_1_reg;
   wire [WIN-1:0] first = big_1_reg + (subtract ? ~minor_1_reg : minor_1_reg) +
       {{(WIN - 1) {1'b0}}, subtract && !sticky_1_reg};
   wire [WIN-1:0] second = minor_1_reg - big_1_reg;
   wire use_second = subtract && first[WIN-1];
-  wire [EXP_W-1:0] exp_base = exp_1_reg + (acc16_1_reg ? BASE16 : BASE32);
-  wire [EXP_W-1:0] limit_wide = exp_base - EXP_ONE;
-  wire [SHIFT_W-1:0] limit = (limit_wide > LIMIT_MAX) ? LIMIT_MAX[SHIFT_W-1:0] : limit_wide[SHIFT_W-1:0];
+  wire [EXP_W-1:0] exp_base = exp_1_reg + EXP_ONE;
+  wire [SHIFT_W-1:0] limit = (exp_1_reg > LIMIT_MAX) ? LIMIT_MAX[SHIFT_W-1:0] : exp_1_reg[SHIFT_W-1:0];
 
   reg direct_2_reg;
   reg acc16_2_reg;

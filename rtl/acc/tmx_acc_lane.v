@@ -8,6 +8,7 @@ module tmx_acc_lane (
     load,
     two,
     int_in,
+    acc16_in,
     acc16_2,
     int_2,
     acc16_6,
@@ -39,6 +40,7 @@ module tmx_acc_lane (
   input wire [STAGES:1] load;
   input wire [STAGES:0] two;
   input wire int_in;
+  input wire acc16_in;
   input wire acc16_2;
   input wire int_2;
   input wire acc16_6;
@@ -78,6 +80,7 @@ module tmx_acc_lane (
       .clk     (clk),
       .load    (load[2:1]),
       .int_mode(int_in),
+      .acc16   (acc16_in),
       .s_gs    (s_gs0),
       .m_sign  (sign0),
       .m_mant  (mant0),
@@ -99,6 +102,7 @@ module tmx_acc_lane (
       .clk     (clk),
       .load    (load_two[2:1]),
       .int_mode(int_in),
+      .acc16   (acc16_in),
       .s_gs    (s_gs1),
       .m_sign  (sign1),
       .m_mant  (mant1),

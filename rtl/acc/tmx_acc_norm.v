@@ -1,11 +1,13 @@
 // Group sum to sign, magnitude and exponent for the floating-point adders.
 // The first stage takes the magnitude of S and counts its leading zeros, and
-// the second shifts the leading one to the top of 36 bits, so that the
-// adders always see a normalized group sum. INT32 steps carry S unchanged.
+// the second shifts the leading one to the top of 36 bits and biases the
+// exponent of that bit for the accumulation format, so that the adders see a
+// normalized group sum. INT32 steps carry S unchanged.
 module tmx_acc_norm (
     clk,
     load,
     int_mode,
+    acc16,
     s_gs,
     m_sign,
     m_mant,
@@ -21,12 +23,15 @@ module tmx_acc_norm (
 
   localparam integer EXP_W = 14;
   localparam integer LZC_W = 6;
-  localparam integer TOP_I = GS_MANT_W - 1;
-  localparam [EXP_W-1:0] TOP = TOP_I[EXP_W-1:0];
+  localparam integer TOP32_I = GS_MANT_W - 1 + 127;
+  localparam integer TOP16_I = GS_MANT_W - 1 + 15;
+  localparam [EXP_W-1:0] TOP32 = TOP32_I[EXP_W-1:0];
+  localparam [EXP_W-1:0] TOP16 = TOP16_I[EXP_W-1:0];
 
   input wire clk;
   input wire [2:1] load;
   input wire int_mode;
+  input wire acc16;
   input wire [GS_W-1:0] s_gs;
 
   output wire m_sign;
@@ -51,6 +56,7 @@ module tmx_acc_norm (
 
   reg sign_1_reg;
   reg int_1_reg;
+  reg acc16_1_reg;
   reg zero_1_reg;
   reg [GS_MANT_W-1:0] mag_1_reg;
   reg [LZC_W-1:0] zeros_1_reg;
@@ -61,6 +67,7 @@ module tmx_acc_norm (
     if (load[1]) begin
       sign_1_reg  <= negative;
       int_1_reg   <= int_mode;
+      acc16_1_reg <= acc16;
       zero_1_reg  <= (sum == {GS_MANT_W{1'b0}});
       mag_1_reg   <= magnitude;
       zeros_1_reg <= zeros;
@@ -71,7 +78,7 @@ module tmx_acc_norm (
 
   // Normalize
   wire [EXP_W-1:0] exp_wide = {{(EXP_W - GS_EXP_W) {exp_1_reg[GS_EXP_W-1]}}, exp_1_reg};
-  wire [EXP_W-1:0] top_exp = exp_wide + TOP - {{(EXP_W - LZC_W) {1'b0}}, zeros_1_reg};
+  wire [EXP_W-1:0] top_exp = exp_wide + (acc16_1_reg ? TOP16 : TOP32) - {{(EXP_W - LZC_W) {1'b0}}, zeros_1_reg};
 
   reg sign_2_reg;
   reg zero_2_reg;

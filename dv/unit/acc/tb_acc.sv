@@ -157,6 +157,9 @@ module tb_acc;
   int hit_count[3][3];
   int prior_lines[3];
   int toggle_checks;
+  int seen[SEEN_KINDS];
+  int flush_on_release;
+  int reset_on_release;
   longint last_step_cycle;
   bit pc_taken;
   logic [NLANE-1:0] active_hist[16];
@@ -233,7 +236,9 @@ module tb_acc;
         b.slices = $urandom_range(1, 2);
         b.cols = index[0] ? $urandom_range(1, 2 * LANES) : $urandom_range(BLK - 2 * LANES, BLK);
         b.rows = $urandom_range(1, LANES);
-        b.bubble_pct = 0;
+        // Idle steps in the narrow blocks move their row completion across
+        // the drain of the wide row in front
+        b.bubble_pct = index[0] ? $urandom_range(0, 8) * 5 : 0;
         if (!index[0]) b.fmt_d = OUT_INT32;
       end
       "narrow": begin
@@ -397,11 +402,11 @@ module tb_acc;
         end
         g = (b.acc == ACC_MODE_INT32) ? int_gs(b) : next_gs(b, model[idx]);
         data[(l*GS_SLOTS)*GS_W+:GS_W] = tmx_model_pkg::tmx_gs_pack(g);
-        model[idx] = tmx_model_pkg::tmx_acc_add(b.acc, model[idx], g);
+        model[idx] = add_and_note(b.acc, model[idx], g);
         if (b.two) begin
           g = (b.acc == ACC_MODE_INT32) ? int_gs(b) : next_gs(b, model[idx]);
           data[(l*GS_SLOTS+1)*GS_W+:GS_W] = tmx_model_pkg::tmx_gs_pack(g);
-          model[idx] = tmx_model_pkg::tmx_acc_add(b.acc, model[idx], g);
+          model[idx] = add_and_note(b.acc, model[idx], g);
         end
       end
     end
@@ -435,7 +440,7 @@ module tb_acc;
     gs_data  = data;
     @(negedge clk);
     gs_valid = 1'b0;
-    if (tag[T_ROWEND]) expect_row(b, ti);
+    if (tag[T_ROWEND] && !abort_traffic) expect_row(b, ti);
   endtask
 
   // Prior C of a block, sent after the earlier blocks' steps, one line of
@@ -471,6 +476,29 @@ module tb_acc;
     end
     repeat (CDONE_DELAY) idle_cycle();
   endtask
+
+  // Expected value of one update, with a note of the situation it covers
+  function automatic int unsigned add_and_note(int acc, int unsigned value, tmx_gs_t g);
+    int unsigned result = tmx_model_pkg::tmx_acc_add(acc, value, g);
+    bit sign_in;
+    bit sign_out;
+    int class_in;
+    int class_out;
+    bit zero_sum = (g.spc == GS_FINITE) && (g.mant == 0);
+    if (acc == ACC_MODE_INT32) return result;
+    class_in = fp_class(acc, value, sign_in);
+    class_out  = fp_class(acc, result, sign_out);
+    if (zero_sum && class_in == 0 && sign_in) seen[SEEN_ZERO_ON_NEG_ZERO]++;
+    if (zero_sum && class_in == 4) seen[SEEN_ZERO_ON_NAN]++;
+    if (zero_sum && class_in == 3) seen[SEEN_ZERO_ON_INF]++;
+    if (g.spc == GS_FINITE && class_in <= 2 && class_out == 3) seen[SEEN_OVERFLOW]++;
+    if (!zero_sum && class_out == 1) seen[SEEN_SUBNORMAL]++;
+    if (!zero_sum && class_out == 0 && sign_out) seen[SEEN_SIGNED_ZERO]++;
+    if (!zero_sum && class_in == 2 && class_out == 0 && !sign_out) seen[SEEN_CANCEL]++;
+    if (class_in == 3 && g.spc != GS_FINITE && class_out == 4) seen[SEEN_NAN_FROM_INF]++;
+    if (!zero_sum && class_in == 1 && class_out == 2) seen[SEEN_UNDERFLOW_LIFT]++;
+    return result;
+  endfunction
 
   // Walk of one block: chunks, sub-tile rows, slices, sub-tile columns
   task automatic run_block(block_t b);
@@ -563,8 +591,15 @@ module tb_acc;
   // Stops traffic at a random cycle of the phase, then resets or flushes
   task automatic interrupt(longint at, bit use_flush);
     while (cycle < at) @(negedge clk);
+    // Hit the cycle in which the drain releases a slot if one comes soon,
+    // because that release must be dropped. Steps stop in the same cycle,
+    // and a step offered in it is ignored by the reset or flush.
+    for (int n = 0; n < 5000 && u_acc.u_drain.free_next == '0; n++) @(negedge clk);
+    if (u_acc.u_drain.free_next != '0) begin
+      if (use_flush) flush_on_release++;
+      else reset_on_release++;
+    end
     abort_traffic = 1'b1;
-    @(negedge clk);
     gs_valid  = 1'b0;
     prm_valid = 1'b0;
     blk_valid = 1'b0;
@@ -593,6 +628,9 @@ module tb_acc;
       finish_test();
     end
     if (rst_n) begin
+      // Every release frees a slot that holds a final sub-tile row
+      if ((drain_free & ~slot_busy) != '0)
+        fail($sformatf("drain slots %b released, holding %b", drain_free, slot_busy));
       slot_busy = slot_busy & ~drain_free;
       if (u_acc.hit_in) bypass_hits++;
       if (pc_valid && pc_ready) pc_taken = 1'b1;
@@ -739,9 +777,13 @@ module tb_acc;
     end
   endtask
 
-  // Output backpressure
+  // Output backpressure. The queue test changes its rate every 64 cycles,
+  // so that the drain of a wide row meets the completion of a narrow one.
+  int ready_now = 100;
+
   always @(negedge clk) begin
-    out_ready = ($urandom_range(0, 99) < ready_pct);
+    if (cycle % 64 == 0) ready_now = (test_name == "queue") ? $urandom_range(5, ready_pct) : ready_pct;
+    out_ready = ($urandom_range(0, 99) < ready_now);
   end
 
   task automatic finish_test();
@@ -754,6 +796,14 @@ module tb_acc;
       for (int k = 0; k < GEN_KINDS; k++) begin
         if (gen_count[k] == 0) begin
           $display("ERROR: no group sum of kind %0d", k);
+          pass = 0;
+        end
+      end
+    end
+    if (test_name == "edges" || test_name == "mixed") begin
+      for (int k = 0; k < SEEN_KINDS; k++) begin
+        if (seen[k] == 0) begin
+          $display("ERROR: accumulator situation %0d never reached", k);
           pass = 0;
         end
       end
@@ -778,6 +828,11 @@ module tb_acc;
         end
       end
     end
+    if ((test_name == "reset" || test_name == "mixed_reset") &&
+        (flush_on_release == 0 || reset_on_release == 0)) begin
+      $display("ERROR: the reset or the flush met no drain slot release");
+      pass = 0;
+    end
     if ((test_name == "reset" || test_name == "mixed_reset") && resumes != 2) begin
       $display("ERROR: %0d of 2 restarts checked", resumes);
       pass = 0;
@@ -799,6 +854,7 @@ module tb_acc;
              two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
     $display("%s: forwarding by mode and stage %p, group sums by kind %p, %0d toggle checks",
              test_name, hit_count, gen_count, toggle_checks);
+    $display("%s: accumulator situations %p", test_name, seen);
     $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
     $finish;
   endtask

@@ -25,6 +25,18 @@ package tb_acc_pkg;
   localparam int GEN_WIDE = 8;
   localparam int GEN_KINDS = 9;
 
+  // Accumulator situations the floating-point tests must reach
+  localparam int SEEN_ZERO_ON_NEG_ZERO = 0;
+  localparam int SEEN_ZERO_ON_NAN = 1;
+  localparam int SEEN_ZERO_ON_INF = 2;
+  localparam int SEEN_OVERFLOW = 3;
+  localparam int SEEN_SUBNORMAL = 4;
+  localparam int SEEN_SIGNED_ZERO = 5;
+  localparam int SEEN_CANCEL = 6;
+  localparam int SEEN_NAN_FROM_INF = 7;
+  localparam int SEEN_UNDERFLOW_LIFT = 8;
+  localparam int SEEN_KINDS = 9;
+
   // Activation codes of the specification
   localparam int REF_ACT_RELU = 1;
   localparam int REF_ACT_CLAMP = 2;
@@ -124,6 +136,26 @@ package tb_acc_pkg;
       3, 4, 5, 6, 7: return $urandom_range(0, 1 << 20) - (1 << 19);
       default: return $urandom();
     endcase
+  endfunction
+
+  // Class of an accumulator value: 0 zero, 1 subnormal, 2 normal, 3 infinity,
+  // 4 NaN, with the sign
+  function automatic int fp_class(int acc, int unsigned value, output bit sign);
+    int unsigned biased;
+    int unsigned frac;
+    if (acc == ACC_MODE_FP16) begin
+      sign = value[15];
+      biased = value[14:10];
+      frac = value[9:0];
+      if (biased == 31) return (frac != 0) ? 4 : 3;
+    end else begin
+      sign = value[31];
+      biased = value[30:23];
+      frac = value[22:0];
+      if (biased == 255) return (frac != 0) ? 4 : 3;
+    end
+    if (biased == 0) return (frac != 0) ? 1 : 0;
+    return 2;
   endfunction
 
   // Random FP32 bit pattern, weighted toward the values that matter for
