@@ -236,9 +236,7 @@ module tb_acc;
         b.slices = $urandom_range(1, 2);
         b.cols = index[0] ? $urandom_range(1, 2 * LANES) : $urandom_range(BLK - 2 * LANES, BLK);
         b.rows = $urandom_range(1, LANES);
-        // Idle steps in the narrow blocks move their row completion across
-        // the drain of the wide row in front
-        b.bubble_pct = index[0] ? $urandom_range(0, 8) * 5 : 0;
+        b.bubble_pct = 0;
         if (!index[0]) b.fmt_d = OUT_INT32;
       end
       "narrow": begin
@@ -474,7 +472,7 @@ module tb_acc;
         while ($urandom_range(0, 3) == 0 && !abort_traffic) @(negedge clk);
       end
     end
-    repeat (CDONE_DELAY) idle_cycle();
+    repeat (CDONE_DELAY) if (!abort_traffic) idle_cycle();
   endtask
 
   // Expected value of one update, with a note of the situation it covers
@@ -515,9 +513,13 @@ module tb_acc;
             bit final_ = (c == chunks - 1 && k == chunk_len - 1);
             int entry = ti * SUB + tj;
             if (abort_traffic) return;
-            while (!init && cycle - last_issue[entry] < MIN_DISTANCE) idle_cycle();
+            while (!init && cycle - last_issue[entry] < MIN_DISTANCE && !abort_traffic) idle_cycle();
             while (final_ && slot_busy[tj] && !abort_traffic) idle_cycle();
-            while ($urandom_range(0, 99) < b.bubble_pct) idle_cycle();
+            while ($urandom_range(0, 99) < b.bubble_pct && !abort_traffic) idle_cycle();
+            // Queue test: the row end of a narrow block waits a random while
+            // after its slot is free, to meet the drain of the row in front
+            if (test_name == "queue" && b.index[0] && final_ && tj == b.sub_cols(LANES) - 1)
+              repeat ($urandom_range(0, 12)) if (!abort_traffic) idle_cycle();
             if (abort_traffic) return;
             issue_step(b, ti, tj, init, final_);
           end
@@ -550,7 +552,7 @@ module tb_acc;
           prm_data = record;
           @(negedge clk);
           prm_valid = 1'b0;
-          while ($urandom_range(0, 3) == 0) @(negedge clk);
+          while ($urandom_range(0, 3) == 0 && !abort_traffic) @(negedge clk);
         end
       end
       blk_valid = 1'b1;
@@ -782,7 +784,11 @@ module tb_acc;
   int ready_now = 100;
 
   always @(negedge clk) begin
-    if (cycle % 64 == 0) ready_now = (test_name == "queue") ? $urandom_range(5, ready_pct) : ready_pct;
+    if (cycle % 64 == 0) begin
+      ready_now = ready_pct;
+      if (test_name == "queue")
+        ready_now = $urandom_range(0, 1) ? $urandom_range(5, 25) : $urandom_range(25, ready_pct);
+    end
     out_ready = ($urandom_range(0, 99) < ready_now);
   end
 
