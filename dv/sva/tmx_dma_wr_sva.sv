@@ -30,6 +30,12 @@ module tmx_dma_wr_sva #(
     s_out_ready,
     s_out_bytes,
     s_out_last,
+    s_sout_valid,
+    s_sout_ready,
+    s_sout_count,
+    m_st_done_valid,
+    data_ends_reg,
+    scale_ends_reg,
     quiet
 );
 
@@ -62,6 +68,12 @@ module tmx_dma_wr_sva #(
   input wire s_out_ready;
   input wire [6:0] s_out_bytes;
   input wire s_out_last;
+  input wire s_sout_valid;
+  input wire s_sout_ready;
+  input wire [SOUT_CNT_W-1:0] s_sout_count;
+  input wire m_st_done_valid;
+  input wire [3:0] data_ends_reg;
+  input wire [3:0] scale_ends_reg;
   input wire quiet;
 
   localparam integer MAX_WRITES = 4;
@@ -180,7 +192,24 @@ module tmx_dma_wr_sva #(
 
   // Ports closed in reset
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !s_st_ready && !s_out_ready);
+  assert property (@(posedge clk) !rst_n |-> !s_st_ready && !s_out_ready && !s_sout_ready);
+
+  // Scale records as tmx_post promises them, and unmatched block ends that
+  // never outnumber the blocks that can be queued
+  a_sout_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) s_sout_valid |-> s_sout_count != 0);
+  generate
+    if ((1 << SOUT_CNT_W) - 1 > SOUT_BYTES) begin : g_sout_max
+      a_sout_count :
+      assert property (@(posedge clk) disable iff (!rst_n || flush)
+        s_sout_valid |-> s_sout_count <= SOUT_BYTES);
+    end
+  endgenerate
+  a_ends_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    (data_ends_reg <= 4'd8) && (scale_ends_reg <= 4'd8));
+  c_sout_refused :
+  cover property (@(posedge clk) s_sout_valid && !s_sout_ready);
 
   // bready follows reset exactly
   a_bready :

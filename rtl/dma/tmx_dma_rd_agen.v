@@ -90,11 +90,13 @@ module tmx_dma_rd_agen #(
   assign s_cmd_ready   = !busy_reg && s_cmd_valid && (head_killed || m_start_ready);
   assign m_start_valid = !busy_reg && s_cmd_valid && !head_killed;
 
-  // Burst length from the group rest, the burst limit, the 4 KB page rest and the credit
+  // Burst length from the group rest, the burst limit and the 4 KB page
+  // rest. A burst waits until the credit covers all of it, because partial
+  // bursts of a stream with reserved beats would take many read slots.
   wire [6:0] page_left = 7'd64 - {1'b0, cur_reg[5:0]};
   wire [4:0] cap_a = (left_reg < {11'd0, MAX_B}) ? left_reg[4:0] : MAX_B;
   wire [4:0] cap_b = ({2'd0, cap_a} < page_left) ? cap_a : page_left[4:0];
-  wire [4:0] beats = (cap_b < credit) ? cap_b : credit;
+  wire [4:0] beats = (cap_b <= credit) ? cap_b : 5'd0;
 
   wire issue_ok = busy_reg && !setup_reg && !run_killed && (beats != 5'd0);
   wire issue = issue_ok && m_burst_ready;

@@ -69,6 +69,10 @@ class dma_load;
   // Knobs
   int ld_valid_pct = 60;
   int spw_ready_pct = 70;
+  // With a period set, the A ports are refused for one cycle in every period,
+  // as a compute read of the A banks on an A-load step does, and every other
+  // port is always ready
+  int compute_period = 0;
   int ssw_ready_pct = 70;
   int pc_ready_pct = 70;
   int dsc_valid_pct = 20;
@@ -584,6 +588,7 @@ class dma_load;
   function void drive();
     bit [3:0] ready;
     for (int p = 0; p < 4; p++) ready[p] = chance(spw_ready_pct);
+    if (compute_period > 0) ready = (cycle % compute_period == 0) ? 4'b1100 : 4'b1111;
     vif.spw_ready <= ready;
     vif.ssw_ready <= chance(ssw_ready_pct);
     vif.pc_ready  <= chance(pc_ready_pct);

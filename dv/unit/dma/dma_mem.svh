@@ -13,6 +13,7 @@ class mem_burst;
   int beat;
   bit [1:0] resp;
   longint due;
+  addr_t written[$];
 endclass
 
 class mem_fault;
@@ -29,6 +30,8 @@ class dma_mem;
 
   bit [7:0] data[addr_t];
   int unsigned writes[addr_t];
+  // Bytes whose burst has had its write response
+  bit acked[addr_t];
   longint written_at[addr_t];
   addr_t aw_log[$];
   longint aw_cycle[$];
@@ -62,6 +65,9 @@ class dma_mem;
   longint cycle;
   int peak_writes;
   int peak_reads;
+  // Longest run of cycles with a read beat offered and rready low
+  int rready_run;
+  int rready_run_max;
   longint write_bursts;
   longint read_bursts;
 
@@ -220,6 +226,7 @@ class dma_mem;
               if (writes.exists(base + b)) writes[base+b]++;
               else writes[base+b] = 1;
               written_at[base+b] = cycle;
+              burst.written.push_back(base + b);
             end
           end
         end
@@ -239,6 +246,7 @@ class dma_mem;
     if (vif.bvalid && vif.bready) begin
       mem_burst burst = b_queue.pop_front();
       writes_open--;
+      foreach (burst.written[i]) acked[burst.written[i]] = 1;
       if (burst.resp != 2'b00) begin
         write_error_given = 1;
         write_error_addr.push_back(burst.address);
@@ -265,6 +273,10 @@ class dma_mem;
       if (reads_open_data > max_reads - 1)
         violation($sformatf("%0d reads outstanding on data IDs", reads_open_data));
     end
+
+    if (vif.rvalid && !vif.rready) rready_run++;
+    else rready_run = 0;
+    if (rready_run > rready_run_max) rready_run_max = rready_run;
 
     // Read data
     if (vif.rvalid && vif.rready) begin

@@ -285,7 +285,7 @@ class dma_store;
         dones++;
         if (!block_written(blocks[found]))
           fail($sformatf(
-               "m_st_done for job %0d before its block at %h was written",
+               "m_st_done for job %0d before every write response of its block at %h",
                vif.st_done_job,
                blocks[found].address
                ));
@@ -431,13 +431,13 @@ class dma_store;
     for (int r = 0; r < block.rows; r++) begin
       for (int b = 0; b < block.bytes; b++) begin
         addr_t address = block.row_address(r) + addr_t'(b);
-        if (!mem.writes.exists(address)) return 0;
+        if (!mem.acked.exists(address)) return 0;
       end
     end
     if (block.has_scale)
       for (int r = 0; r < block.rows; r++)
       for (int q = 0; q < block.scale_count; q++)
-      if (!mem.writes.exists(block.scale_row_address(r) + addr_t'(q))) return 0;
+      if (!mem.acked.exists(block.scale_row_address(r) + addr_t'(q))) return 0;
     return 1;
   endfunction
 

@@ -384,6 +384,7 @@ class store_tests;
     wait_cycles(3);
     // Memory contents stay, so forget what the first jobs wrote
     mem.writes.delete();
+    mem.acked.delete();
     foreach (store.blocks[i]) store.blocks[i].payload = new[0];
     store.blocks.delete();
     store.cmd_index = 0;
@@ -400,6 +401,7 @@ class store_tests;
     // reset cycle on
     vif.rst_n <= 0;
     mem.writes.delete();
+    mem.acked.delete();
     store.blocks.delete();
     store.cmd_index  = 0;
     store.data_index = 0;

@@ -197,6 +197,42 @@ class unit_tests extends store_tests;
     finish_checks("prior");
   endtask
 
+  // rready may drop for one cycle at a time only. A tiles in spans of rows
+  // with an odd number of lines make same-bank pairs at row ends, and the A
+  // ports are refused one cycle in sixteen as compute A-load steps do, with
+  // read data at full rate (mode 0) or three beats in four (mode 1).
+  task test_rready(int mode);
+    mem.ar_ready_pct = 100;
+    mem.read_latency_min = 20;
+    mem.read_latency_max = 40;
+    if (mode == 0) mem.r_valid_pct = 100;
+    else mem.throttle = 1;
+    load.compute_period = 16;
+    load.ld_valid_pct   = 100;
+    for (int c = 0; c < 8; c++) begin
+      int bytes = 32 * (2 * $urandom_range(3) + 1) - $urandom_range(10);
+      int lines = (bytes + 31) / 32;
+      void'(load.add_load(
+          c,
+          KIND_A,
+          chunk[0],
+          region_base() + $urandom_range(
+              63
+          ),
+          blk,
+          bytes,
+          32 * lines + $urandom_range(
+              bytes + 64 - 32 * lines)
+      ));
+      chunk++;
+    end
+    wait_done("rready");
+    $display("rready: longest hold %0d cycles", mem.rready_run_max);
+    if (mem.rready_run_max > 1)
+      store.fail($sformatf("rready held low for %0d cycles in a row", mem.rready_run_max));
+    finish_checks("rready");
+  endtask
+
   task test_mx_mixed(int jobs);
     nibbles = 1;
     mx_jobs(0, jobs);
@@ -306,6 +342,7 @@ class unit_tests extends store_tests;
     load.abandon();
     wait_cycles(3);
     mem.writes.delete();
+    mem.acked.delete();
     store.blocks.delete();
     load.loads.delete();
     load.dsc_queue.delete();

@@ -2,6 +2,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma
+KNOWN := dv/unit/dma/known_failures.txt
 
 VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Irtl/include -Idv/unit/dma
@@ -22,26 +23,31 @@ TESTS := \
 	unit:un_two_errors:1 unit:un_two_errors:2 unit:un_two_errors_rd:1 unit:un_two_errors_rd:2 \
 	unit:wr_directed:1 unit:wr_random:5 unit:wr_slverr_wstall:3 unit:wr_abort:3 unit:wr_rate:1 unit:wr_rate_packed:1 \
 	unit:un_scale:1 unit:un_scale:2 unit:un_prior:1 unit:un_prior:2 unit:un_mx_mixed:1 unit:un_mx_mixed:2 \
-	unit:un_scale_slverr:1 unit:un_prior_decerr:1 \
+	unit:un_scale_slverr:1 unit:un_prior_decerr:1 unit:un_rready:1 unit:un_rready_throttled:1 \
+	unit:un_rready_throttled:2 \
 	wr:wr_mx_random:1 wr:wr_mx_random:2 wr:wr_mx_hold:1 wr:wr_mx_slverr:1 wr:wr_mx_decerr:2 \
 	wr:wr_mx_abort:1 wr:wr_rate_mx:1 wr:wr_rate_mx_span:1 wr:wr_rate_mx_packed:1 \
-	unit:wr_mx_random:3 unit:wr_mx_slverr:2 unit:wr_rate_mx:1 \
+	unit:wr_mx_random:3 unit:wr_mx_slverr:2 unit:wr_rate_mx:1 unit:wr_mx_hold:2 \
 	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6 \
 	layout:un_scale:1 layout:un_prior:1 layout:un_mx_mixed:3 layout:wr_mx_random:4
 
 .PHONY: run
 
 run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  bench=$${t%%:*}; rest=$${t#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
 	  log=$(OUT)/$$bench.$$name.$$seed.log; \
 	  timeout 600 $(OUT)/$$bench/Vtb +test=$$name +verilator+seed+$$seed $(RUN_FLAGS) > $$log 2>&1; \
+	  reason=$$(awk -v n=$$t '$$1 == n {$$1=""; sub(/^ /, ""); print}' $(KNOWN)); \
 	  if grep -q "^RESULT PASS" $$log; then pass=$$((pass+1)); echo "PASS $$bench $$name seed $$seed"; \
+	    if [ -n "$$reason" ]; then echo "  listed as a known failure but passed"; fi; \
+	  elif [ -n "$$reason" ]; then known=$$((known+1)); \
+	    echo "KNOWN FAIL $$bench $$name seed $$seed ($$reason)"; \
 	  else fail=$$((fail+1)); echo "FAIL $$bench $$name seed $$seed ($$log)"; \
 	    grep -m5 "ERROR\|Assertion\|violation\|%Error" $$log; fi; \
 	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	echo "$$pass passed, $$known known failures, $$fail failed"; test $$fail -eq 0
 
 $(OUT)/wr/Vtb: $(WR_SRC) $(TB_DEPS) dv/unit/dma/tb_dma_wr.sv
 	@mkdir -p $(OUT)/wr

@@ -179,6 +179,8 @@ module tb_dma #(
       "un_scale": tests.test_scale();
       "un_prior": tests.test_prior();
       "un_mx_mixed": tests.test_mx_mixed(8);
+      "un_rready": tests.test_rready(0);
+      "un_rready_throttled": tests.test_rready(1);
       "un_scale_slverr": tests.test_read_error(2'b10, KIND_SCALE_B);
       "un_prior_decerr": tests.test_read_error(2'b11, KIND_PRIOR);
       default: store.fail({"unknown test ", name});
