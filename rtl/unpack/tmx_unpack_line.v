@@ -15,7 +15,7 @@ module tmx_unpack_line (
 
   parameter integer LANES = 8;
   parameter integer SPM_KB = 128;
-  // 0 for a row of A, 1 for a column of B; only the FP16 quad order differs
+  // Row of A (0) or column of B (1), which differ only in the FP16 quad order
   parameter integer COLUMN = 0;
 
   `include "tmx_defs.vh"
