@@ -1,6 +1,11 @@
-// Post-processor checks: output handshake, beat sizes, reset behaviour and
-// parameter parities that must not change under a block in use.
-module tmx_post_sva (
+// Post-processor checks: output and scale record handshakes, beat sizes,
+// reset behaviour, parameter parities that must not change under a block in
+// use, and the MX segment queue
+module tmx_post_sva #(
+    parameter integer SOUT_W = 32,
+    parameter integer SOUT_CNT_W = 3,
+    parameter integer SOUT_BYTES = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -16,9 +21,14 @@ module tmx_post_sva (
     input logic [511:0] m_out_data,
     input logic [6:0] m_out_bytes,
     input logic m_out_last,
+    input logic m_sout_valid,
+    input logic m_sout_ready,
+    input logic [SOUT_W-1:0] m_sout_data,
+    input logic [SOUT_CNT_W-1:0] m_sout_count,
     input logic m_prm_free_valid,
     input logic m_prm_free_par,
-    input logic stall_store
+    input logic stall_store,
+    input logic skid_valid
 );
 
   a_stable :
@@ -28,6 +38,36 @@ module tmx_post_sva (
       {m_out_data, m_out_bytes, m_out_last}
   ))
   else $error("tmx_post: output beat changed while stalled");
+
+  a_sout_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (m_sout_valid && !m_sout_ready) |=> m_sout_valid && $stable(
+      {m_sout_data, m_sout_count}
+  ))
+  else $error("tmx_post: scale record changed while stalled");
+
+  // The count range check is constant in the layout build, whose rows hold
+  // one MX block
+  /* verilator lint_off CMPCONST */
+  a_sout_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_sout_valid |-> m_sout_count != 0 && 32'(m_sout_count) <= SOUT_BYTES && !$isunknown(
+      {m_sout_data, m_sout_count}
+  ))
+  else $error("tmx_post: scale record of %0d bytes", m_sout_count);
+  /* verilator lint_on CMPCONST */
+
+  // The drain ready is a flop: it falls only after a segment has waited in
+  // the skid register, and never in the cycle the output stalls
+  a_ready_skid :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_drn_ready == (!skid_valid && rst_n && !flush))
+  else $error("tmx_post: drain ready does not follow the skid register");
+
+  a_skid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (s_drn_valid && s_drn_ready && m_out_valid && !m_out_ready) |=> !s_drn_ready)
+  else $error("tmx_post: segment taken in a stall without the skid register");
 
   a_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,7 +128,11 @@ module tmx_post_sva (
 
 endmodule
 
-bind tmx_post tmx_post_sva u_post_sva (
+bind tmx_post tmx_post_sva #(
+    .SOUT_W    (SOUT_W),
+    .SOUT_CNT_W(SOUT_CNT_W),
+    .SOUT_BYTES(SOUT_BYTES)
+) u_post_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .flush           (flush),
@@ -104,7 +148,82 @@ bind tmx_post tmx_post_sva u_post_sva (
     .m_out_data      (m_out_data),
     .m_out_bytes     (m_out_bytes),
     .m_out_last      (m_out_last),
+    .m_sout_valid    (m_sout_valid),
+    .m_sout_ready    (m_sout_ready),
+    .m_sout_data     (m_sout_data),
+    .m_sout_count    (m_sout_count),
     .m_prm_free_valid(m_prm_free_valid),
     .m_prm_free_par  (m_prm_free_par),
-    .stall_store     (stall_store)
+    .stall_store     (stall_store),
+    .skid_valid      (skid_valid_reg)
+);
+
+// MX segment queue and scale record buffer
+module tmx_post_mx_sva #(
+    parameter integer DEPTH = 8,
+    parameter integer PTR_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic advance,
+    input logic stall,
+    input logic [PTR_W:0] write_ptr,
+    input logic [PTR_W:0] release_ptr,
+    input logic [PTR_W:0] read_ptr,
+    input logic [PTR_W:0] info_write,
+    input logic [PTR_W:0] info_read,
+    input logic [1:0] rec_count,
+    input logic record_push
+);
+
+  logic [PTR_W:0] held;
+  logic [PTR_W:0] released;
+  logic [PTR_W:0] blocks;
+  assign held = write_ptr - read_ptr;
+  assign released = release_ptr - read_ptr;
+  assign blocks = info_write - info_read;
+
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(held) <= DEPTH)
+  else $error("tmx_post_mx: %0d segments held in a queue of %0d", held, DEPTH);
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) released <= held)
+  else $error("tmx_post_mx: release pointer outside the queue");
+
+  a_info_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(blocks) <= DEPTH)
+  else $error("tmx_post_mx: %0d block exponents held", blocks);
+
+  a_record_full :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) record_push |-> rec_count != 2'd2)
+  else $error("tmx_post_mx: scale record pushed into a full buffer");
+
+  a_record_count :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rec_count <= 2'd2)
+  else $error("tmx_post_mx: record count %0d", rec_count);
+
+  a_stall_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) stall |-> !advance)
+  else $error("tmx_post_mx: pipeline advanced while a record was blocked");
+
+endmodule
+
+bind tmx_post_mx tmx_post_mx_sva #(
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
+) u_mx_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .advance    (advance),
+    .stall      (stall),
+    .write_ptr  (write_ptr_reg),
+    .release_ptr(release_ptr_reg),
+    .read_ptr   (read_ptr_reg),
+    .info_write (info_write_reg),
+    .info_read  (info_read_reg),
+    .rec_count  (rec_count_reg),
+    .record_push(record_push)
 );

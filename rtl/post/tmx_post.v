@@ -48,8 +48,7 @@ module tmx_post (
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer BEAT_BYTES = AXI_DW / 8;
   localparam integer KEY_W = 9;
-  localparam integer FRONT = 12;  // stages up to the activated value
-  localparam integer LAST = 17;  // converted codes
+  localparam integer FRONT = 16;  // stages up to the activated value
 
   // Segment state carried with each stage
   localparam integer M_COL = 0;
@@ -257,24 +256,25 @@ module tmx_post (
     end
   endgenerate
 
-  wire unused_modes = ^{is_leaky[FRONT-1], is_leaky[6:1], stage_par[FRONT-1:8], stage_par[4:2]};
+  wire unused_modes = ^{is_int32[FRONT-1:9], is_int8[FRONT-1:9], is_leaky[FRONT-1], is_leaky[8:1],
+      stage_par[FRONT-1:10], stage_par[6:2]};
 
-  wire [4:2] load_mul = load[4:2] & ~is_int32[3:1];
-  wire [6:2] load_word = load[6:2] & is_int32[5:1];
-  wire [6:5] load_fp = load[6:5] & ~is_int32[5:4] & ~is_int8[5:4];
-  wire [6:5] load_int8 = load[6:5] & is_int8[5:4];
-  wire [11:8] load_leaky = load[11:8] & is_leaky[10:7];
+  wire [5:2] load_mul = load[5:2] & ~is_int32[4:1];
+  wire [8:2] load_word = load[8:2] & is_int32[7:1];
+  wire [8:6] load_fp = load[8:6] & ~is_int32[7:5] & ~is_int8[7:5];
+  wire [8:6] load_int8 = load[8:6] & is_int8[7:5];
+  wire [15:10] load_leaky = load[15:10] & is_leaky[14:9];
 
-  wire [2:0] act_5 = meta_reg[5][M_ACT+:3];
-  wire [2:0] act_6 = meta_reg[6][M_ACT+:3];
+  wire [2:0] act_7 = meta_reg[7][M_ACT+:3];
+  wire [2:0] act_8 = meta_reg[8][M_ACT+:3];
   wire [ACC_W-1:0] acc_1 = meta_reg[1][M_ACC+:ACC_W];
   wire [BLK_W-SEG_SHIFT:0] segment_1 = {
     stage_par[1], meta_reg[1][M_COL+SEG_SHIFT+:BLK_W-SEG_SHIFT]
   };
 
   // Elements up to the activated value
-  wire [SEG*32-1:0] y_12;
-  wire [SEG*KEY_W-1:0] key_12;
+  wire [SEG*32-1:0] front_y;
+  wire [SEG*KEY_W-1:0] kefront_y;
 
   genvar e;
   generate
@@ -297,31 +297,31 @@ module tmx_post (
           .acc_fp32   (acc_1 == ACC_FP32),
           .acc_fp16   (acc_1 == ACC_FP16),
           .out_int8   (is_int8[1]),
-          .relu_int8  (act_5 == ACT_RELU),
-          .clamp_int8 (act_5 == ACT_CLAMP),
-          .clamp_lo   (lo_reg[stage_par[5]]),
-          .clamp_hi   (hi_reg[stage_par[5]]),
-          .sel_int8   (is_int8[6]),
-          .sel_int32  (is_int32[6]),
-          .act_relu   (act_6 == ACT_RELU),
-          .act_clamp  (act_6 == ACT_CLAMP),
-          .act_leaky  (act_6 == ACT_LEAKY),
-          .clamp_lo_f (lo_f_reg[stage_par[6]]),
-          .clamp_hi_f (hi_f_reg[stage_par[6]]),
-          .leaky_slope(leaky_reg[stage_par[7]]),
-          .y          (y_12[e*32+:32]),
-          .key        (key_12[e*KEY_W+:KEY_W])
+          .relu_int8  (act_7 == ACT_RELU),
+          .clamp_int8 (act_7 == ACT_CLAMP),
+          .clamp_lo   (lo_reg[stage_par[7]]),
+          .clamp_hi   (hi_reg[stage_par[7]]),
+          .sel_int8   (is_int8[8]),
+          .sel_int32  (is_int32[8]),
+          .act_relu   (act_8 == ACT_RELU),
+          .act_clamp  (act_8 == ACT_CLAMP),
+          .act_leaky  (act_8 == ACT_LEAKY),
+          .clamp_lo_f (lo_f_reg[stage_par[8]]),
+          .clamp_hi_f (hi_f_reg[stage_par[8]]),
+          .leaky_slope(leaky_reg[stage_par[9]]),
+          .y          (front_y[e*32+:32]),
+          .key        (kefront_y[e*KEY_W+:KEY_W])
       );
     end
   endgenerate
 
-  // MX blocks and scale records, stages 13 to 15
-  wire mx_valid;
-  wire [META_W-1:0] meta_15;
-  wire [SEG*32-1:0] y_15;
-  wire [SEG*KEY_W-1:0] key_15;
-  wire [7:0] x_15;
-  wire special_15;
+  // MX blocks and scale records, stages 17 to 20
+  wire read_valid;
+  wire [META_W-1:0] read_meta;
+  wire [SEG*32-1:0] read_y;
+  wire [SEG*KEY_W-1:0] keread_y;
+  wire [7:0] read_x;
+  wire read_special;
 
   tmx_post_mx #(
       .LANES (LANES),
@@ -334,44 +334,44 @@ module tmx_post (
       .advance     (advance),
       .stall       (mx_stall),
       .s_valid     (valid_reg[FRONT]),
-      .s_y         (y_12),
-      .s_key       (key_12),
+      .s_y         (front_y),
+      .s_key       (kefront_y),
       .s_meta      (meta_reg[FRONT]),
       .s_col       (meta_reg[FRONT][M_COL+:BLK_W]),
       .s_count     (meta_reg[FRONT][M_COUNT+:COUNT_W]),
       .s_rowend    (meta_reg[FRONT][M_ROWEND]),
       .s_fmt       (meta_reg[FRONT][M_FMT+:FMT_W]),
-      .m_valid     (mx_valid),
-      .m_y         (y_15),
-      .m_key       (key_15),
-      .m_meta      (meta_15),
-      .m_x         (x_15),
-      .m_special   (special_15),
+      .m_valid     (read_valid),
+      .m_y         (read_y),
+      .m_key       (keread_y),
+      .m_meta      (read_meta),
+      .m_x         (read_x),
+      .m_special   (read_special),
       .m_sout_valid(m_sout_valid),
       .m_sout_ready(m_sout_ready),
       .m_sout_data (m_sout_data),
       .m_sout_count(m_sout_count)
   );
 
-  // Conversion, stages 16 and 17
-  reg [LAST:16] back_valid_reg;
-  reg [META_W-1:0] meta_16_reg;
-  reg [META_W-1:0] meta_17_reg;
+  // Conversion, stages 21 and 22
+  reg [1:0] back_valid_reg;
+  reg [META_W-1:0] meta_shift_reg;
+  reg [META_W-1:0] meta_code_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       back_valid_reg <= 2'b00;
     end else if (advance) begin
-      back_valid_reg <= {back_valid_reg[16], mx_valid};
+      back_valid_reg <= {back_valid_reg[0], read_valid};
     end
   end
 
   always @(posedge clk) begin
-    if (advance && mx_valid) begin
-      meta_16_reg <= meta_15;
+    if (advance && read_valid) begin
+      meta_shift_reg <= read_meta;
     end
-    if (advance && back_valid_reg[16]) begin
-      meta_17_reg <= meta_16_reg;
+    if (advance && back_valid_reg[0]) begin
+      meta_code_reg <= meta_shift_reg;
     end
   end
 
@@ -384,14 +384,14 @@ module tmx_post (
           .SPM_KB(SPM_KB)
       ) u_cvt (
           .clk            (clk),
-          .load_shift     (advance && mx_valid),
-          .load_round     (advance && back_valid_reg[16]),
-          .fmt            (meta_15[M_FMT+:FMT_W]),
-          .s_y            (y_15[e*32+:32]),
-          .s_key          (key_15[e*KEY_W+:KEY_W]),
-          .s_x            (x_15),
-          .s_block_special(special_15),
-          .fmt_round      (meta_16_reg[M_FMT+:FMT_W]),
+          .load_shift     (advance && read_valid),
+          .load_round     (advance && back_valid_reg[0]),
+          .fmt            (read_meta[M_FMT+:FMT_W]),
+          .s_y            (read_y[e*32+:32]),
+          .s_key          (keread_y[e*KEY_W+:KEY_W]),
+          .s_x            (read_x),
+          .s_block_special(read_special),
+          .fmt_round      (meta_shift_reg[M_FMT+:FMT_W]),
           .code           (codes[e*32+:32])
       );
     end
@@ -399,7 +399,7 @@ module tmx_post (
 
   // Element codes to segment bytes. The size is 2^(size - 1) bytes, so
   // size 0 is the FP4 nibble.
-  wire [META_W-1:0] meta_last = meta_17_reg;
+  wire [META_W-1:0] meta_last = meta_code_reg;
   wire [COUNT_W-1:0] count_last = meta_last[M_COUNT+:COUNT_W];
   reg [1:0] size;
 
@@ -452,7 +452,7 @@ module tmx_post (
 
   reg [AXI_DW-1:0] beat_reg;
   wire [AXI_DW-1:0] merged = (beat_reg & keep) | (placed & ~keep);
-  wire pack = advance && back_valid_reg[LAST];
+  wire pack = advance && back_valid_reg[1];
 
   always @(posedge clk) begin
     if (pack && !beat_done) begin

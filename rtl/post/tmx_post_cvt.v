@@ -75,14 +75,15 @@ module tmx_post_cvt #(
   wire y_zero = (s_key == 9'd0) && !(&field);
   wire signed [EXP_W-1:0] x = $signed({{(EXP_W - 8) {s_x[7]}}, s_x});
   wire signed [EXP_W-1:0] top = $signed({2'd0, s_key}) - KEY_OFFSET - x;
-  wire signed [EXP_W-1:0] low = $signed(
-      {3'd0, field}
-  ) + $signed(
-      {10'd0, field == 8'd0}
-  ) - KEY_OFFSET - x;
-  wire normal = (top >= exp_min);
-  wire signed [EXP_W-1:0] place = (normal ? top : exp_min) - $signed({7'd0, man_bits});
-  wire signed [EXP_W-1:0] distance = place - low;
+  wire signed [EXP_W-1:0] lowest = $signed({3'd0, field}) + $signed({10'd0, field == 8'd0});
+  wire signed [EXP_W-1:0] threshold = exp_min + KEY_OFFSET + x;
+
+  // The shift does not depend on x for normal results, because the key and
+  // the last place of y move together
+  wire normal = ($signed({2'd0, s_key}) >= threshold);
+  wire signed [EXP_W-1:0] span = $signed({2'd0, s_key}) - lowest - $signed({7'd0, man_bits});
+  wire signed [EXP_W-1:0] reach = threshold - lowest - $signed({7'd0, man_bits});
+  wire signed [EXP_W-1:0] distance = normal ? span : reach;
   wire [4:0] right = (distance < 0) ? 5'd0 : (distance > 31) ? 5'd31 : distance[4:0];
   wire [47:0] aligned = {significand, 24'd0} >> right;
   wire [EXP_W-1:0] biased = $unsigned(top) + bias;

@@ -3,17 +3,17 @@
 // by the requantization multiplier) on one shared multiplier, rounded to FP32
 // or shifted with round half to even, and then activated. Leaky ReLU has a
 // second multiply and rounding, which every element passes through with
-// fixed latency, so the result leaves at stage 12 in every mode together with
+// fixed latency, so the result leaves at stage 16 in every mode together with
 // its exponent key for the MX block maximum.
 module tmx_post_elem (
     input wire clk,
 
-    input wire [12:2] load,
-    input wire [ 4:2] load_mul,
-    input wire [ 6:5] load_fp,
-    input wire [ 6:5] load_int8,
-    input wire [ 6:2] load_word,
-    input wire [11:8] load_leaky,
+    input wire [ 16:2] load,
+    input wire [  5:2] load_mul,
+    input wire [  8:6] load_fp,
+    input wire [  8:6] load_int8,
+    input wire [  8:2] load_word,
+    input wire [15:10] load_leaky,
 
     // stage 1
     input wire [31:0] s_value,
@@ -24,13 +24,13 @@ module tmx_post_elem (
     input wire        acc_fp16,
     input wire        out_int8,
 
-    // stage 5
+    // stage 7
     input wire       relu_int8,
     input wire       clamp_int8,
     input wire [7:0] clamp_lo,
     input wire [7:0] clamp_hi,
 
-    // stage 6
+    // stage 8
     input wire        sel_int8,
     input wire        sel_int32,
     input wire        act_relu,
@@ -39,7 +39,7 @@ module tmx_post_elem (
     input wire [31:0] clamp_lo_f,
     input wire [31:0] clamp_hi_f,
 
-    // stage 7
+    // stage 9
     input wire [31:0] leaky_slope,
 
     output wire [31:0] y,
@@ -97,11 +97,11 @@ module tmx_post_elem (
   // Stage 2
   reg [31:0] a_mag_reg;
   reg [31:0] b_mag_reg;
-  reg signed [EXP_W-1:0] exp_reg[2:4];
-  reg sign_reg[2:4];
-  reg inf_reg[2:4];
-  reg nan_reg[2:4];
-  reg [5:0] shift_reg[2:4];
+  reg signed [EXP_W-1:0] exp_reg[2:5];
+  reg sign_reg[2:5];
+  reg inf_reg[2:5];
+  reg nan_reg[2:5];
+  reg [5:0] shift_reg[2:5];
   integer s;
 
   always @(posedge clk) begin
@@ -114,7 +114,7 @@ module tmx_post_elem (
       nan_reg[2] <= product_nan;
       shift_reg[2] <= s_shift;
     end
-    for (s = 3; s <= 4; s = s + 1) begin
+    for (s = 3; s <= 5; s = s + 1) begin
       if (load_mul[s]) begin
         exp_reg[s]   <= exp_reg[s-1];
         sign_reg[s]  <= sign_reg[s-1];
@@ -126,20 +126,20 @@ module tmx_post_elem (
   end
 
   // Unchanged INT32 word
-  reg [31:0] word_reg[2:6];
+  reg [31:0] word_reg[2:8];
 
   always @(posedge clk) begin
     if (load_word[2]) begin
       word_reg[2] <= s_value;
     end
-    for (s = 3; s <= 6; s = s + 1) begin
+    for (s = 3; s <= 8; s = s + 1) begin
       if (load_word[s]) begin
         word_reg[s] <= word_reg[s-1];
       end
     end
   end
 
-  // Stages 3 and 4
+  // Stages 3 to 5
   wire [63:0] product;
 
   tmx_post_mul #(
@@ -148,32 +148,34 @@ module tmx_post_elem (
   ) u_mul (
       .clk         (clk),
       .load_partial(load_mul[3]),
-      .load_sum    (load_mul[4]),
+      .load_reduce (load_mul[4]),
+      .load_sum    (load_mul[5]),
       .s_a         (a_mag_reg),
       .s_b         (b_mag_reg),
       .product     (product)
   );
 
-  // Stages 5 and 6, scaled value to FP32
+  // Stages 6 to 8, scaled value to FP32
   wire [31:0] scaled;
 
   tmx_post_round #(
       .EXP_W(EXP_W)
   ) u_round (
       .clk       (clk),
-      .load_norm (load_fp[5]),
-      .load_round(load_fp[6]),
+      .load_norm (load_fp[6]),
+      .load_shift(load_fp[7]),
+      .load_round(load_fp[8]),
       .s_product (product),
-      .s_exp     (exp_reg[4]),
-      .s_sign    (sign_reg[4]),
-      .s_inf     (inf_reg[4]),
-      .s_nan     (nan_reg[4]),
+      .s_exp     (exp_reg[5]),
+      .s_sign    (sign_reg[5]),
+      .s_inf     (inf_reg[5]),
+      .s_nan     (nan_reg[5]),
       .result    (scaled)
   );
 
-  // Stage 5, requantization shift on the magnitude. Round half to even is
+  // Stage 6, requantization shift on the magnitude. Round half to even is
   // symmetric, so the sign is applied afterwards.
-  wire [5:0] shift = shift_reg[4];
+  wire [5:0] shift = shift_reg[5];
   wire [63:0] quotient = product >> shift;
   wire [63:0] half_mask = (64'd1 << shift) >> 1;
   wire half = |(product & half_mask);
@@ -188,20 +190,24 @@ module tmx_post_elem (
   reg negative_reg;
 
   always @(posedge clk) begin
-    if (load_int8[5]) begin
+    if (load_int8[6]) begin
       narrow_reg   <= narrow;
       round_reg    <= round_up;
-      negative_reg <= sign_reg[4];
+      negative_reg <= sign_reg[5];
     end
   end
 
-  // Stage 6, INT8 activation and saturation
+  // Stage 7, rounding and sign
   wire [10:0] magnitude = {1'b0, narrow_reg} + {10'd0, round_reg};
-  wire signed [11:0] rounded = negative_reg ? -$signed(
-      {1'b0, magnitude}
-  ) : $signed(
-      {1'b0, magnitude}
-  );
+  reg signed [11:0] rounded;
+
+  always @(posedge clk) begin
+    if (load_int8[7]) begin
+      rounded <= negative_reg ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
+    end
+  end
+
+  // Stage 8, INT8 activation and saturation
   wire signed [11:0] low = $signed({{4{clamp_lo[7]}}, clamp_lo});
   wire signed [11:0] high = $signed({{4{clamp_hi[7]}}, clamp_hi});
   wire signed [11:0] floored = (relu_int8 && rounded < 0) ? 12'sd0 :
@@ -212,12 +218,12 @@ module tmx_post_elem (
   reg [7:0] byte_reg;
 
   always @(posedge clk) begin
-    if (load_int8[6]) begin
+    if (load_int8[8]) begin
       byte_reg <= saturated;
     end
   end
 
-  // Stage 7, FP32 activation
+  // Stage 9, FP32 activation
   wire r_nan = &scaled[30:23] && scaled[22:0] != 23'd0;
   wire r_zero = scaled[30:0] == 31'd0;
   wire r_negative = scaled[31] && !r_zero && !r_nan;
@@ -228,7 +234,7 @@ module tmx_post_elem (
 
   always @(*) begin
     if (sel_int32) begin
-      activated = word_reg[6];
+      activated = word_reg[8];
     end else if (sel_int8) begin
       activated = {24'd0, byte_reg};
     end else if (act_relu) begin
@@ -261,15 +267,15 @@ module tmx_post_elem (
     end
   endfunction
 
-  reg [31:0] pre_reg[7:11];
-  reg leaky_reg[7:11];
+  reg [31:0] pre_reg[9:15];
+  reg leaky_reg[9:15];
 
   always @(posedge clk) begin
-    if (load[7]) begin
-      pre_reg[7]   <= activated;
-      leaky_reg[7] <= act_leaky && !sel_int8 && !sel_int32 && r_negative;
+    if (load[9]) begin
+      pre_reg[9]   <= activated;
+      leaky_reg[9] <= act_leaky && !sel_int8 && !sel_int32 && r_negative;
     end
-    for (s = 8; s <= 11; s = s + 1) begin
+    for (s = 10; s <= 15; s = s + 1) begin
       if (load[s]) begin
         pre_reg[s]   <= pre_reg[s-1];
         leaky_reg[s] <= leaky_reg[s-1];
@@ -277,8 +283,8 @@ module tmx_post_elem (
     end
   end
 
-  // Stages 8 to 11, leaky slope product
-  wire [31:0] negative = pre_reg[7];
+  // Stages 10 to 15, leaky slope product
+  wire [31:0] negative = pre_reg[9];
   wire [23:0] n_mag = {|negative[30:23], negative[22:0]};
   wire [23:0] l_mag = {|leaky_slope[30:23], leaky_slope[22:0]};
   wire signed [EXP_W-1:0] n_exp = $signed(
@@ -294,23 +300,25 @@ module tmx_post_elem (
   wire l_zero = leaky_slope[30:0] == 31'd0;
   wire slope_nan = l_nan || (n_inf && l_zero) || (l_inf && n_zero);
 
-  reg signed [EXP_W-1:0] l_exp_reg[8:9];
-  reg l_sign_reg[8:9];
-  reg l_inf_reg[8:9];
-  reg l_nan_reg[8:9];
+  reg signed [EXP_W-1:0] l_exp_reg[10:12];
+  reg l_sign_reg[10:12];
+  reg l_inf_reg[10:12];
+  reg l_nan_reg[10:12];
 
   always @(posedge clk) begin
-    if (load_leaky[8]) begin
-      l_exp_reg[8]  <= n_exp + l_exp - SLOPE_OFFSET;
-      l_sign_reg[8] <= negative[31] ^ leaky_slope[31];
-      l_inf_reg[8]  <= (n_inf || l_inf) && !slope_nan;
-      l_nan_reg[8]  <= slope_nan;
+    if (load_leaky[10]) begin
+      l_exp_reg[10]  <= n_exp + l_exp - SLOPE_OFFSET;
+      l_sign_reg[10] <= negative[31] ^ leaky_slope[31];
+      l_inf_reg[10]  <= (n_inf || l_inf) && !slope_nan;
+      l_nan_reg[10]  <= slope_nan;
     end
-    if (load_leaky[9]) begin
-      l_exp_reg[9]  <= l_exp_reg[8];
-      l_sign_reg[9] <= l_sign_reg[8];
-      l_inf_reg[9]  <= l_inf_reg[8];
-      l_nan_reg[9]  <= l_nan_reg[8];
+    for (s = 11; s <= 12; s = s + 1) begin
+      if (load_leaky[s]) begin
+        l_exp_reg[s]  <= l_exp_reg[s-1];
+        l_sign_reg[s] <= l_sign_reg[s-1];
+        l_inf_reg[s]  <= l_inf_reg[s-1];
+        l_nan_reg[s]  <= l_nan_reg[s-1];
+      end
     end
   end
 
@@ -321,8 +329,9 @@ module tmx_post_elem (
       .B_W(24)
   ) u_slope_mul (
       .clk         (clk),
-      .load_partial(load_leaky[8]),
-      .load_sum    (load_leaky[9]),
+      .load_partial(load_leaky[10]),
+      .load_reduce (load_leaky[11]),
+      .load_sum    (load_leaky[12]),
       .s_a         (n_mag),
       .s_b         (l_mag),
       .product     (slope_product)
@@ -334,19 +343,20 @@ module tmx_post_elem (
       .EXP_W(EXP_W)
   ) u_slope_round (
       .clk       (clk),
-      .load_norm (load_leaky[10]),
-      .load_round(load_leaky[11]),
+      .load_norm (load_leaky[13]),
+      .load_shift(load_leaky[14]),
+      .load_round(load_leaky[15]),
       .s_product ({slope_product, 16'd0}),
-      .s_exp     (l_exp_reg[9]),
-      .s_sign    (l_sign_reg[9]),
-      .s_inf     (l_inf_reg[9]),
-      .s_nan     (l_nan_reg[9]),
+      .s_exp     (l_exp_reg[12]),
+      .s_sign    (l_sign_reg[12]),
+      .s_inf     (l_inf_reg[12]),
+      .s_nan     (l_nan_reg[12]),
       .result    (sloped)
   );
 
-  wire [31:0] result = leaky_reg[11] ? sloped : pre_reg[11];
+  wire [31:0] result = leaky_reg[15] ? sloped : pre_reg[15];
 
-  // Stage 12, exponent key floor(log2 |y|) + 150 of finite nonzero values
+  // Stage 16, exponent key floor(log2 |y|) + 150 of finite nonzero values
   wire [7:0] y_field = result[30:23];
   reg [8:0] y_key;
   integer bit_index;
@@ -368,7 +378,7 @@ module tmx_post_elem (
   reg [ 8:0] key_reg;
 
   always @(posedge clk) begin
-    if (load[12]) begin
+    if (load[16]) begin
       y_reg   <= result;
       key_reg <= y_key;
     end

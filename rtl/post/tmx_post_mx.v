@@ -41,8 +41,8 @@ module tmx_post_mx #(
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer KEY_W = 9;
   localparam integer BLOCK_SEGS = 32 / SEG;
-  localparam integer DEPTH = (BLOCK_SEGS + 3 <= 4) ? 4 : (BLOCK_SEGS + 3 <= 8) ? 8 :
-      (BLOCK_SEGS + 3 <= 16) ? 16 : 32;
+  localparam integer DEPTH = (BLOCK_SEGS + 4 <= 4) ? 4 : (BLOCK_SEGS + 4 <= 8) ? 8 :
+      (BLOCK_SEGS + 4 <= 16) ? 16 : 32;
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer SLOT_W = SEG * (32 + KEY_W) + META_W + 1;
   localparam integer INFO_W = 9;
@@ -90,11 +90,15 @@ module tmx_post_mx #(
     end
   endgenerate
 
-  // Segment maximum and specials over the valid elements
+  // Maxima of groups of four valid elements, and specials
+  localparam integer GROUP = (SEG < 4) ? SEG : 4;
+  localparam integer PARTS = SEG / GROUP;
+
   reg [SEG*KEY_W-1:0] tree;
+  reg [PARTS*KEY_W-1:0] parts;
   reg seg_special;
   integer e;
-  integer width;
+  integer g;
 
   always @(*) begin
     seg_special = 1'b0;
@@ -106,18 +110,32 @@ module tmx_post_mx #(
         tree[e*KEY_W+:KEY_W] = {KEY_W{1'b0}};
       end
     end
-    for (width = SEG; width > 1; width = width / 2) begin
-      for (e = 0; e < width / 2; e = e + 1) begin
-        if (tree[2*e*KEY_W+:KEY_W] < tree[(2*e+1)*KEY_W+:KEY_W]) begin
-          tree[e*KEY_W+:KEY_W] = tree[(2*e+1)*KEY_W+:KEY_W];
-        end else begin
-          tree[e*KEY_W+:KEY_W] = tree[2*e*KEY_W+:KEY_W];
-        end
-      end
+    for (g = 0; g < PARTS; g = g + 1) begin
+      parts[g*KEY_W+:KEY_W] = largest(tree[g*GROUP*KEY_W+:GROUP*KEY_W]);
     end
   end
 
-  // Segment queue, written at stage 13
+  function automatic [KEY_W-1:0] largest;
+    input [GROUP*KEY_W-1:0] keys;
+    reg [GROUP*KEY_W-1:0] level;
+    integer i;
+    integer n;
+    begin
+      level = keys;
+      for (n = GROUP; n > 1; n = n / 2) begin
+        for (i = 0; i < n / 2; i = i + 1) begin
+          if (level[2*i*KEY_W+:KEY_W] < level[(2*i+1)*KEY_W+:KEY_W]) begin
+            level[i*KEY_W+:KEY_W] = level[(2*i+1)*KEY_W+:KEY_W];
+          end else begin
+            level[i*KEY_W+:KEY_W] = level[2*i*KEY_W+:KEY_W];
+          end
+        end
+      end
+      largest = level[KEY_W-1:0];
+    end
+  endfunction
+
+  // Segment queue, written at stage 17
   reg [SLOT_W-1:0] entry_reg[0:DEPTH-1];
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] release_ptr_reg;
@@ -131,23 +149,25 @@ module tmx_post_mx #(
     end
   end
 
-  reg valid_13_reg;
-  reg [KEY_W-1:0] key_13_reg;
-  reg special_13_reg;
-  reg first_13_reg;
-  reg end_13_reg;
-  reg rowend_13_reg;
-  reg mx_13_reg;
-  reg fp4_13_reg;
-  reg [FMT_W-1:0] fmt_13_reg;
-  reg [BLK_W-1:0] col_13_reg;
+  // Block state, stages 17 and 18
+  reg valid_17_reg;
+  reg [PARTS*KEY_W-1:0] parts_17_reg;
+  reg [PTR_W:0] ptr_17_reg;
+  reg special_17_reg;
+  reg first_17_reg;
+  reg end_17_reg;
+  reg rowend_17_reg;
+  reg mx_17_reg;
+  reg fp4_17_reg;
+  reg [FMT_W-1:0] fmt_17_reg;
+  reg [BLK_W-1:0] col_17_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       write_ptr_reg <= {(PTR_W + 1) {1'b0}};
-      valid_13_reg  <= 1'b0;
+      valid_17_reg  <= 1'b0;
     end else if (advance) begin
-      valid_13_reg <= s_valid;
+      valid_17_reg <= s_valid;
       if (s_valid) begin
         write_ptr_reg <= write_ptr_reg + 1'b1;
       end
@@ -156,29 +176,84 @@ module tmx_post_mx #(
 
   always @(posedge clk) begin
     if (write) begin
-      key_13_reg <= tree[KEY_W-1:0];
-      special_13_reg <= seg_special;
-      first_13_reg <= first || !s_mx;
-      end_13_reg <= block_end;
-      rowend_13_reg <= s_rowend;
-      mx_13_reg <= s_mx;
-      fp4_13_reg <= (s_fmt == OUT_MXFP4);
-      fmt_13_reg <= s_fmt;
-      col_13_reg <= s_col;
+      parts_17_reg <= parts;
+      ptr_17_reg <= write_ptr_reg + 1'b1;
+      special_17_reg <= seg_special;
+      first_17_reg <= first || !s_mx;
+      end_17_reg <= block_end;
+      rowend_17_reg <= s_rowend;
+      mx_17_reg <= s_mx;
+      fp4_17_reg <= (s_fmt == OUT_MXFP4);
+      fmt_17_reg <= s_fmt;
+      col_17_reg <= s_col;
     end
   end
 
-  // Block maximum and shared exponent, stage 14
+  reg valid_18_reg;
+  reg [KEY_W-1:0] key_18_reg;
+  reg [PTR_W:0] ptr_18_reg;
+  reg special_18_reg;
+  reg first_18_reg;
+  reg end_18_reg;
+  reg rowend_18_reg;
+  reg mx_18_reg;
+  reg fp4_18_reg;
+  reg [FMT_W-1:0] fmt_18_reg;
+  reg [BLK_W-1:0] col_18_reg;
+
+  reg [PARTS*KEY_W-1:0] part_tree;
+  reg [KEY_W-1:0] seg_key;
+  integer part;
+  integer span;
+
+  always @(*) begin
+    part_tree = parts_17_reg;
+    for (span = PARTS; span > 1; span = span / 2) begin
+      for (part = 0; part < span / 2; part = part + 1) begin
+        if (part_tree[2*part*KEY_W+:KEY_W] < part_tree[(2*part+1)*KEY_W+:KEY_W]) begin
+          part_tree[part*KEY_W+:KEY_W] = part_tree[(2*part+1)*KEY_W+:KEY_W];
+        end else begin
+          part_tree[part*KEY_W+:KEY_W] = part_tree[2*part*KEY_W+:KEY_W];
+        end
+      end
+    end
+    seg_key = part_tree[KEY_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_18_reg <= 1'b0;
+    end else if (advance) begin
+      valid_18_reg <= valid_17_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && valid_17_reg) begin
+      key_18_reg <= seg_key;
+      ptr_18_reg <= ptr_17_reg;
+      special_18_reg <= special_17_reg;
+      first_18_reg <= first_17_reg;
+      end_18_reg <= end_17_reg;
+      rowend_18_reg <= rowend_17_reg;
+      mx_18_reg <= mx_17_reg;
+      fp4_18_reg <= fp4_17_reg;
+      fmt_18_reg <= fmt_17_reg;
+      col_18_reg <= col_17_reg;
+    end
+  end
+
+  // Block maximum and shared exponent, stage 19
   reg [KEY_W-1:0] block_key_reg;
   reg block_special_reg;
-  wire [KEY_W-1:0] block_key = (first_13_reg || key_13_reg > block_key_reg) ? key_13_reg : block_key_reg;
-  wire block_special = special_13_reg || (!first_13_reg && block_special_reg);
-  wire step = advance && valid_13_reg;
+  wire [KEY_W-1:0] block_key = (first_18_reg || key_18_reg > block_key_reg) ? key_18_reg : block_key_reg;
+  wire block_special = special_18_reg || (!first_18_reg && block_special_reg);
+  wire step = advance && valid_18_reg;
 
   reg signed [10:0] emax;
 
   always @(*) begin
-    case (fmt_13_reg)
+    case (fmt_18_reg)
       OUT_MXE4M3: emax = 11'sd8;
       OUT_MXE5M2: emax = 11'sd15;
       default: emax = 11'sd2;
@@ -189,8 +264,8 @@ module tmx_post_mx #(
   wire signed [10:0] shared = (block_key == {KEY_W{1'b0}} || unclamped < -11'sd127) ? -11'sd127 :
       (unclamped > 11'sd127) ? 11'sd127 : unclamped;
   wire unused_shared = ^shared[10:8];
-  wire [7:0] x = mx_13_reg ? shared[7:0] : 8'd0;
-  wire special = fp4_13_reg && block_special;
+  wire [7:0] x = mx_18_reg ? shared[7:0] : 8'd0;
+  wire special = fp4_18_reg && block_special;
   wire [7:0] scale_byte = special ? E8M0_NAN : x + 8'd127;
 
   always @(posedge clk) begin
@@ -204,7 +279,7 @@ module tmx_post_mx #(
   reg [INFO_W-1:0] info_reg[0:DEPTH-1];
   reg [PTR_W:0] info_write_reg;
   reg [PTR_W:0] info_read_reg;
-  wire release_block = step && end_13_reg;
+  wire release_block = step && end_18_reg;
 
   always @(posedge clk) begin
     if (release_block) begin
@@ -212,7 +287,7 @@ module tmx_post_mx #(
     end
   end
 
-  // Reader, stage 15
+  // Reader, stage 20
   wire readable = (read_ptr_reg != release_ptr_reg);
   wire read = advance && readable;
   wire [SLOT_W-1:0] head = entry_reg[read_ptr_reg[PTR_W-1:0]];
@@ -226,7 +301,7 @@ module tmx_post_mx #(
       info_read_reg <= {(PTR_W + 1) {1'b0}};
     end else begin
       if (release_block) begin
-        release_ptr_reg <= write_ptr_reg;
+        release_ptr_reg <= ptr_18_reg;
         info_write_reg  <= info_write_reg + 1'b1;
       end
       if (read) begin
@@ -271,11 +346,11 @@ module tmx_post_mx #(
 
   generate
     if (SOUT_BYTES > 1) begin : g_index
-      assign record_index = {{(SOUT_CNT_W - BLK_W + 5) {1'b0}}, col_13_reg[BLK_W-1:5]};
-      wire unused_col = ^col_13_reg[4:0];
+      assign record_index = {{(SOUT_CNT_W - BLK_W + 5) {1'b0}}, col_18_reg[BLK_W-1:5]};
+      wire unused_col = ^col_18_reg[4:0];
     end else begin : g_single
       assign record_index = {SOUT_CNT_W{1'b0}};
-      wire unused_col = ^col_13_reg;
+      wire unused_col = ^col_18_reg;
     end
   endgenerate
 
@@ -293,11 +368,11 @@ module tmx_post_mx #(
     end
   end
 
-  wire record_push = release_block && mx_13_reg && rowend_13_reg;
+  wire record_push = release_block && mx_18_reg && rowend_18_reg;
   wire [SOUT_CNT_W-1:0] record_count = record_index + 1'b1;
 
   always @(posedge clk) begin
-    if (release_block && mx_13_reg) begin
+    if (release_block && mx_18_reg) begin
       record_reg <= record_next;
     end
   end
@@ -335,6 +410,6 @@ module tmx_post_mx #(
   assign m_sout_valid = (rec_count_reg != 2'd0);
   assign m_sout_data = slot_reg[rec_read_reg][SOUT_W-1:0];
   assign m_sout_count = slot_reg[rec_read_reg][SOUT_W+:SOUT_CNT_W];
-  assign stall = valid_13_reg && mx_13_reg && rowend_13_reg && (rec_count_reg == 2'd2);
+  assign stall = valid_18_reg && mx_18_reg && rowend_18_reg && (rec_count_reg == 2'd2);
 
 endmodule

@@ -1,12 +1,14 @@
-// Rounding of an exact product to FP32 in two stages. The first stage shifts
-// the 64-bit magnitude up until its leading one reaches bit 63, the second
-// shifts it back down for subnormal results and rounds to nearest even.
+// Rounding of an exact product to FP32 in three stages. The first stage
+// shifts the 64-bit magnitude up until its leading one reaches bit 63, the
+// second shifts it back down for subnormal results, and the third rounds to
+// nearest even.
 // The value is product * 2^exp, and an all-zero product is a signed zero.
 module tmx_post_round #(
     parameter integer EXP_W = 11
 ) (
     input wire clk,
     input wire load_norm,
+    input wire load_shift,
     input wire load_round,
     input wire [63:0] s_product,
     input wire signed [EXP_W-1:0] s_exp,
@@ -87,28 +89,50 @@ module tmx_post_round #(
   wire [KEEP_W-1:0] kept = top_reg >> right;
   wire lost = |(top_reg & ~({KEEP_W{1'b1}} << right));
 
-  // Round to nearest even
-  wire [SIG_W-1:0] significand = kept[KEEP_W-1:1];
-  wire guard = kept[0];
-  wire sticky = sticky_reg || lost;
-  wire round_up = guard && (sticky || significand[0]);
   wire [EXP_W-1:0] biased = $unsigned(exp_reg) + BIAS;
-  wire [7:0] field = tiny ? 8'd0 : biased[7:0];
-  wire unused_bits = ^{significand[SIG_W-1], biased[EXP_W-1:8]};
-  wire [30:0] encoded = {field, significand[SIG_W-2:0]} + {30'd0, round_up};
+  wire unused_bits = ^biased[EXP_W-1:8];
+
+  reg [SIG_W-1:0] significand_reg;
+  reg guard_reg;
+  reg rest_reg;
+  reg [7:0] field_reg;
+  reg over_reg;
+  reg sign_2_reg;
+  reg zero_2_reg;
+  reg inf_2_reg;
+  reg nan_2_reg;
+
+  always @(posedge clk) begin
+    if (load_shift) begin
+      significand_reg <= kept[KEEP_W-1:1];
+      guard_reg <= kept[0];
+      rest_reg <= sticky_reg || lost;
+      field_reg <= tiny ? 8'd0 : biased[7:0];
+      over_reg <= !zero_reg && exp_reg > EXP_MAX;
+      sign_2_reg <= sign_reg;
+      zero_2_reg <= zero_reg;
+      inf_2_reg <= inf_reg;
+      nan_2_reg <= nan_reg;
+    end
+  end
+
+  // Round to nearest even
+  wire round_up = guard_reg && (rest_reg || significand_reg[0]);
+  wire unused_hidden = significand_reg[SIG_W-1];
+  wire [30:0] encoded = {field_reg, significand_reg[SIG_W-2:0]} + {30'd0, round_up};
 
   reg [31:0] result_reg;
 
   always @(posedge clk) begin
     if (load_round) begin
-      if (nan_reg) begin
+      if (nan_2_reg) begin
         result_reg <= FP32_QNAN;
-      end else if (inf_reg || (!zero_reg && exp_reg > EXP_MAX)) begin
-        result_reg <= {sign_reg, FP32_INF};
-      end else if (zero_reg) begin
-        result_reg <= {sign_reg, 31'd0};
+      end else if (inf_2_reg || over_reg) begin
+        result_reg <= {sign_2_reg, FP32_INF};
+      end else if (zero_2_reg) begin
+        result_reg <= {sign_2_reg, 31'd0};
       end else begin
-        result_reg <= {sign_reg, encoded};
+        result_reg <= {sign_2_reg, encoded};
       end
     end
   end

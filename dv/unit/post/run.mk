@@ -32,6 +32,9 @@ TESTS := \
 	ship:mx:9:8:80:30:90 \
 	ship:mx:10:8:100:10:100 \
 	ship:random:11:12:50:50:60 \
+	ship:random:12:12:90:70:100 \
+	ship:flush:13:0:70:60:80 \
+	ship:reset:14:0:70:60:80 \
 	layout:readme:1:0:100:100:100 \
 	layout:rate:2:0:100:100:100 \
 	layout:int:3:16:70:100:80 \
@@ -42,7 +45,12 @@ TESTS := \
 	layout:clamp:8:16:90:100:90 \
 	layout:mx:9:16:80:30:90 \
 	layout:mx:10:16:100:10:100 \
-	layout:random:11:24:50:50:60
+	layout:random:11:24:50:50:60 \
+	layout:random:12:24:90:70:100 \
+	layout:random:15:40:30:20:50 \
+	layout:mx:16:24:60:50:70 \
+	layout:flush:13:0:70:60:80 \
+	layout:reset:14:0:70:60:80
 
 .PHONY: run build
 .NOTPARALLEL:

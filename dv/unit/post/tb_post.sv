@@ -206,6 +206,9 @@ module tb_post;
   int elements_checked;
   int directed_checks;
   bit verbose;
+  bit at_negedge;
+  byte unsigned got_row[$];
+  int interrupts;
 
   block_c blocks[$];
   block_c expect_rows_block[$];
@@ -477,7 +480,8 @@ module tb_post;
   // Drivers change their signals on the falling edge, so the design samples
   // them at the next rising edge without a race.
   task automatic send_block_info(block_c b, bit par);
-    @(negedge clk);
+    if (at_negedge) at_negedge = 1'b0;
+    else @(negedge clk);
     blk_info = '0;
     blk_info[PJ_FMT_D+:FMT_W] = b.fmt;
     blk_info[PJ_ACC+:ACC_W] = b.acc;
@@ -560,8 +564,30 @@ module tb_post;
     end
   endtask
 
+  // Flush or reset in mid-traffic. Everything in flight is dropped, and the
+  // next block's information arrives in the first cycle after.
+  task automatic interrupt(bit hard);
+    @(negedge clk);
+    drn_valid = 1'b0;
+    blk_valid = 1'b0;
+    prm_valid = 1'b0;
+    if (hard) rst_n = 1'b0;
+    else flush = 1'b1;
+    repeat (hard ? 3 : 1) @(negedge clk);
+    rst_n = 1'b1;
+    flush = 1'b0;
+    expect_rows_block.delete();
+    expect_rows_index.delete();
+    expect_rec_block.delete();
+    expect_rec_index.delete();
+    released_par.delete();
+    parity_free = '{1'b1, 1'b1};
+    got_row.delete();
+    at_negedge = 1'b1;
+    interrupts++;
+  endtask
+
   // Output monitor
-  byte unsigned got_row[$];
 
   always @(posedge clk) begin
     if (rst_n && !flush) begin
@@ -703,6 +729,9 @@ module tb_post;
         blocks.push_back(mixed_mx_block(OUT_MXE5M2));
         blocks.push_back(mixed_mx_block(OUT_MXFP4));
       end
+      "flush", "reset": begin
+        for (int i = 0; i < 3; i++) blocks.push_back(make_block("random"));
+      end
       "rate": begin
         block_c b = new(OUT_FP32, ACC_FP32, ACT_LEAKY, BLK, BLK);
         foreach (b.value[r, c]) b.value[r][c] = rand_fp32(-10, 10);
@@ -712,6 +741,12 @@ module tb_post;
         blocks.push_back(b);
         b = new(OUT_MXFP4, ACC_FP32, ACT_NONE, BLK, BLK);
         foreach (b.value[r, c]) b.value[r][c] = rand_fp32(-10, 10);
+        blocks.push_back(b);
+        b = new(OUT_INT8, ACC_INT32, ACT_CLAMP, BLK, BLK);
+        foreach (b.value[r, c]) b.value[r][c] = rand_acc(ACC_INT32);
+        blocks.push_back(b);
+        b = new(OUT_BF16, ACC_FP16, ACT_LEAKY, BLK, BLK);
+        foreach (b.value[r, c]) b.value[r][c] = rand_fp16();
         blocks.push_back(b);
       end
       default: begin
@@ -753,6 +788,18 @@ module tb_post;
 
     check_spec_figures();
     build_test();
+    if (test_name == "flush" || test_name == "reset") begin
+      for (int round = 0; round < 6; round++) begin
+        fork
+          run_blocks();
+        join_none
+        repeat ($urandom_range(50, 50 + 2 * BLK * BLK / SEG)) @(posedge clk);
+        disable fork;
+        interrupt(test_name == "reset");
+        blocks.delete();
+        for (int i = 0; i < 3; i++) blocks.push_back(make_block("random"));
+      end
+    end
     run_blocks();
     while ((expect_rows_block.size() != 0 || expect_rec_block.size() != 0 || released_par.size() != 0) &&
            cycle < max_cycles)
@@ -777,9 +824,10 @@ module tb_post;
       if (ready_low != 0) fail($sformatf("drain ready low for %0d cycles at full output rate", ready_low));
     end
 
-    $display("%s: %0d rows, %0d bytes, %0d beats, %0d scale records, %0d releases, %0d model figures",
+    $display("%s: %0d rows, %0d bytes, %0d beats, %0d scale records, %0d releases, %0d model figures, %0d interrupts",
              test_name, rows_checked, elements_checked, beats_checked, records_checked, releases,
-             directed_checks);
+             directed_checks, interrupts);
+    if ((test_name == "flush" || test_name == "reset") && interrupts == 0) fail("no interrupt applied");
     if (rows_checked == 0) fail("no row checked");
     if (errors == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL", test_name);
