@@ -326,6 +326,45 @@ module tb_post;
     return bits;
   endfunction
 
+  function automatic bit [22:0] tail_bits(int keep);
+    bit [22:0] fraction = $urandom();
+    bit [22:0] tail;
+    if (keep < 0 || keep >= 23) return fraction;
+    case ($urandom_range(5))
+      0: tail = 23'h40_0000;
+      1: tail = 23'h40_0001;
+      2: tail = 23'h3F_FFFF;
+      3: tail = 23'h00_0000;
+      4: tail = 23'h7F_FFFF;
+      default: tail = 23'h00_0001;
+    endcase
+    return (fraction & ~(23'h7F_FFFF >> keep)) | (tail >> keep);
+  endfunction
+
+  // An integer whose bits below the 24th significant one are a tie, a tie
+  // plus or minus one, or zero
+  function automatic bit [31:0] int_tie_value();
+    int shift = $urandom_range(1, 7);
+    longint top = (64'd1 << 23) | $urandom_range(0, (1 << 23) - 1);
+    longint half = 64'd1 << (shift - 1);
+    longint value;
+    case ($urandom_range(3))
+      0: value = (top << shift) + half;
+      1: value = (top << shift) + half - 1;
+      2: value = (top << shift) + half + 1;
+      default: value = top << shift;
+    endcase
+    if ($urandom_range(1)) value = -value;
+    return 32'(value);
+  endfunction
+
+  // A value near 1 whose product with the power of two scale keeps
+  // scale_exp + 149 fraction bits as an FP32 subnormal
+  function automatic bit [31:0] subnormal_tie_value(bit [31:0] scale);
+    int e = (scale[30:23] == 0) ? $clog2(scale[22:0]) - 149 : int'(scale[30:23]) - 127;
+    return {1'($urandom_range(1)), 8'd127, tail_bits(e + 149)};
+  endfunction
+
   // Block generators
   function automatic int rand_float_fmt();
     int list[5] = '{OUT_FP32, OUT_FP16, OUT_BF16, OUT_E4M3, OUT_E5M2};
@@ -364,8 +403,27 @@ module tb_post;
       end
       "ties": begin
         int list[4] = '{OUT_FP16, OUT_BF16, OUT_E4M3, OUT_E5M2};
-        b = new(list[$urandom_range(3)], ACC_FP32, ACT_NONE, BLK, BLK);
-        foreach (b.value[r, c]) b.value[r][c] = tail_value(b.fmt);
+        case ($urandom_range(2))
+          0: begin
+            // INT32 values of 25 to 31 bits rounded to FP32 by the scale step
+            b = new(OUT_FP32, ACC_INT32, ACT_NONE, BLK, BLK);
+            foreach (b.value[r, c]) b.value[r][c] = int_tie_value();
+          end
+          1: begin
+            // Products that land in the FP32 subnormal range, with a power of
+            // two scale per column
+            b = new(OUT_FP32, ACC_FP32, ACT_NONE, BLK, BLK);
+            foreach (b.scale[c]) begin
+              int e = -149 + $urandom_range(26);
+              b.scale[c] = (e < -126) ? (32'd1 << (e + 149)) : {1'b0, 8'(e + 127), 23'd0};
+            end
+            foreach (b.value[r, c]) b.value[r][c] = subnormal_tie_value(b.scale[c]);
+          end
+          default: begin
+            b = new(list[$urandom_range(3)], ACC_FP32, ACT_NONE, BLK, BLK);
+            foreach (b.value[r, c]) b.value[r][c] = tail_value(b.fmt);
+          end
+        endcase
       end
       "scale": begin
         b = new(OUT_FP32, $urandom_range(2), ACT_NONE, rand_rows(), rand_cols());
