@@ -365,6 +365,16 @@ module tb_post;
     return {1'($urandom_range(1)), 8'd127, tail_bits(e + 149)};
   endfunction
 
+  // Clamp bounds, NaN and signed zeros included
+  function automatic bit [31:0] clamp_bound();
+    case ($urandom_range(5))
+      0: return 32'h7FC0_0000 | $urandom_range(255);
+      1: return $urandom_range(1) ? 32'h8000_0000 : 32'h0000_0000;
+      2: return $urandom_range(1) ? 32'hFF80_0000 : 32'h7F80_0000;
+      default: return rand_fp32(-3, 3);
+    endcase
+  endfunction
+
   // Block generators
   function automatic int rand_float_fmt();
     int list[5] = '{OUT_FP32, OUT_FP16, OUT_BF16, OUT_E4M3, OUT_E5M2};
@@ -454,8 +464,8 @@ module tb_post;
         foreach (b.value[r, c]) b.value[r][c] = ($urandom_range(3) == 0) ? rand_special32() :
             rand_acc(b.acc);
         if (b.acc == ACC_FP16) foreach (b.value[r, c]) b.value[r][c] = rand_fp16();
-        b.lo_f = ($urandom_range(2) == 0) ? rand_special32() : rand_fp32(-3, 3);
-        b.hi_f = ($urandom_range(2) == 0) ? rand_special32() : rand_fp32(-3, 3);
+        b.lo_f = clamp_bound();
+        b.hi_f = clamp_bound();
       end
       "mx": begin
         b = new(rand_mx_fmt(), $urandom_range(2) == 0 ? ACC_FP16 : ACC_FP32, $urandom_range(3),
