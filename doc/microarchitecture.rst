@@ -184,6 +184,13 @@ read. tmx_post converts the values with the parameters and block information
 of the segment's parity and packs each output row into 64-byte beats starting
 at byte 0, the last beat of a row carrying ``m_out_last`` and its byte count.
 After the block end it releases the parity.
+Every output format passes the same 22 stages of tmx_post (16 front stages
+for the scale multiply, rounding, requantization and activation, four for the
+MX block maximum and two for the conversion) and then the beat register.
+Its drain ready comes from a skid register, so ``m_out_ready`` never reaches
+the drain control of tmx_acc. MX scale records leave one per output row, up
+to a few cycles before the row's data beats. When two records wait and a
+third is due, the post pipeline stops, data included.
 
 Stores
 ------

@@ -15,6 +15,7 @@ import sys
 UNIT_BUILD = {
     "lane": ["build"],
     "acc": ["build"],
+    "post": ["build"],
     "dma": ["{b}/unit/dma/wr/Vtb", "{b}/unit/dma/unit/Vtb", "{b}/unit/dma/layout/Vtb"],
 }
 TIMEOUT = 1500
