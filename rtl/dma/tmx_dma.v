@@ -241,16 +241,35 @@ module tmx_dma #(
 
   // Jobs stop from the drained job or the oldest reported failure on,
   // whichever is older
-  wire [JOB_W-1:0] drain_age = drain_job - oldest_job;
-  wire [JOB_W-1:0] failed_age = failed_job_reg - oldest_job;
-  wire stop_valid = drain_active || failed_reg;
-  wire [JOB_W-1:0] stop_job = (drain_active && (!failed_reg || (drain_age < failed_age))) ?
-      drain_job : failed_job_reg;
-  wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
+  // The read path sees the drain and the job order one cycle late. That
+  // keeps the job comparisons off the input ports, and a read issued in
+  // that cycle is harmless because its data is dropped like any other.
+  reg drain_active_reg;
+  reg [JOB_W-1:0] drain_job_reg;
+  reg [JOB_W-1:0] oldest_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      drain_active_reg <= 1'b0;
+      drain_job_reg    <= {JOB_W{1'b0}};
+      oldest_reg       <= {JOB_W{1'b0}};
+    end else begin
+      drain_active_reg <= drain_active;
+      drain_job_reg    <= drain_job;
+      oldest_reg       <= oldest_job;
+    end
+  end
+
+  wire [JOB_W-1:0] drain_age = drain_job_reg - oldest_reg;
+  wire [JOB_W-1:0] failed_age = failed_job_reg - oldest_reg;
+  wire stop_valid = drain_active_reg || failed_reg;
+  wire [JOB_W-1:0] stop_job = (drain_active_reg && (!failed_reg || (drain_age < failed_age))) ?
+      drain_job_reg : failed_job_reg;
+  wire [JOB_W-1:0] stop_age = stop_job - oldest_reg;
 
   // Oldest of this cycle's read and write errors
-  wire [JOB_W-1:0] rd_age = rd_err_job - oldest_job;
-  wire [JOB_W-1:0] wr_age = wr_err_job - oldest_job;
+  wire [JOB_W-1:0] rd_age = rd_err_job - oldest_reg;
+  wire [JOB_W-1:0] wr_age = wr_err_job - oldest_reg;
   wire pick_wr = wr_err_valid && (!rd_err_valid || (wr_age < rd_age));
   wire new_valid = rd_err_valid || wr_err_valid;
   wire [JOB_W-1:0] new_job = pick_wr ? wr_err_job : rd_err_job;
@@ -286,7 +305,7 @@ module tmx_dma #(
       .flush           (flush),
       .stop_valid      (stop_valid),
       .stop_job        (stop_job),
-      .oldest_job      (oldest_job),
+      .oldest_job      (oldest_reg),
       .m_axi_arvalid   (m_axi_arvalid),
       .m_axi_arready   (m_axi_arready),
       .m_axi_arid      (m_axi_arid),
