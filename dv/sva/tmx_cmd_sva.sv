@@ -28,7 +28,9 @@ module tmx_cmd_sva (
     head_write,
     rsp_wait,
     job_fence,
-    ext_phase
+    ext_phase,
+    sem_phase,
+    sem_poll
 );
 
   parameter integer LANES = 8;
@@ -65,6 +67,8 @@ module tmx_cmd_sva (
   input wire rsp_wait;
   input wire job_fence;
   input wire ext_phase;
+  input wire sem_phase;
+  input wire sem_poll;
 
   wire [JOB_W-1:0] count_job = {1'b0, count};
   wire [JOB_W-1:0] done_age = s_done_job - oldest_job;
@@ -99,9 +103,18 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_dsc_valid |-> rsp_wait);
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
-  ) && !ext_phase |-> $past(
+  ) && !ext_phase && !sem_phase |-> $past(
       cfg_enable && !cmd_halted && !fetch_stop && !drain_active
   ));
+
+  // Semaphore polls go out only from the wait state, never during a drain
+  assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
+      m_dsc_valid
+  ) && sem_phase |-> $past(
+      sem_poll && !drain_active
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) sem_phase |-> !m_job_valid && !ext_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !sem_phase);
 
   // An extension record read follows its own descriptor and ends before the job is offered
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
@@ -193,5 +206,7 @@ bind tmx_cmd tmx_cmd_sva #(
     .head_write  (head_write),
     .rsp_wait    (rsp_wait_reg),
     .job_fence   (job_fence_reg),
-    .ext_phase   (ext_phase_reg)
+    .ext_phase   (ext_phase_reg),
+    .sem_phase   (sem_phase_reg),
+    .sem_poll    (sem_poll)
 );

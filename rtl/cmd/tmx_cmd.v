@@ -6,7 +6,9 @@
 // earlier ones retire, flushes the engine and halts the ring at the failed job.
 // A job with the fence bit is held here until every earlier job has retired.
 // Floating-point and MX jobs also read their 64-byte extension record below the
-// parameter records on the descriptor stream before they are handed over.
+// parameter records on the descriptor stream before they are handed over. FENCE
+// and SEM_WAIT never reach tmx_seq: a fence retires here once it is the oldest
+// job, and a semaphore wait polls its word on the descriptor stream.
 module tmx_cmd #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -136,9 +138,20 @@ module tmx_cmd #(
   reg  [        5:0] ext_shift_reg;
   reg  [ DESC_W-1:0] ext_low_reg;
 
+  // Semaphore wait
+  reg                sem_phase_reg;
+  reg                sem_waiting_reg;
+  reg                sem_fence_reg;
+  reg  [        6:0] sem_gap_reg;
+  reg  [ AXI_AW-1:0] sem_addr_reg;
+  reg  [        3:0] sem_word_reg;
+  reg  [       31:0] sem_value_reg;
+  reg  [       31:0] sem_mask_reg;
+
   // Decoded job waiting for tmx_seq
   reg                job_valid_reg;
   reg                job_fence_reg;
+  reg                job_self_reg;
   reg  [ JOBD_W-1:0] job_data_reg;
 
   // Drain and halt
@@ -162,6 +175,8 @@ module tmx_cmd #(
   wire [ JOBD_W-1:0] decoded_job;
   wire [  ERR_W-1:0] reject_code;
   wire               decoded_ext;
+  wire               decoded_fence_job;
+  wire               decoded_sem_wait;
   wire               decoded_irq;
   wire               decoded_fence;
 
@@ -169,13 +184,15 @@ module tmx_cmd #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_decode (
-      .desc       (s_dsc_data),
-      .job        (fetch_job_reg),
-      .job_data   (decoded_job),
-      .reject_code(reject_code),
-      .ext_needed (decoded_ext),
-      .irq_flag   (decoded_irq),
-      .fence_flag (decoded_fence)
+      .desc        (s_dsc_data),
+      .job         (fetch_job_reg),
+      .job_data    (decoded_job),
+      .reject_code (reject_code),
+      .ext_needed  (decoded_ext),
+      .fence_job   (decoded_fence_job),
+      .sem_wait_job(decoded_sem_wait),
+      .irq_flag    (decoded_irq),
+      .fence_flag  (decoded_fence)
   );
 
   // Ring index steps
@@ -194,13 +211,19 @@ module tmx_cmd #(
 
   // Retire
   wire done_in_window = s_done_valid && (done_age < count_job);
-  wire [JOBS-1:0] done_now = done_reg | (done_in_window ? (1 << s_done_job) : {JOBS{1'b0}});
+  wire fence_retire;
+  wire sem_match;
+  reg sem_done_reg;
+  wire [JOBS-1:0] done_own = (fence_retire ? (1 << job_data_reg[J_JOB+:JOB_W]) : {JOBS{1'b0}}) |
+      (sem_done_reg ? (1 << fetch_job_reg) : {JOBS{1'b0}});
+  wire [JOBS-1:0] done_now = done_reg | done_own |
+      (done_in_window ? (1 << s_done_job) : {JOBS{1'b0}});
   wire oldest_blocked = draining_reg && (drain_age == {JOB_W{1'b0}});
   wire retire = (count_reg != {COUNT_W{1'b0}}) && done_now[oldest_reg] && !oldest_blocked;
   wire [JOB_W-1:0] oldest_after = retire ? oldest_reg + 1'b1 : oldest_reg;
 
   // Drain completion
-  wire fetch_busy = req_valid_reg || rsp_wait_reg || ext_phase_reg;
+  wire fetch_busy = req_valid_reg || rsp_wait_reg || ext_phase_reg || sem_phase_reg;
   wire older_retired = (count_reg == {COUNT_W{1'b0}}) || oldest_blocked;
   wire drain_done = draining_reg && older_retired && !fetch_busy && dma_quiet;
 
@@ -216,12 +239,26 @@ module tmx_cmd #(
       rsp_error ? ((s_dsc_resp == AXI_RESP_DECERR) ? ERR_RD_DECERR : ERR_RD_SLVERR) : reject_code;
   wire drain_start = ctl_abort || take_dma_err;
   wire rsp_keep = rsp_take && !draining_reg && !drain_start;
-  wire rsp_fail = rsp_keep && (rsp_error || (!ext_phase_reg && (reject_code != ERR_NONE)));
-  wire dsc_ok = rsp_keep && !ext_phase_reg && !rsp_fail;
+  wire dsc_phase = !ext_phase_reg && !sem_phase_reg;
+  wire rsp_fail = rsp_keep && (rsp_error || (dsc_phase && (reject_code != ERR_NONE)));
+  wire dsc_ok = rsp_keep && dsc_phase && !rsp_fail;
   wire ext_start = dsc_ok && decoded_ext;
+  wire sem_start = dsc_ok && decoded_sem_wait;
   wire ext_ok = rsp_keep && ext_phase_reg && !rsp_error;
   wire ext_more = ext_ok && !ext_beat_reg && ext_two_reg;
-  wire rsp_job = (dsc_ok && !decoded_ext) || (ext_ok && !ext_more);
+  wire rsp_job = (dsc_ok && !decoded_ext && !decoded_sem_wait) || (ext_ok && !ext_more);
+
+  // Semaphore polls, at least 64 cycles from one response to the next
+  // request. A match marks the job done one cycle later, which keeps the
+  // response path out of the retire and error logic.
+  wire sem_ok = rsp_keep && sem_phase_reg && !rsp_error;
+  wire [31:0] sem_word = s_dsc_data[{sem_word_reg, 5'b00000}+:32];
+  assign sem_match = sem_ok && (((sem_word ^ sem_value_reg) & sem_mask_reg) == 32'd0);
+  wire sem_retry = sem_ok && !sem_match;
+  wire sem_turn = !sem_fence_reg || (fetch_job_reg == oldest_reg);
+  wire sem_poll = sem_waiting_reg && (sem_gap_reg == 7'd0) && sem_turn && !draining_reg &&
+      !drain_start;
+  wire [AXI_AW-1:0] sem_first = {s_dsc_data[D_A_HI+:8], s_dsc_data[D_A_LO+6+:26], 6'b000000};
 
   // The record sits at P - 64 with no alignment, so it may span two beats
   wire [AXI_AW-1:0] p_addr = {s_dsc_data[D_P_HI+:8], s_dsc_data[D_P_LO+:32]};
@@ -290,10 +327,15 @@ module tmx_cmd #(
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
-      rsp_wait_reg  <= 1'b0;
+      rsp_wait_reg <= 1'b0;
       ext_phase_reg <= 1'b0;
+      sem_phase_reg <= 1'b0;
+      sem_waiting_reg <= 1'b0;
+      sem_gap_reg <= 7'd0;
+      sem_done_reg <= 1'b0;
     end else begin
-      if (launch || ext_start || ext_more) begin
+      sem_done_reg <= sem_match;
+      if (launch || ext_start || ext_more || sem_poll) begin
         req_valid_reg <= 1'b1;
       end else if (m_dsc_ready) begin
         req_valid_reg <= 1'b0;
@@ -308,6 +350,34 @@ module tmx_cmd #(
       end else if (rsp_take && ext_phase_reg && !ext_more) begin
         ext_phase_reg <= 1'b0;
       end
+      if (sem_start) begin
+        sem_phase_reg <= 1'b1;
+      end else if ((rsp_take && sem_phase_reg && !sem_retry) ||
+                   (sem_waiting_reg && draining_reg)) begin
+        sem_phase_reg <= 1'b0;
+      end
+      if (sem_start || sem_retry) begin
+        sem_waiting_reg <= 1'b1;
+      end else if (sem_poll || draining_reg) begin
+        sem_waiting_reg <= 1'b0;
+      end
+      if (sem_retry) begin
+        sem_gap_reg <= 7'd63;
+      end else if (sem_start) begin
+        sem_gap_reg <= 7'd0;
+      end else if (sem_gap_reg != 7'd0) begin
+        sem_gap_reg <= sem_gap_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sem_start) begin
+      sem_addr_reg  <= sem_first;
+      sem_word_reg  <= s_dsc_data[D_A_LO+2+:4];
+      sem_value_reg <= s_dsc_data[D_SEM_VALUE+:32];
+      sem_mask_reg  <= s_dsc_data[D_SEM_MASK+:32];
+      sem_fence_reg <= decoded_fence;
     end
   end
 
@@ -319,6 +389,8 @@ module tmx_cmd #(
       dsc_addr_reg <= ext_first;
     end else if (ext_more) begin
       dsc_addr_reg <= ext_second;
+    end else if (sem_poll) begin
+      dsc_addr_reg <= sem_addr_reg;
     end
     if (ext_start) begin
       ext_beat_reg  <= 1'b0;
@@ -336,7 +408,9 @@ module tmx_cmd #(
   // Decoded job, held back while it carries a fence and an older job is in
   // flight. Once it is the oldest it stays so until tmx_seq has taken it.
   wire job_is_oldest = (job_data_reg[J_JOB+:JOB_W] == oldest_reg);
-  wire job_offered = job_valid_reg && (!job_fence_reg || job_is_oldest);
+  wire job_offered = job_valid_reg && !job_self_reg && (!job_fence_reg || job_is_oldest);
+  assign fence_retire = job_valid_reg && job_self_reg && job_is_oldest && !oldest_blocked &&
+      !draining_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,7 +419,7 @@ module tmx_cmd #(
       job_valid_reg <= 1'b0;
     end else if (rsp_job) begin
       job_valid_reg <= 1'b1;
-    end else if (job_offered && m_job_ready) begin
+    end else if ((job_offered && m_job_ready) || fence_retire) begin
       job_valid_reg <= 1'b0;
     end
   end
@@ -353,7 +427,8 @@ module tmx_cmd #(
   always @(posedge clk) begin
     if (dsc_ok) begin
       job_data_reg  <= decoded_job;
-      job_fence_reg <= decoded_fence;
+      job_fence_reg <= decoded_fence || decoded_fence_job;
+      job_self_reg  <= decoded_fence_job;
     end else if (ext_ok && !ext_more) begin
       job_data_reg[J_SA_ADDR+:AXI_AW] <= {ext_record[X_SA_HI+:8], ext_record[X_SA_LO+:32]};
       job_data_reg[J_SB_ADDR+:AXI_AW] <= {ext_record[X_SB_HI+:8], ext_record[X_SB_LO+:32]};

@@ -1,4 +1,4 @@
-// GEMM descriptor decode and support check
+// Descriptor decode and support check
 module tmx_cmd_decode #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -8,6 +8,8 @@ module tmx_cmd_decode #(
     job_data,
     reject_code,
     ext_needed,
+    fence_job,
+    sem_wait_job,
     irq_flag,
     fence_flag
 );
@@ -19,6 +21,8 @@ module tmx_cmd_decode #(
   output wire [JOBD_W-1:0] job_data;
   output wire [ERR_W-1:0] reject_code;
   output wire ext_needed;
+  output wire fence_job;
+  output wire sem_wait_job;
   output wire irq_flag;
   output wire fence_flag;
 
@@ -74,13 +78,21 @@ module tmx_cmd_decode #(
     endcase
   end
 
-  wire bad_opcode = (opcode != OP_GEMM);
-  wire bad_shape = (dim_m == {DIM_W{1'b0}}) || (dim_n == {DIM_W{1'b0}}) ||
-      (dim_k == {KDIM_W{1'b0}}) || (d_stride < {{(32 - DIM_W - 2) {1'b0}}, d_row_bytes});
+  // FENCE and SEM_WAIT use word 0 and the semaphore words only
+  wire is_gemm = opcode == OP_GEMM;
+  wire is_fence = opcode == OP_FENCE;
+  wire is_sem_wait = opcode == OP_SEM_WAIT;
+  wire bad_opcode = !(is_gemm || is_fence || is_sem_wait);
+  wire bad_format = is_gemm && !format_ok;
+  wire bad_sem = is_sem_wait && (desc[D_A_LO+:2] != 2'b00);
+  wire bad_shape = bad_sem || (is_gemm && ((dim_m == {DIM_W{1'b0}}) || (dim_n == {DIM_W{1'b0}}) ||
+      (dim_k == {KDIM_W{1'b0}}) || (d_stride < {{(32 - DIM_W - 2) {1'b0}}, d_row_bytes})));
 
-  assign reject_code = bad_opcode ? ERR_OPCODE : !format_ok ? ERR_FORMAT : bad_shape ? ERR_SHAPE :
+  assign reject_code = bad_opcode ? ERR_OPCODE : bad_format ? ERR_FORMAT : bad_shape ? ERR_SHAPE :
       ERR_NONE;
-  assign ext_needed = a_mx || b_mx || !out_int || (act == ACT_LEAKY);
+  assign ext_needed = is_gemm && (a_mx || b_mx || !out_int || (act == ACT_LEAKY));
+  assign fence_job = is_fence;
+  assign sem_wait_job = is_sem_wait;
   assign irq_flag = desc[D_IRQ];
   assign fence_flag = desc[D_FENCE];
 
