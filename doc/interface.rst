@@ -697,12 +697,18 @@ What this release executes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This release executes GEMM in every combination of the table below, with
-zero, bias or prior C start values, every activation and B stored as Bᵀ.
-Every other descriptor is rejected before any of its memory traffic, with the
-first matching code of this list:
+zero, bias or prior C start values, every activation and B stored as Bᵀ, and
+the FENCE and SEM_WAIT jobs. A SEM_WAIT poll is a single-beat read on the
+descriptor stream (AXI ID 0) of the 64-byte beat that holds the word, and a
+read error on a poll fails the job like one on a descriptor. With its fence
+bit set, the first poll waits until every earlier job has retired. Every
+other descriptor is rejected before any of its memory traffic, with the first
+matching code of this list:
 
-#. ``ERR_OPCODE``: an opcode other than GEMM (CONV, ATTN_QK, ATTN_PV, FENCE,
-   SEM_WAIT and SEM_SIGNAL are specified above for a later release).
+#. ``ERR_OPCODE``: CONV, ATTN_QK, ATTN_PV, SEM_SIGNAL and the reserved
+   opcodes (the first four are specified above for a later release).
+#. ``ERR_SHAPE`` for FENCE and SEM_WAIT: a SEM_WAIT address that is not
+   4-byte aligned. The format fields of word 0 are not checked for these two.
 #. ``ERR_FORMAT``: ``fmt_a`` or ``fmt_b`` above 8, ``fmt_d`` above 9,
    ``acc`` of 3, ``init`` of 3, ``act`` above 3 or ``b_kn`` set; an operand
    pair that is not in the table; an INT8 pair with an accumulation other
