@@ -524,7 +524,7 @@ class dma_load;
     if (vif.pc_valid && vif.pc_ready) begin
       ld_load load = active_prior;
       int row = int'(vif.pc_row) & ((1 << blk_w) - 1);
-      int line = vif.pc_line;
+      int line = int'(vif.pc_line) & ((1 << (blk_w - 3)) - 1);
       lines_seen++;
       if (load == null) begin
         fail($sformatf("prior C line row %0d line %0d with no load", row, line));

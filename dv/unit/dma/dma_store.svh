@@ -248,9 +248,12 @@ class dma_store;
       end
     end
 
-    // Rows of a stopped block whose command is in must keep flowing
+    // Rows of a stopped block whose command is in must keep flowing once
+    // the rows of older running jobs have gone out on W
     if (vif.out_valid && !vif.out_ready && draining && data_index < cmd_index && job_stopped(
             blocks[data_index].seq
+        ) && older_rows_sent(
+            data_index
         )) begin
       drop_stall++;
       if (drop_stall == drop_stall_limit)
@@ -425,6 +428,16 @@ class dma_store;
   // Stopped for longer than the given number of cycles
   function bit stopped_for(st_block block, int slack);
     return job_stopped(block.seq) && block.stop_cycle >= 0 && cycle > block.stop_cycle + slack;
+  endfunction
+
+  function bit older_rows_sent(int index);
+    for (int i = 0; i < index; i++) begin
+      if (blocks[i].stopped || job_stopped(blocks[i].seq)) continue;
+      for (int r = 0; r < blocks[i].rows; r++)
+      for (int b = 0; b < blocks[i].bytes; b++)
+      if (!mem.writes.exists(blocks[i].row_address(r) + addr_t'(b))) return 0;
+    end
+    return 1;
   endfunction
 
   function bit block_written(st_block block);
