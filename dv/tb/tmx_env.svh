@@ -104,6 +104,246 @@ class tmx_cov;
   endfunction
 endclass
 
+// Special values of operands, scales and outputs
+class tmx_fp_cov;
+  int operand_code;
+  int scale_code;
+  int output_code;
+  int block_code;
+  int pair;
+  int acc;
+  int fmt_d;
+  int init;
+  int act;
+
+  // Operand format times value class, only the pairs a format can hold
+  covergroup cg_operand;
+    cp_value: coverpoint operand_code {
+      bins int8_zero = {0 * 8 + CLS_ZERO};
+      bins int8_other = {0 * 8 + CLS_NORMAL};
+      bins int8_extreme = {0 * 8 + CLS_MAX};
+      bins e4m3_zero = {1 * 8 + CLS_ZERO};
+      bins e4m3_subnormal = {1 * 8 + CLS_SUB};
+      bins e4m3_normal = {1 * 8 + CLS_NORMAL};
+      bins e4m3_max = {1 * 8 + CLS_MAX};
+      bins e4m3_nan = {1 * 8 + CLS_NAN};
+      bins e5m2_zero = {2 * 8 + CLS_ZERO};
+      bins e5m2_subnormal = {2 * 8 + CLS_SUB};
+      bins e5m2_normal = {2 * 8 + CLS_NORMAL};
+      bins e5m2_max = {2 * 8 + CLS_MAX};
+      bins e5m2_inf = {2 * 8 + CLS_INF};
+      bins e5m2_nan = {2 * 8 + CLS_NAN};
+      bins fp4_zero = {3 * 8 + CLS_ZERO};
+      bins fp4_subnormal = {3 * 8 + CLS_SUB};
+      bins fp4_normal = {3 * 8 + CLS_NORMAL};
+      bins fp4_max = {3 * 8 + CLS_MAX};
+      bins mxe4m3_zero = {4 * 8 + CLS_ZERO};
+      bins mxe4m3_subnormal = {4 * 8 + CLS_SUB};
+      bins mxe4m3_normal = {4 * 8 + CLS_NORMAL};
+      bins mxe4m3_max = {4 * 8 + CLS_MAX};
+      bins mxe4m3_nan = {4 * 8 + CLS_NAN};
+      bins mxe5m2_zero = {5 * 8 + CLS_ZERO};
+      bins mxe5m2_subnormal = {5 * 8 + CLS_SUB};
+      bins mxe5m2_normal = {5 * 8 + CLS_NORMAL};
+      bins mxe5m2_max = {5 * 8 + CLS_MAX};
+      bins mxe5m2_inf = {5 * 8 + CLS_INF};
+      bins mxe5m2_nan = {5 * 8 + CLS_NAN};
+      bins mxfp4_zero = {6 * 8 + CLS_ZERO};
+      bins mxfp4_subnormal = {6 * 8 + CLS_SUB};
+      bins mxfp4_normal = {6 * 8 + CLS_NORMAL};
+      bins mxfp4_max = {6 * 8 + CLS_MAX};
+      bins fp16_zero = {7 * 8 + CLS_ZERO};
+      bins fp16_subnormal = {7 * 8 + CLS_SUB};
+      bins fp16_normal = {7 * 8 + CLS_NORMAL};
+      bins fp16_max = {7 * 8 + CLS_MAX};
+      bins fp16_inf = {7 * 8 + CLS_INF};
+      bins fp16_nan = {7 * 8 + CLS_NAN};
+      bins bf16_zero = {8 * 8 + CLS_ZERO};
+      bins bf16_subnormal = {8 * 8 + CLS_SUB};
+      bins bf16_normal = {8 * 8 + CLS_NORMAL};
+      bins bf16_max = {8 * 8 + CLS_MAX};
+      bins bf16_inf = {8 * 8 + CLS_INF};
+      bins bf16_nan = {8 * 8 + CLS_NAN};
+    }
+  endgroup
+
+  // E8M0 scale bytes of A (0) and B (1)
+  covergroup cg_scale;
+    cp_scale: coverpoint scale_code {
+      bins a_zero = {0}; bins a_low = {1}; bins a_one = {2}; bins a_high = {3};
+      bins a_top = {4}; bins a_nan = {5};
+      bins b_zero = {8}; bins b_low = {9}; bins b_one = {10}; bins b_high = {11};
+      bins b_top = {12}; bins b_nan = {13};
+    }
+  endgroup
+
+  // Output format times stored value class; max is saturation for FP8 and INT8
+  covergroup cg_output;
+    cp_value: coverpoint output_code {
+      bins int32_zero = {OUT_INT32 * 8 + CLS_ZERO};
+      bins int32_other = {OUT_INT32 * 8 + CLS_NORMAL};
+      bins int8_zero = {OUT_INT8 * 8 + CLS_ZERO};
+      bins int8_other = {OUT_INT8 * 8 + CLS_NORMAL};
+      bins int8_saturated = {OUT_INT8 * 8 + CLS_MAX};
+      bins fp32_zero = {OUT_FP32 * 8 + CLS_ZERO};
+      bins fp32_subnormal = {OUT_FP32 * 8 + CLS_SUB};
+      bins fp32_normal = {OUT_FP32 * 8 + CLS_NORMAL};
+      bins fp32_inf = {OUT_FP32 * 8 + CLS_INF};
+      bins fp32_nan = {OUT_FP32 * 8 + CLS_NAN};
+      bins fp16_zero = {OUT_FP16 * 8 + CLS_ZERO};
+      bins fp16_subnormal = {OUT_FP16 * 8 + CLS_SUB};
+      bins fp16_normal = {OUT_FP16 * 8 + CLS_NORMAL};
+      bins fp16_inf = {OUT_FP16 * 8 + CLS_INF};
+      bins fp16_nan = {OUT_FP16 * 8 + CLS_NAN};
+      bins bf16_zero = {OUT_BF16 * 8 + CLS_ZERO};
+      bins bf16_subnormal = {OUT_BF16 * 8 + CLS_SUB};
+      bins bf16_normal = {OUT_BF16 * 8 + CLS_NORMAL};
+      bins bf16_inf = {OUT_BF16 * 8 + CLS_INF};
+      bins bf16_nan = {OUT_BF16 * 8 + CLS_NAN};
+      bins e4m3_zero = {OUT_E4M3 * 8 + CLS_ZERO};
+      bins e4m3_subnormal = {OUT_E4M3 * 8 + CLS_SUB};
+      bins e4m3_normal = {OUT_E4M3 * 8 + CLS_NORMAL};
+      bins e4m3_saturated = {OUT_E4M3 * 8 + CLS_MAX};
+      bins e4m3_nan = {OUT_E4M3 * 8 + CLS_NAN};
+      bins e5m2_zero = {OUT_E5M2 * 8 + CLS_ZERO};
+      bins e5m2_subnormal = {OUT_E5M2 * 8 + CLS_SUB};
+      bins e5m2_normal = {OUT_E5M2 * 8 + CLS_NORMAL};
+      bins e5m2_saturated = {OUT_E5M2 * 8 + CLS_MAX};
+      bins e5m2_inf = {OUT_E5M2 * 8 + CLS_INF};
+      bins e5m2_nan = {OUT_E5M2 * 8 + CLS_NAN};
+      bins mxe4m3_zero = {OUT_MXE4M3 * 8 + CLS_ZERO};
+      bins mxe4m3_subnormal = {OUT_MXE4M3 * 8 + CLS_SUB};
+      bins mxe4m3_normal = {OUT_MXE4M3 * 8 + CLS_NORMAL};
+      bins mxe4m3_saturated = {OUT_MXE4M3 * 8 + CLS_MAX};
+      bins mxe4m3_nan = {OUT_MXE4M3 * 8 + CLS_NAN};
+      bins mxe5m2_zero = {OUT_MXE5M2 * 8 + CLS_ZERO};
+      bins mxe5m2_normal = {OUT_MXE5M2 * 8 + CLS_NORMAL};
+      bins mxe5m2_saturated = {OUT_MXE5M2 * 8 + CLS_MAX};
+      bins mxe5m2_inf = {OUT_MXE5M2 * 8 + CLS_INF};
+      bins mxe5m2_nan = {OUT_MXE5M2 * 8 + CLS_NAN};
+      bins mxfp4_zero = {OUT_MXFP4 * 8 + CLS_ZERO};
+      bins mxfp4_subnormal = {OUT_MXFP4 * 8 + CLS_SUB};
+      bins mxfp4_normal = {OUT_MXFP4 * 8 + CLS_NORMAL};
+      bins mxfp4_max = {OUT_MXFP4 * 8 + CLS_MAX};
+    }
+  endgroup
+
+  // MX output blocks by their scale byte: 0 for an all-zero block, 254 at
+  // the top of the range, 0xFF for an MXFP4 block with a special value
+  covergroup cg_mx_block;
+    cp_block: coverpoint block_code {
+      bins mxe4m3_zero_scale = {0}; bins mxe4m3_mid = {1}; bins mxe4m3_top = {2};
+      bins mxe5m2_zero_scale = {4}; bins mxe5m2_mid = {5}; bins mxe5m2_top = {6};
+      bins mxfp4_zero_scale = {8}; bins mxfp4_mid = {9}; bins mxfp4_top = {10};
+      bins mxfp4_special = {11};
+    }
+  endgroup
+
+  // Job modes
+  covergroup cg_fp_job;
+    cp_pair: coverpoint pair {
+      bins int8 = {PAIR_INT8}; bins fp8 = {PAIR_FP8}; bins mx8 = {PAIR_MX8};
+      bins fp4 = {PAIR_FP4}; bins mxfp4 = {PAIR_MXFP4}; bins fp16 = {PAIR_FP16};
+      bins bf16 = {PAIR_BF16};
+    }
+    cp_acc: coverpoint acc {bins int32 = {0}; bins fp32 = {1}; bins fp16 = {2};}
+    cp_fmt_d: coverpoint fmt_d {
+      bins int32 = {OUT_INT32}; bins int8 = {OUT_INT8}; bins fp32 = {OUT_FP32};
+      bins fp16 = {OUT_FP16}; bins bf16 = {OUT_BF16}; bins e4m3 = {OUT_E4M3};
+      bins e5m2 = {OUT_E5M2}; bins mxe4m3 = {OUT_MXE4M3}; bins mxe5m2 = {OUT_MXE5M2};
+      bins mxfp4 = {OUT_MXFP4};
+    }
+    cp_init: coverpoint init {bins zero = {INIT_ZERO}; bins bias = {INIT_BIAS}; bins prior = {INIT_PRIOR};}
+    cp_act: coverpoint act {
+      bins none = {ACT_NONE}; bins relu = {ACT_RELU}; bins clamp = {ACT_CLAMP}; bins leaky = {ACT_LEAKY};
+    }
+    cx_acc_init: cross cp_acc, cp_init;
+    cx_pair_init: cross cp_pair, cp_init;
+  endgroup
+
+  function new();
+    cg_operand = new();
+    cg_scale = new();
+    cg_output = new();
+    cg_mx_block = new();
+    cg_fp_job = new();
+  endfunction
+
+  // One sample per value class present in the tensor
+  function void sample_operands(int fmt, const ref bit [15:0] values[]);
+    bit [7:0] seen = '0;
+    foreach (values[i]) seen[tmx_fp::classify(fmt, values[i])] = 1'b1;
+    for (int cls = 0; cls < 8; cls++) begin
+      if (!seen[cls]) continue;
+      operand_code = fmt * 8 + cls;
+      cg_operand.sample();
+    end
+  endfunction
+
+  static function int scale_class(bit [7:0] value);
+    if (value == 0) return 0;
+    if (value < 127) return 1;
+    if (value == 127) return 2;
+    if (value < 254) return 3;
+    if (value == 254) return 4;
+    return 5;
+  endfunction
+
+  function void sample_scales(int operand, const ref bit [7:0] values[]);
+    bit [7:0] seen = '0;
+    foreach (values[i]) seen[scale_class(values[i])] = 1'b1;
+    for (int cls = 0; cls < 6; cls++) begin
+      if (!seen[cls]) continue;
+      scale_code = operand * 8 + cls;
+      cg_scale.sample();
+    end
+  endfunction
+
+  function void sample_job(tmx_fp_job job);
+    pair = job.pair;
+    acc = job.acc;
+    fmt_d = job.fmt_d;
+    init = job.init;
+    act = job.act;
+    cg_fp_job.sample();
+  endfunction
+
+  // Output classes from the expected image
+  function void sample_outputs(tmx_fp_job job, tmx_mem image);
+    bit [15:0] seen = '0;
+    bit [15:0] blocks = '0;
+    int bits = tmx_fp::output_bits(job.fmt_d);
+    for (int unsigned row = 0; row < job.m; row++) begin
+      addr_t base = job.d_address + addr_t'(longint'(row) * job.d_stride);
+      for (int unsigned col = 0; col < job.n; col++) begin
+        bit [31:0] value = '0;
+        addr_t at = base + addr_t'((longint'(col) * bits) / 8);
+        for (int b = 0; b < (bits + 7) / 8; b++) value[8*b+:8] = image.read_byte(at + addr_t'(b));
+        if (bits == 4) value = (col % 2 == 0) ? value & 32'hF : (value >> 4) & 32'hF;
+        seen[tmx_fp::classify_out(job.fmt_d, value)] = 1'b1;
+      end
+      if (tmx_fp::output_is_mx(job.fmt_d)) begin
+        for (int unsigned q = 0; q < (job.n + 31) / 32; q++) begin
+          bit [7:0] value = image.read_byte(
+              job.sd_address + addr_t'(longint'(row) * job.sd_stride + q));
+          int kind = (value == 0) ? 0 : (value == 254) ? 2 : (value == 8'hFF) ? 3 : 1;
+          blocks[(job.fmt_d-OUT_MXE4M3)*4+kind] = 1'b1;
+        end
+      end
+    end
+    for (int cls = 0; cls < 8; cls++) begin
+      if (!seen[cls]) continue;
+      output_code = job.fmt_d * 8 + cls;
+      cg_output.sample();
+    end
+    for (int code = 0; code < 12; code++) begin
+      if (!blocks[code]) continue;
+      block_code = code;
+      cg_mx_block.sample();
+    end
+  endfunction
+endclass
+
 class tmx_env;
   int lanes;
   int spm_kb;
@@ -115,6 +355,8 @@ class tmx_env;
   tmx_axil_drv axil;
   tmx_model model;
   tmx_cov cov;
+  tmx_fp_cov fp_cov;
+  tmx_fp_job fp_jobs[int unsigned];
 
   // Ring as software sees it
   addr_t ring_base;
@@ -141,6 +383,7 @@ class tmx_env;
     axi = new(axi_vif, ctl_vif, mem);
     axil = new(axil_vif, ctl_vif);
     cov = new();
+    fp_cov = new();
     next_free = 40'h12_3400_0000 + addr_t'($urandom_range(1023) * 64);
     ring_size = 0;
     tail = 0;
@@ -227,6 +470,15 @@ class tmx_env;
 
   // Operands, parameters and a dirty output area in memory
   function void place(tmx_gemm_job job);
+    tmx_fp_job fp_job;
+    if ($cast(fp_job, job)) begin
+      place_fp(fp_job);
+      return;
+    end
+    place_int8(job);
+  endfunction
+
+  function void place_int8(tmx_gemm_job job);
     byte unsigned region[];
     longint unsigned bytes;
     int unsigned b_tiles = (job.n + blk - 1) / blk;
@@ -305,6 +557,243 @@ class tmx_env;
     poke(job.d_address, region);
   endfunction
 
+  // Element bits at element k of a row that starts at byte offset base
+  static function void put_element(ref byte unsigned region[], longint unsigned base, int bits,
+                                   longint unsigned k, bit [15:0] value);
+    longint unsigned at = base + (k * bits) / 8;
+    case (bits)
+      4: begin
+        if (k % 2 == 0) region[at] = {region[at][7:4], value[3:0]};
+        else region[at] = {value[3:0], region[at][3:0]};
+      end
+      16: begin
+        region[at]   = value[7:0];
+        region[at+1] = value[15:8];
+      end
+      default: region[at] = value[7:0];
+    endcase
+  endfunction
+
+  // Operand values of a job from its profiles
+  function void make_values(tmx_fp_job job);
+    int unsigned groups = (job.k + 31) / 32;
+    job.a_values = new[job.m * job.k];
+    job.b_values = new[job.n * job.k];
+    foreach (job.a_values[i]) job.a_values[i] = tmx_fp::draw(job.fmt_a, job.a_profile);
+    foreach (job.b_values[i]) job.b_values[i] = tmx_fp::draw(job.fmt_b, job.b_profile);
+    zero_groups(job.a_values, job.m, job.k, job.a_profile);
+    zero_groups(job.b_values, job.n, job.k, job.b_profile);
+    sprinkle(job.a_values, job.fmt_a, job.a_profile);
+    sprinkle(job.b_values, job.fmt_b, job.b_profile);
+    job.a_scales = new[job.m * groups];
+    job.b_scales = new[job.n * groups];
+    foreach (job.a_scales[i]) job.a_scales[i] = tmx_fp::scale(job.sa_kind, i % groups);
+    foreach (job.b_scales[i]) job.b_scales[i] = tmx_fp::scale(job.sb_kind, i % groups);
+    job.c_values = new[job.m * job.n];
+    foreach (job.c_values[i]) begin
+      case (job.acc)
+        ACC_INT32: job.c_values[i] = $urandom();
+        ACC_FP16: job.c_values[i] = {16'h0, tmx_fp::draw(FMT_FP16, PROF_WIDE)};
+        default: job.c_values[i] = tmx_fp_job::random_fp32(0);
+      endcase
+    end
+  endfunction
+
+  // Sparse operands lose whole 32-element groups as well
+  static function void zero_groups(ref bit [15:0] values[], int unsigned rows, int unsigned depth,
+                                   tmx_profile_e profile);
+    if (profile != PROF_SPARSE) return;
+    for (int unsigned row = 0; row < rows; row++)
+    for (int unsigned group = 0; group * 32 < depth; group++) begin
+      if ($urandom_range(1)) continue;
+      for (int unsigned i = group * 32; i < depth && i < group * 32 + 32; i++)
+      values[row*depth+i] = 16'h0;
+    end
+  endfunction
+
+  // A few infinities and NaNs in an otherwise finite tensor
+  static function void sprinkle(ref bit [15:0] values[], int fmt, tmx_profile_e profile);
+    if (profile != PROF_SPECIAL || values.size() == 0) return;
+    repeat (1 + $urandom_range(3)) begin
+      int at = $urandom_range(values.size() - 1);
+      values[at] = $urandom_range(1) ? tmx_fp::make(fmt, CLS_INF, 1'b0) :
+          tmx_fp::make(fmt, CLS_NAN, 1'b0);
+    end
+  endfunction
+
+  // Operands, scales, extension record, prior C, parameters and dirty outputs
+  function void place_fp(tmx_fp_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    int bits_a = tmx_fp::operand_bits(job.fmt_a);
+    int bits_b = tmx_fp::operand_bits(job.fmt_b);
+    longint unsigned a_row = tmx_fp::row_bytes(bits_a, job.k);
+    longint unsigned b_row = tmx_fp::row_bytes(bits_b, job.k);
+    int unsigned groups = (job.k + 31) / 32;
+    int unsigned chunk_elems = chunk_bytes * 8 / bits_b;
+    int unsigned chunks = (b_row + chunk_bytes - 1) / chunk_bytes;
+    int unsigned b_tiles = (job.n + blk - 1) / blk;
+    int unsigned tile_cols = (job.n < blk) ? job.n : blk;
+    int unsigned scale_chunk = chunk_elems / 32;
+    int csize = (job.acc == ACC_FP16) ? 2 : 4;
+    bit mx_in = tmx_fp::is_mx(job.fmt_a);
+
+    if (!job.values_fixed) make_values(job);
+
+    // A, row-major
+    job.a_stride = a_row + job.a_pad;
+    bytes = longint'(job.m - 1) * job.a_stride + a_row;
+    job.a_address = allocate(bytes, job.a_offset);
+    job.a_bytes = bytes;
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned row = 0; row < job.m; row++)
+    for (int unsigned i = 0; i < job.k; i++)
+    put_element(region, longint'(row) * job.a_stride, bits_a, i, job.a_values[row*job.k+i]);
+    poke(job.a_address, region);
+
+    // B transposed, plain, packed or chunk-major
+    case (job.b_layout)
+      B_PLAIN: begin
+        job.b_stride = b_row + job.b_pad;
+        job.b_blk_stride = longint'(blk) * job.b_stride;
+        job.b_chunk_stride = chunk_bytes;
+        bytes = longint'(job.n - 1) * job.b_stride + b_row;
+      end
+      B_PACKED: begin
+        job.b_stride = chunk_bytes + job.b_pad;
+        job.b_chunk_stride = longint'(tile_cols) * job.b_stride + job.b_pad;
+        job.b_blk_stride = longint'(chunks) * job.b_chunk_stride + job.b_pad;
+        bytes = longint'(b_tiles) * job.b_blk_stride;
+      end
+      default: begin
+        job.b_stride = chunk_bytes + job.b_pad;
+        job.b_blk_stride = longint'(tile_cols) * job.b_stride + job.b_pad;
+        job.b_chunk_stride = longint'(b_tiles) * job.b_blk_stride + job.b_pad;
+        bytes = longint'(chunks) * job.b_chunk_stride;
+      end
+    endcase
+    job.b_address = allocate(bytes, job.b_offset);
+    job.b_bytes = bytes;
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned col = 0; col < job.n; col++) begin
+      longint unsigned base = longint'(col % blk) * job.b_stride +
+          longint'(col / blk) * job.b_blk_stride;
+      for (int unsigned chunk = 0; chunk < chunks; chunk++)
+      for (int unsigned i = chunk * chunk_elems; i < job.k && i < (chunk + 1) * chunk_elems; i++)
+      put_element(region, base + longint'(chunk) * job.b_chunk_stride, bits_b, i - chunk * chunk_elems,
+                  job.b_values[col*job.k+i]);
+    end
+    poke(job.b_address, region);
+
+    // MX scales of A row-major, of B in the layout of B
+    job.sa_address = addr_t'({$urandom(), $urandom()});
+    job.sb_address = addr_t'({$urandom(), $urandom()});
+    if (mx_in) begin
+      job.sa_stride = groups + job.sa_pad;
+      bytes = longint'(job.m - 1) * job.sa_stride + groups;
+      job.sa_address = allocate(bytes, job.s_offset);
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned row = 0; row < job.m; row++)
+      for (int unsigned g = 0; g < groups; g++)
+      region[longint'(row)*job.sa_stride+g] = job.a_scales[row*groups+g];
+      poke(job.sa_address, region);
+      if (job.b_layout == B_PLAIN) begin
+        job.sb_stride = groups + job.sb_pad;
+        job.sb_blk_stride = longint'(blk) * job.sb_stride;
+        job.sb_chunk_stride = scale_chunk;
+        bytes = longint'(job.n - 1) * job.sb_stride + groups;
+      end else begin
+        job.sb_stride = scale_chunk + job.sb_pad;
+        job.sb_chunk_stride = longint'(tile_cols) * job.sb_stride + job.sb_pad;
+        job.sb_blk_stride = longint'(chunks) * job.sb_chunk_stride + job.sb_pad;
+        bytes = longint'(b_tiles) * job.sb_blk_stride;
+      end
+      job.sb_address = allocate(bytes, $urandom_range(63));
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned col = 0; col < job.n; col++)
+      for (int unsigned g = 0; g < groups; g++) begin
+        longint unsigned at = longint'(col % blk) * job.sb_stride +
+            longint'(col / blk) * job.sb_blk_stride + longint'(g / scale_chunk) * job.sb_chunk_stride +
+            (g % scale_chunk);
+        region[at] = job.b_scales[col*groups+g];
+      end
+      poke(job.sb_address, region);
+    end
+
+    // Prior C
+    job.c_address = addr_t'({$urandom(), $urandom()});
+    job.c_stride = longint'(job.n) * csize + job.c_pad;
+    if (job.init == INIT_PRIOR) begin
+      bytes = longint'(job.m - 1) * job.c_stride + longint'(job.n) * csize;
+      job.c_address = allocate(bytes, job.c_offset);
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned row = 0; row < job.m; row++)
+      for (int unsigned col = 0; col < job.n; col++)
+      for (int b = 0; b < csize; b++)
+      region[longint'(row)*job.c_stride+col*csize+b] = job.c_values[row*job.n+col][8*b+:8];
+      poke(job.c_address, region);
+    end
+
+    // Output area and its scales start dirty
+    job.d_stride = job.d_row_bytes() + job.d_pad;
+    bytes = longint'(job.m - 1) * job.d_stride + job.d_row_bytes();
+    job.d_address = allocate(bytes, job.d_offset);
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    poke(job.d_address, region);
+    job.sd_address = addr_t'({$urandom(), $urandom()});
+    job.sd_stride = (job.n + 31) / 32 + job.sd_pad;
+    job.sd_bytes = 0;
+    if (tmx_fp::output_is_mx(job.fmt_d)) begin
+      job.sd_bytes = longint'(job.m - 1) * job.sd_stride + (job.n + 31) / 32;
+      job.sd_address = allocate(job.sd_bytes, $urandom_range(63));
+      region = new[job.sd_bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      poke(job.sd_address, region);
+    end
+
+    // Extension record just below the parameter records
+    bytes = EXT_BYTES + longint'(job.n) * PARAM_BYTES;
+    job.p_address = allocate(bytes, job.p_offset * 4) + EXT_BYTES;
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    if (job.needs_ext() || job.force_ext) begin
+      bit [511:0] record = {
+        {3{$urandom()}},
+        job.leaky,
+        job.clamp_hi_f,
+        job.clamp_lo_f,
+        32'(job.sd_stride),
+        32'(job.sb_chunk_stride),
+        32'(job.sb_blk_stride),
+        32'(job.sb_stride),
+        32'(job.sa_stride),
+        8'($urandom_range(255)),
+        job.sd_address[39:32],
+        job.sb_address[39:32],
+        job.sa_address[39:32],
+        job.sd_address[31:0],
+        job.sb_address[31:0],
+        job.sa_address[31:0]
+      };
+      record[511:480] = $urandom();
+      for (int b = 0; b < EXT_BYTES; b++) region[b] = record[8*b+:8];
+    end
+    for (int unsigned col = 0; col < job.n; col++) begin
+      bit [31:0] shift_word = {
+        $urandom_range(3) == 0 ? 26'($urandom()) : 26'h0, 6'(job.shift[col])
+      };
+      bit [127:0] record = {shift_word, job.mult[col], job.scale_f[col], job.bias_f[col]};
+      for (int b = 0; b < PARAM_BYTES; b++) region[EXT_BYTES+col*PARAM_BYTES+b] = record[8*b+:8];
+    end
+    poke(job.p_address - EXT_BYTES, region);
+  endfunction
+
   function void write_descriptor(tmx_gemm_job job, int unsigned index);
     bit [31:0] word[16];
     byte unsigned bytes[];
@@ -339,6 +828,14 @@ class tmx_env;
     word[13] = $urandom();
     word[14] = $urandom();
     word[15] = {8'h00, 8'(job.clamp_hi), 8'(job.clamp_lo), 8'($urandom_range(255))};
+    begin
+      tmx_fp_job fp_job;
+      if ($cast(fp_job, job) && job.init == INIT_PRIOR) begin
+        word[13] = fp_job.c_address[31:0];
+        word[14] = 32'(fp_job.c_stride);
+        word[15][7:0] = fp_job.c_address[39:32];
+      end
+    end
     bytes = new[DESC_BYTES];
     for (int w = 0; w < 16; w++) for (int b = 0; b < 4; b++) bytes[4*w+b] = word[w][8*b+:8];
     poke(ring_base + addr_t'(DESC_BYTES * index), bytes);
@@ -366,6 +863,25 @@ class tmx_env;
   // The solver now and then gives up on a satisfiable set, so try again
   function tmx_gemm_job random_job();
     tmx_gemm_job job = new_job();
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      if (job.randomize()) return job;
+      tmx_report::info($sformatf("job randomization attempt %0d failed", attempt));
+    end
+    tmx_report::error("job randomization failed 8 times");
+    return job;
+  endfunction
+
+  function tmx_fp_job new_fp_job();
+    tmx_fp_job job = new();
+    job.blk = blk;
+    job.chunk_bytes = chunk_bytes;
+    job.max_k_bytes = (blk > 32) ? 3 * chunk_bytes + 40 : 400;
+    if (blk > 32) job.max_dim = 2 * blk + 20;
+    return job;
+  endfunction
+
+  function tmx_fp_job random_fp_job();
+    tmx_fp_job job = new_fp_job();
     for (int attempt = 0; attempt < 8; attempt++) begin
       if (job.randomize()) return job;
       tmx_report::info($sformatf("job randomization attempt %0d failed", attempt));
@@ -403,6 +919,20 @@ class tmx_env;
       end
       place(jobs[i]);
       write_descriptor(jobs[i], tail);
+      begin
+        tmx_fp_job fp_job;
+        if ($cast(fp_job, jobs[i])) begin
+          fp_jobs[tail] = fp_job;
+          fp_cov.sample_operands(fp_job.fmt_a, fp_job.a_values);
+          fp_cov.sample_operands(fp_job.fmt_b, fp_job.b_values);
+          if (tmx_fp::is_mx(fp_job.fmt_a)) begin
+            fp_cov.sample_scales(0, fp_job.a_scales);
+            fp_cov.sample_scales(1, fp_job.b_scales);
+          end
+        end else if (fp_jobs.exists(tail)) begin
+          fp_jobs.delete(tail);
+        end
+      end
       tail = advance(tail);
       tmx_report::info($sformatf("job at slot %0d: %s", jobs[i].ring_index, jobs[i].describe()));
     end
@@ -420,7 +950,19 @@ class tmx_env;
     for (int unsigned index = head; index != result.head; index = advance(index)) begin
       tmx_desc desc = model.decode(ring_base + addr_t'(DESC_BYTES * index), index);
       cov.sample(desc, blk, chunk_bytes);
+      if (fp_jobs.exists(index)) begin
+        fp_cov.sample_job(fp_jobs[index]);
+        fp_cov.sample_outputs(fp_jobs[index], model.image);
+      end
     end
+    // Every generated job is an accepted combination, so a rejection here is a model fault
+    if (result.err_code != ERR_NONE && fp_jobs.exists(result.err_index))
+      tmx_report::error($sformatf(
+                        "model rejects accepted job at slot %0d with code %0d: %s",
+                        result.err_index,
+                        result.err_code,
+                        fp_jobs[result.err_index].describe()
+                        ));
     return result;
   endfunction
 

@@ -223,7 +223,7 @@ class tmx_gemm_job;
     make_params();
   endfunction
 
-  function int esize();
+  virtual function int esize();
     return (fmt_d == OUT_INT32) ? 4 : 1;
   endfunction
 
@@ -243,7 +243,7 @@ class tmx_gemm_job;
     endcase
   endfunction
 
-  function void make_params();
+  virtual function void make_params();
     real magnitude = rms(a_data) * rms(b_data) * $sqrt(real'(k));
     int  typical = $clog2(int'(magnitude / 64.0) + 1);
     bias  = new[n];
@@ -281,7 +281,7 @@ class tmx_gemm_job;
     end
   endfunction
 
-  function string describe();
+  virtual function string describe();
     string output_name = "int32";
     string init_name = "zero";
     if (fmt_d != OUT_INT32) output_name = "int8";
@@ -312,5 +312,326 @@ class tmx_gemm_job;
     n = cols;
     k = depth;
     make_params();
+  endfunction
+endclass
+
+typedef enum int {
+  PAIR_INT8,
+  PAIR_FP8,
+  PAIR_MX8,
+  PAIR_FP4,
+  PAIR_MXFP4,
+  PAIR_FP16,
+  PAIR_BF16
+} tmx_pair_e;
+
+// Floating-point, MX and 16-bit jobs, and INT8 jobs with every output
+class tmx_fp_job extends tmx_gemm_job;
+  // Operand pair, drawn before the solver runs unless fixed by the test
+  tmx_pair_e pair;
+  bit pair_fixed = 1'b0;
+  int chunk_elems = 128;
+  int max_k_bytes = 400;
+
+  rand bit a_e5m2;
+  rand bit b_e5m2;
+  rand bit acc_fp16;
+  rand tmx_profile_e a_profile;
+  rand tmx_profile_e b_profile;
+  rand tmx_scale_kind_e sa_kind;
+  rand tmx_scale_kind_e sb_kind;
+  rand int unsigned sa_pad;
+  rand int unsigned sb_pad;
+  rand int unsigned sd_pad;
+  rand int unsigned c_pad;
+  rand int unsigned c_offset;
+  rand int unsigned s_offset;
+  rand int c_kind;
+  rand int scale_kind;
+
+  // Extension record and FP32 post parameters
+  bit [31:0] clamp_lo_f;
+  bit [31:0] clamp_hi_f;
+  bit [31:0] leaky;
+  bit [31:0] bias_f[];
+  bit [31:0] scale_f[];
+  bit force_ext = 1'b0;
+
+  // Placement of the extra tensors, filled in by the environment
+  addr_t sa_address;
+  addr_t sb_address;
+  addr_t sd_address;
+  addr_t c_address;
+  longint unsigned sa_stride;
+  longint unsigned sb_stride;
+  longint unsigned sb_blk_stride;
+  longint unsigned sb_chunk_stride;
+  longint unsigned sd_stride;
+  longint unsigned c_stride;
+  longint unsigned sd_bytes;
+
+  // Operand values as element bits, row-major by K
+  bit [15:0] a_values[];
+  bit [15:0] b_values[];
+  bit [7:0] a_scales[];
+  bit [7:0] b_scales[];
+  bit [31:0] c_values[];
+
+  // Test hooks that fill operands after the generator
+  bit values_fixed = 1'b0;
+
+  function void pre_randomize();
+    if (!pair_fixed) begin
+      int roll = $urandom_range(99);
+      if (roll < 12) pair = PAIR_INT8;
+      else if (roll < 34) pair = PAIR_FP8;
+      else if (roll < 54) pair = PAIR_MX8;
+      else if (roll < 62) pair = PAIR_FP4;
+      else if (roll < 78) pair = PAIR_MXFP4;
+      else if (roll < 89) pair = PAIR_FP16;
+      else pair = PAIR_BF16;
+    end
+    chunk_elems = chunk_bytes * 8 / tmx_fp::operand_bits(format_of_pair(pair, 1'b0));
+    max_k = max_k_bytes * 8 / tmx_fp::operand_bits(format_of_pair(pair, 1'b0));
+  endfunction
+
+  static function int format_of_pair(tmx_pair_e kind, bit e5m2);
+    case (kind)
+      PAIR_FP8: return e5m2 ? FMT_E5M2 : FMT_E4M3;
+      PAIR_MX8: return e5m2 ? FMT_MXE5M2 : FMT_MXE4M3;
+      PAIR_FP4: return FMT_FP4;
+      PAIR_MXFP4: return FMT_MXFP4;
+      PAIR_FP16: return FMT_FP16;
+      PAIR_BF16: return FMT_BF16;
+      default: return FMT_INT8;
+    endcase
+  endfunction
+
+  constraint c_shape {
+    m >= 1;
+    m <= max_dim;
+    n >= 1;
+    n <= max_dim;
+    k >= 1;
+    k <= max_k;
+    (m_kind == SHAPE_TINY) -> m <= 3;
+    (m_kind == SHAPE_SMALL) -> m < blk;
+    (m_kind == SHAPE_EDGE) ->
+    (m > blk && m % blk != 0 && m < 2 * blk) || m == blk - 1 || m == blk + 1;
+    (m_kind == SHAPE_BLOCK) -> m % blk == 0;
+    (m_kind == SHAPE_LARGE) -> m > blk;
+    (n_kind == SHAPE_TINY) -> n <= 3;
+    (n_kind == SHAPE_SMALL) -> n < blk;
+    (n_kind == SHAPE_EDGE) ->
+    (n > blk && n % blk != 0 && n < 2 * blk) || n == blk - 1 || n == blk + 1;
+    (n_kind == SHAPE_BLOCK) -> n % blk == 0;
+    (n_kind == SHAPE_LARGE) -> n > blk;
+    (k_kind == SHAPE_TINY) -> k <= 3;
+    (k_kind == SHAPE_SMALL) -> k < 32;
+    (k_kind == SHAPE_EDGE) -> (k % 32 != 0) && k > 32;
+    (k_kind == SHAPE_BLOCK) -> k % chunk_elems == 0;
+    (k_kind == SHAPE_LARGE) -> k > chunk_elems;
+  }
+
+  // The accepted combinations of the interface specification
+  constraint c_format {
+    if (pair == PAIR_INT8) {
+      fmt_d inside {[OUT_INT32 : OUT_MXFP4]};
+      fmt_d dist {
+        OUT_INT32 := 2,
+        OUT_INT8 := 2,
+        [OUT_FP32 : OUT_MXFP4] :/ 6
+      };
+    } else {
+      fmt_d inside {[OUT_FP32 : OUT_MXFP4]};
+      fmt_d dist {
+        OUT_FP32 := 3,
+        OUT_FP16 := 2,
+        OUT_BF16 := 2,
+        OUT_E4M3 := 2,
+        OUT_E5M2 := 2,
+        OUT_MXE4M3 := 2,
+        OUT_MXE5M2 := 2,
+        OUT_MXFP4 := 2
+      };
+    }
+    init dist {
+      INIT_ZERO  := 2,
+      INIT_BIAS  := 1,
+      INIT_PRIOR := 1
+    };
+    if (fmt_d == OUT_INT32) {
+      act == ACT_NONE;
+    } else if (fmt_d == OUT_INT8) {
+      act inside {ACT_NONE, ACT_RELU, ACT_CLAMP};
+    } else {
+      act inside {ACT_NONE, ACT_RELU, ACT_CLAMP, ACT_LEAKY};
+    }
+    clamp_lo inside {[-128 : 127]};
+    clamp_hi inside {[-128 : 127]};
+    (clamp_lo <= clamp_hi) dist {
+      1 := 9,
+      0 := 1
+    };
+    shift_center inside {[0 : 63]};
+    shift_center dist {
+      [ 0 :  7] :/ 1,
+      [ 8 : 40] :/ 8,
+      [41 : 63] :/ 1
+    };
+    acc_fp16 dist {
+      0 := 2,
+      1 := 1
+    };
+  }
+
+  constraint c_data {
+    a_profile dist {
+      PROF_TYPICAL := 5,
+      PROF_WIDE := 2,
+      PROF_SUBNORMAL := 2,
+      PROF_SPARSE := 2,
+      PROF_SPECIAL := 2,
+      PROF_EXTREME := 1
+    };
+    b_profile dist {
+      PROF_TYPICAL := 5,
+      PROF_WIDE := 2,
+      PROF_SUBNORMAL := 2,
+      PROF_SPARSE := 2,
+      PROF_SPECIAL := 2,
+      PROF_EXTREME := 1
+    };
+    sa_kind dist {
+      SCALE_ONE := 1,
+      SCALE_NEAR := 5,
+      SCALE_WIDE := 1,
+      SCALE_ENDS := 2,
+      SCALE_NAN := 1,
+      SCALE_GAP := 1
+    };
+    sb_kind dist {
+      SCALE_ONE := 1,
+      SCALE_NEAR := 5,
+      SCALE_WIDE := 1,
+      SCALE_ENDS := 2,
+      SCALE_NAN := 1,
+      SCALE_GAP := 1
+    };
+    sa_pad dist {
+      0 := 3,
+      [1 : 70] :/ 2
+    };
+    sb_pad dist {
+      0 := 3,
+      [1 : 70] :/ 2
+    };
+    sd_pad dist {
+      0 := 3,
+      [1 : 70] :/ 2
+    };
+    c_pad dist {
+      0 := 3,
+      [1 : 100] :/ 2
+    };
+    c_offset inside {[0 : 63]};
+    s_offset inside {[0 : 63]};
+    c_kind inside {[0 : 3]};
+    scale_kind inside {[0 : 5]};
+  }
+
+  function void post_randomize();
+    fmt_a = format_of_pair(pair, a_e5m2);
+    fmt_b = format_of_pair(pair, b_e5m2);
+    acc = (pair == PAIR_INT8) ? ACC_INT32 : (acc_fp16 ? ACC_FP16 : ACC_FP32);
+    if (pair == PAIR_INT8) begin
+      a_profile = (a_profile == PROF_SPECIAL) ? PROF_EXTREME : a_profile;
+      b_profile = (b_profile == PROF_SPECIAL) ? PROF_EXTREME : b_profile;
+    end
+    make_params();
+  endfunction
+
+  virtual function int esize();
+    return tmx_fp::output_bits(fmt_d) / 8;
+  endfunction
+
+  function longint unsigned d_row_bytes();
+    return tmx_fp::row_bytes(tmx_fp::output_bits(fmt_d), n);
+  endfunction
+
+  function bit needs_ext();
+    return tmx_fp::is_mx(fmt_a) || tmx_fp::is_mx(fmt_b) || tmx_fp::output_is_mx(fmt_d) ||
+        tmx_fp::output_is_float(fmt_d) || act == ACT_LEAKY;
+  endfunction
+
+  static function bit [31:0] random_fp32(int kind);
+    int roll = $urandom_range(99);
+    real magnitude;
+    case (kind)
+      // Output scale: mostly near one, with exact one, powers of two and zero
+      1: begin
+        if (roll < 30) return 32'h3F80_0000;
+        if (roll < 70) magnitude = 0.5 + 1.5 * ($urandom_range(1_000_000) / 1.0e6);
+        else if (roll < 90) magnitude = 2.0 ** (int'($urandom_range(16)) - 8);
+        else if (roll < 95) magnitude = 2.0 ** 40;
+        else return ($urandom_range(1) == 0) ? 32'h0000_0000 : 32'h8000_0000;
+        if ($urandom_range(4) == 0) magnitude = -magnitude;
+        return tmx_fp::fp32(magnitude);
+      end
+      // Prior C and bias: results of earlier layers, with specials now and then
+      default: begin
+        if (roll < 4) return ($urandom_range(1) == 0) ? 32'h7F80_0000 : 32'hFF80_0000;
+        if (roll < 7) return 32'h7FC0_0000 | 32'($urandom_range(255));
+        if (roll < 12) return ($urandom_range(1) == 0) ? 32'h0000_0000 : 32'h8000_0000;
+        if (roll < 15) return {1'($urandom_range(1)), 8'h00, 23'($urandom_range(32'h7F_FFFF, 1))};
+        if (roll < 18) return {1'($urandom_range(1)), 31'h7F7F_FFFF};
+        magnitude = 2.0 ** (int'($urandom_range(20)) - 10) * ($urandom_range(1_000_000) / 1.0e6);
+        if ($urandom_range(1)) magnitude = -magnitude;
+        return tmx_fp::fp32(magnitude);
+      end
+    endcase
+  endfunction
+
+  virtual function void make_params();
+    super.make_params();
+    bias_f  = new[n];
+    scale_f = new[n];
+    foreach (bias_f[col]) begin
+      bias_f[col]  = (acc == ACC_INT32) ? bias[col] : random_fp32(0);
+      scale_f[col] = random_fp32(1);
+    end
+    clamp_lo_f = tmx_fp::fp32(-(int'($urandom_range(8)) / 2.0));
+    clamp_hi_f = tmx_fp::fp32(int'($urandom_range(16)) / 2.0);
+    if ($urandom_range(9) == 0) clamp_hi_f = tmx_fp::fp32(-4.0);
+    case ($urandom_range(3))
+      0: leaky = tmx_fp::fp32(0.125);
+      1: leaky = tmx_fp::fp32(0.01);
+      2: leaky = tmx_fp::fp32(-0.5);
+      default: leaky = tmx_fp::fp32(1.0 / 3.0);
+    endcase
+  endfunction
+
+  virtual function string describe();
+    string names[10] = '{
+        "int32", "int8", "fp32", "fp16", "bf16", "e4m3", "e5m2", "mxe4m3", "mxe5m2", "mxfp4"
+    };
+    return $sformatf(
+        "%s A %0d B %0d acc %0d M %0d N %0d K %0d out %s init %0d act %0d data %s/%s scales %s/%s B %s",
+        pair.name(),
+        fmt_a,
+        fmt_b,
+        acc,
+        m,
+        n,
+        k,
+        names[fmt_d],
+        init,
+        act,
+        a_profile.name(),
+        b_profile.name(),
+        sa_kind.name(),
+        sb_kind.name(),
+        b_layout.name()
+    );
   endfunction
 endclass

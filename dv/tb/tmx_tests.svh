@@ -438,7 +438,7 @@ class tmx_tests;
   task automatic test_reject();
     memory_mode_from_plusargs();
     start(6);
-    for (int kind = 0; kind < 9; kind++) begin
+    for (int kind = 0; kind < 12; kind++) begin
       tmx_gemm_job jobs[$];
       tmx_gemm_job bad;
       tmx_ring_result expected;
@@ -449,11 +449,24 @@ class tmx_tests;
         0: bad.opcode = OP_CONV;
         1: bad.opcode = OP_FENCE;
         2: bad.fmt_a = FMT_E4M3;
-        3: bad.fmt_d = OUT_FP32;
-        4: bad.init = INIT_PRIOR;
+        3: bad.fmt_d = 10;
+        4: bad.init = 3;
         5: bad.act = ACT_LEAKY;
         6: bad.acc = ACC_FP32;
         8: bad.b_kn = 1'b1;
+        9: begin
+          bad.fmt_a = FMT_E5M2;
+          bad.fmt_b = FMT_E4M3;
+          bad.acc = ACC_FP32;
+          bad.fmt_d = OUT_INT32;
+        end
+        10: begin
+          bad.fmt_a = FMT_FP4;
+          bad.fmt_b = FMT_MXFP4;
+          bad.acc = ACC_FP32;
+          bad.fmt_d = OUT_FP32;
+        end
+        11: bad.acc = 3;
         default: ;
       endcase
       jobs.push_back(bad);

@@ -15,17 +15,28 @@ DUT_ship ?= -F rtl/tmx_ship.f
 PARAMS_layout := -GLANES=2 -GSPM_KB=16
 PARAMS_ship := -GLANES=8 -GSPM_KB=128
 
-TB_SOURCES := dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv dv/tb/tmx_tb_top.sv
+TB_SOURCES := dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv dv/tb/tmx_tb_top.sv \
+              dv/tb/tmx_cov_dpi.cpp
 TB_HEADERS := $(wildcard dv/tb/*.svh)
 SVA_SOURCES := $(wildcard dv/sva/*.sv)
 RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 
 VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j 0 -CFLAGS -O1 $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j $(VJOBS) -CFLAGS -O1 $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+VJOBS ?= 0
 
-BUILDS := layout ship
+# The toggle builds count toggles in the array, the accumulator, clock gates
+# and RAM wrappers only, for the energy tests
+DUT_ship_toggle = $(DUT_ship)
+DUT_layout_toggle = $(DUT_layout)
+PARAMS_ship_toggle := $(PARAMS_ship)
+PARAMS_layout_toggle := $(PARAMS_layout)
+EXTRA_ship_toggle := --coverage-toggle dv/tb/toggle.vlt
+EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
+
 TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
+BUILDS := $(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST)))
 
 .PHONY: all build run summary $(BUILDS)
 
@@ -37,22 +48,29 @@ all:
 build: $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
 
 # One simulator per build
-$(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk
+$(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk \
+                              dv/tb/toggle.vlt
 	@mkdir -p $(TB_DIR)/$*
-	$(VERILATOR) $(VFLAGS) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
+	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
 
 run: $(foreach t,$(TESTS),$(TB_DIR)/runs/$(t).result)
 
 # A test passes when the simulator exits cleanly and prints TEST PASSED.
 # With +VECTORS the model's INT8 vectors also go through the onnxruntime check.
-$(TB_DIR)/runs/%.result: $(TEST_LIST) $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
+# +FPVECTORS runs the model's floating-point vectors through dv/py/xcheck_fp.py,
+# and +TOGGLE hands the toggle windows that the test wrote to the toggle report.
+.SECONDEXPANSION:
+$(TB_DIR)/runs/%.result: $(TEST_LIST) \
+    $$(TB_DIR)/$$(shell awk -v n=$$* '$$$$1 == n {print $$$$2}' $$(TEST_LIST))/obj/Vtmx_tb_top
 	@mkdir -p $(TB_DIR)/runs
 	@line=$$(awk -v n=$* '$$1 == n' $(TEST_LIST)); \
 	set -- $$line; name=$$1; build=$$2; test=$$3; seed=$$4; shift 4; \
-	args=""; vectors=""; \
+	args=""; vectors=""; fpvectors=""; toggle=""; \
 	for a in "$$@"; do \
 	  if [ "$$a" = "+VECTORS" ]; then vectors=$(TB_DIR)/runs/$$name.vectors; args="$$args +VECTORS=$$name.vectors"; \
+	  elif [ "$$a" = "+FPVECTORS" ]; then fpvectors=$(TB_DIR)/runs/$$name.fpvec; args="$$args +FPVECTORS=$$name.fpvec"; \
+	  elif [ "$$a" = "+TOGGLE" ]; then toggle=$(TB_DIR)/runs/$$name.toggle; rm -f $$toggle; args="$$args +TOGGLE=$$name"; \
 	  else args="$$args $$a"; fi; \
 	done; \
 	log=$(TB_DIR)/runs/$$name.log; \
@@ -66,6 +84,13 @@ $(TB_DIR)/runs/%.result: $(TEST_LIST) $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/V
 	if [ $$rc -eq 124 ]; then echo "wall-clock timeout after $(TIMEOUT) s" >> $$log; fi; \
 	if [ $$status = PASS ] && [ -n "$$vectors" ]; then \
 	  if $(PYTHON) dv/py/xcheck_int8.py $$vectors >> $$log 2>&1; then :; else status=FAIL; fi; \
+	fi; \
+	if [ $$status = PASS ] && [ -n "$$fpvectors" ]; then \
+	  if $(PYTHON) dv/py/xcheck_fp.py $$fpvectors >> $$log 2>&1; then :; else status=FAIL; fi; \
+	fi; \
+	if [ -n "$$toggle" ]; then \
+	  if ( cd $(TB_DIR)/runs && $(PYTHON) $(CURDIR)/dv/tb/toggle_report.py $$name.toggle ) >> $$log 2>&1; then :; \
+	  else status=FAIL; fi; \
 	fi; \
 	echo "$$status $$name $$(( $$(date +%s) - start ))s" > $@; \
 	echo "$$status $$name ($$build, seed $$seed)"
