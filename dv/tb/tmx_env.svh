@@ -558,8 +558,8 @@ class tmx_env;
   endfunction
 
   // Element bits at element k of a row that starts at byte offset base
-  static function void put_element(ref byte unsigned region[], longint unsigned base, int bits,
-                                   longint unsigned k, bit [15:0] value);
+  static function void put_element(ref byte unsigned region[], input longint unsigned base,
+                                   input int bits, input longint unsigned k, input bit [15:0] value);
     longint unsigned at = base + (k * bits) / 8;
     case (bits)
       4: begin
@@ -600,8 +600,8 @@ class tmx_env;
   endfunction
 
   // Sparse operands lose whole 32-element groups as well
-  static function void zero_groups(ref bit [15:0] values[], int unsigned rows, int unsigned depth,
-                                   tmx_profile_e profile);
+  static function void zero_groups(ref bit [15:0] values[], input int unsigned rows,
+                                   input int unsigned depth, input tmx_profile_e profile);
     if (profile != PROF_SPARSE) return;
     for (int unsigned row = 0; row < rows; row++)
     for (int unsigned group = 0; group * 32 < depth; group++) begin
@@ -612,7 +612,8 @@ class tmx_env;
   endfunction
 
   // A few infinities and NaNs in an otherwise finite tensor
-  static function void sprinkle(ref bit [15:0] values[], int fmt, tmx_profile_e profile);
+  static function void sprinkle(ref bit [15:0] values[], input int fmt,
+                                input tmx_profile_e profile);
     if (profile != PROF_SPECIAL || values.size() == 0) return;
     repeat (1 + $urandom_range(3)) begin
       int at = $urandom_range(values.size() - 1);
@@ -696,9 +697,10 @@ class tmx_env;
       job.sa_address = allocate(bytes, job.s_offset);
       region = new[bytes];
       foreach (region[i]) region[i] = $urandom_range(255);
-      for (int unsigned row = 0; row < job.m; row++)
-      for (int unsigned g = 0; g < groups; g++)
-      region[longint'(row)*job.sa_stride+g] = job.a_scales[row*groups+g];
+      for (int unsigned row = 0; row < job.m; row++) begin
+        longint unsigned row_base = longint'(row) * job.sa_stride;
+        for (int unsigned g = 0; g < groups; g++) region[row_base+g] = job.a_scales[row*groups+g];
+      end
       poke(job.sa_address, region);
       if (job.b_layout == B_PLAIN) begin
         job.sb_stride = groups + job.sb_pad;
@@ -732,10 +734,13 @@ class tmx_env;
       job.c_address = allocate(bytes, job.c_offset);
       region = new[bytes];
       foreach (region[i]) region[i] = $urandom_range(255);
-      for (int unsigned row = 0; row < job.m; row++)
-      for (int unsigned col = 0; col < job.n; col++)
-      for (int b = 0; b < csize; b++)
-      region[longint'(row)*job.c_stride+col*csize+b] = job.c_values[row*job.n+col][8*b+:8];
+      for (int unsigned row = 0; row < job.m; row++) begin
+        longint unsigned row_base = longint'(row) * job.c_stride;
+        for (int unsigned col = 0; col < job.n; col++) begin
+          bit [31:0] value = job.c_values[row*job.n+col];
+          for (int b = 0; b < csize; b++) region[row_base+col*csize+b] = value[8*b+:8];
+        end
+      end
       poke(job.c_address, region);
     end
 

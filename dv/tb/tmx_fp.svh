@@ -289,8 +289,14 @@ class tmx_fp;
     endcase
   endfunction
 
+  // FP32 pattern of a real, mantissa truncated; stimulus only
   static function bit [31:0] fp32(real value);
-    return $shortrealtobits(shortreal'(value));
+    bit [63:0] bits = $realtobits(value);
+    int exponent = int'(bits[62:52]) - 1023 + 127;
+    if (bits[62:0] == 0) return {bits[63], 31'h0};
+    if (exponent >= 255) return {bits[63], 8'hFF, 23'h0};
+    if (exponent <= 0) return {bits[63], 31'h0};
+    return {bits[63], 8'(exponent), bits[51:29]};
   endfunction
 
   static function bit [15:0] fp16_of(real value);

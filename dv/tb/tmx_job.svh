@@ -335,7 +335,7 @@ class tmx_fp_job extends tmx_gemm_job;
 
   rand bit a_e5m2;
   rand bit b_e5m2;
-  rand bit acc_fp16;
+  bit acc_fp16;
   rand tmx_profile_e a_profile;
   rand tmx_profile_e b_profile;
   rand tmx_scale_kind_e sa_kind;
@@ -433,57 +433,32 @@ class tmx_fp_job extends tmx_gemm_job;
     (k_kind == SHAPE_LARGE) -> k > chunk_elems;
   }
 
-  // The accepted combinations of the interface specification
+  // Output, start value, activation and shift are drawn in post_randomize
   constraint c_format {
-    if (pair == PAIR_INT8) {
-      fmt_d inside {[OUT_INT32 : OUT_MXFP4]};
-      fmt_d dist {
-        OUT_INT32 := 2,
-        OUT_INT8 := 2,
-        [OUT_FP32 : OUT_MXFP4] :/ 6
-      };
-    } else {
-      fmt_d inside {[OUT_FP32 : OUT_MXFP4]};
-      fmt_d dist {
-        OUT_FP32 := 3,
-        OUT_FP16 := 2,
-        OUT_BF16 := 2,
-        OUT_E4M3 := 2,
-        OUT_E5M2 := 2,
-        OUT_MXE4M3 := 2,
-        OUT_MXE5M2 := 2,
-        OUT_MXFP4 := 2
-      };
-    }
-    init dist {
-      INIT_ZERO  := 2,
-      INIT_BIAS  := 1,
-      INIT_PRIOR := 1
-    };
-    if (fmt_d == OUT_INT32) {
-      act == ACT_NONE;
-    } else if (fmt_d == OUT_INT8) {
-      act inside {ACT_NONE, ACT_RELU, ACT_CLAMP};
-    } else {
-      act inside {ACT_NONE, ACT_RELU, ACT_CLAMP, ACT_LEAKY};
-    }
     clamp_lo inside {[-128 : 127]};
     clamp_hi inside {[-128 : 127]};
     (clamp_lo <= clamp_hi) dist {
       1 := 9,
       0 := 1
     };
-    shift_center inside {[0 : 63]};
-    shift_center dist {
-      [ 0 :  7] :/ 1,
-      [ 8 : 40] :/ 8,
-      [41 : 63] :/ 1
-    };
-    acc_fp16 dist {
-      0 := 2,
-      1 := 1
-    };
   }
+
+  // The accepted combinations of the interface specification
+  function void pick_modes();
+    int roll = $urandom_range(99);
+    if (pair == PAIR_INT8) begin
+      if (roll < 20) fmt_d = OUT_INT32;
+      else if (roll < 40) fmt_d = OUT_INT8;
+      else fmt_d = $urandom_range(OUT_MXFP4, OUT_FP32);
+    end else begin
+      if (roll < 20) fmt_d = OUT_FP32;
+      else fmt_d = $urandom_range(OUT_MXFP4, OUT_FP32);
+    end
+    roll = $urandom_range(99);
+    init = (roll < 50) ? INIT_ZERO : (roll < 75) ? INIT_BIAS : INIT_PRIOR;
+    if (fmt_d == OUT_INT32 || fmt_d == OUT_INT8) act = $urandom_range(ACT_CLAMP, ACT_NONE);
+    else act = $urandom_range(ACT_LEAKY, ACT_NONE);
+  endfunction
 
   constraint c_data {
     a_profile dist {
@@ -541,6 +516,13 @@ class tmx_fp_job extends tmx_gemm_job;
   }
 
   function void post_randomize();
+    pick_modes();
+    acc_fp16 = ($urandom_range(2) == 0);
+    begin
+      int roll = $urandom_range(9);
+      shift_center = (roll == 0) ? $urandom_range(7) : (roll == 9) ? $urandom_range(63, 41) :
+          $urandom_range(40, 8);
+    end
     fmt_a = format_of_pair(pair, a_e5m2);
     fmt_b = format_of_pair(pair, b_e5m2);
     acc = (pair == PAIR_INT8) ? ACC_INT32 : (acc_fp16 ? ACC_FP16 : ACC_FP32);
@@ -566,13 +548,15 @@ class tmx_fp_job extends tmx_gemm_job;
 
   static function bit [31:0] random_fp32(int kind);
     int roll = $urandom_range(99);
+    int fraction = $urandom_range(1_000_000);
+    int power = $urandom_range(20);
     real magnitude;
     case (kind)
       // Output scale: mostly near one, with exact one, powers of two and zero
       1: begin
         if (roll < 30) return 32'h3F80_0000;
-        if (roll < 70) magnitude = 0.5 + 1.5 * ($urandom_range(1_000_000) / 1.0e6);
-        else if (roll < 90) magnitude = 2.0 ** (int'($urandom_range(16)) - 8);
+        if (roll < 70) magnitude = 0.5 + 1.5 * (fraction / 1.0e6);
+        else if (roll < 90) magnitude = 2.0 ** (power % 17 - 8);
         else if (roll < 95) magnitude = 2.0 ** 40;
         else return ($urandom_range(1) == 0) ? 32'h0000_0000 : 32'h8000_0000;
         if ($urandom_range(4) == 0) magnitude = -magnitude;
@@ -585,7 +569,7 @@ class tmx_fp_job extends tmx_gemm_job;
         if (roll < 12) return ($urandom_range(1) == 0) ? 32'h0000_0000 : 32'h8000_0000;
         if (roll < 15) return {1'($urandom_range(1)), 8'h00, 23'($urandom_range(32'h7F_FFFF, 1))};
         if (roll < 18) return {1'($urandom_range(1)), 31'h7F7F_FFFF};
-        magnitude = 2.0 ** (int'($urandom_range(20)) - 10) * ($urandom_range(1_000_000) / 1.0e6);
+        magnitude = 2.0 ** (power - 10) * (fraction / 1.0e6);
         if ($urandom_range(1)) magnitude = -magnitude;
         return tmx_fp::fp32(magnitude);
       end
@@ -600,8 +584,12 @@ class tmx_fp_job extends tmx_gemm_job;
       bias_f[col]  = (acc == ACC_INT32) ? bias[col] : random_fp32(0);
       scale_f[col] = random_fp32(1);
     end
-    clamp_lo_f = tmx_fp::fp32(-(int'($urandom_range(8)) / 2.0));
-    clamp_hi_f = tmx_fp::fp32(int'($urandom_range(16)) / 2.0);
+    begin
+      int low_halves = $urandom_range(8);
+      int high_halves = $urandom_range(16);
+      clamp_lo_f = tmx_fp::fp32(-low_halves / 2.0);
+      clamp_hi_f = tmx_fp::fp32(high_halves / 2.0);
+    end
     if ($urandom_range(9) == 0) clamp_hi_f = tmx_fp::fp32(-4.0);
     case ($urandom_range(3))
       0: leaky = tmx_fp::fp32(0.125);

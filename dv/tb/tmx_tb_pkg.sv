@@ -29,4 +29,5 @@ package tmx_tb_pkg;
   `include "tmx_job.svh"
   `include "tmx_env.svh"
   `include "tmx_tests.svh"
+  `include "tmx_fp_tests.svh"
 endpackage

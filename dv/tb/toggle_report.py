@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Toggle checks of the energy tests, read from Verilator coverage windows.
+
+The test writes a manifest with one check per line:
+  ratio NAME SCOPES SELECT FILE FILE_REF LIMIT_PCT   toggles of FILE at most LIMIT_PCT of FILE_REF
+  zero  NAME SCOPES SELECT FILE CYCLES               no toggle in FILE
+  equal NAME SCOPES SELECT FILE FILE_REF             the same toggles per signal in both
+  rose  NAME ram SIGNAL FILE                         SIGNAL rose in every RAM wrapper
+  fell  NAME ram SIGNAL FILE                         SIGNAL fell in every RAM wrapper
+SCOPES is a comma list of instances under the top level (u_array,u_acc).
+SELECT is "regs" (signals named *_reg) or "all". With "all", a signal named
+clk that rises in every cycle of the window is the free-running clock and is
+not counted, and neither is the sleep input of a RAM wrapper.
+"""
+
+import re
+import sys
+from collections import defaultdict
+
+LINE = re.compile(r"^C '(.*)' (\d+)$")
+TOP = "tmx_tb_top.dut."
+
+
+def read_toggles(path):
+    """Map (hierarchy, signal, direction) to count for every toggle point."""
+    points = {}
+    with open(path, encoding="latin-1") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = LINE.match(text)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line")
+            fields = {}
+            for part in match.group(1).split("\x01"):
+                if "\x02" in part:
+                    key, value = part.split("\x02", 1)
+                    fields[key] = value
+            if fields.get("t") != "toggle":
+                continue
+            signal, _, direction = fields["o"].rpartition(":")
+            points[(fields["h"], signal, direction, fields.get("page", ""))] = int(match.group(2))
+    return points
+
+
+def base_name(signal):
+    return re.sub(r"\[[^\]]*\]", "", signal.split(".")[-1])
+
+
+def selected(points, scopes, select, cycles=None):
+    prefixes = [TOP + scope for scope in scopes.split(",")]
+    chosen = {}
+    for key, count in points.items():
+        hierarchy, signal, direction, page = key
+        if not any(hierarchy == p or hierarchy.startswith(p + ".") for p in prefixes):
+            continue
+        name = base_name(signal)
+        if select == "regs":
+            if not name.endswith("_reg"):
+                continue
+        elif select == "all":
+            if name == "sleep" and "tmx_ram" in page:
+                continue
+            if name == "sleep" and hierarchy == TOP + "u_acc":
+                continue
+            if name == "clk" and cycles is not None and points.get(
+                    (hierarchy, signal, "0->1", page), -1) >= cycles:
+                continue
+        chosen[key] = count
+    return chosen
+
+
+def lane_of(hierarchy):
+    match = re.search(r"(u_array|u_acc)\.(g_row\[\d+\](\.g_col\[\d+\])?)", hierarchy)
+    return match.group(0) if match else None
+
+
+def per_lane(points):
+    lanes = defaultdict(int)
+    for (hierarchy, _, _, _), count in points.items():
+        lane = lane_of(hierarchy)
+        if lane:
+            lanes[lane] += count
+    return lanes
+
+
+def result(name, value, unit, target, met):
+    verdict = "MET" if met else "MISSED"
+    print(f"RESULT {name} = {value:.2f} {unit} (target {target}) {verdict}")
+
+
+def check(words, cache):
+    def load(path):
+        if path not in cache:
+            cache[path] = read_toggles(path)
+        return cache[path]
+
+    kind, name = words[0], words[1]
+    if kind == "ratio":
+        scopes, select, path, reference, limit = words[2], words[3], words[4], words[5], float(words[6])
+        measured = selected(load(path), scopes, select)
+        base = selected(load(reference), scopes, select)
+        if not base or sum(base.values()) == 0:
+            print(f"ERROR {name}: no {select} toggles under {scopes} in {reference}")
+            return False
+        ratio = 100.0 * sum(measured.values()) / sum(base.values())
+        print(f"INFO {name}: {sum(measured.values())} toggles against {sum(base.values())} "
+              f"over {len(base) // 2} signal bits")
+        lanes_measured = per_lane(measured)
+        lanes_base = per_lane(base)
+        for lane in sorted(lanes_base):
+            print(f"INFO {name}: {lane} {lanes_measured.get(lane, 0)} of {lanes_base[lane]}")
+        result(name, ratio, "%", f"<= {limit:g}", ratio <= limit)
+        return ratio <= limit
+    if kind == "zero":
+        scopes, select, path, cycles = words[2], words[3], words[4], int(words[5])
+        points = load(path)
+        measured = selected(points, scopes, select, cycles)
+        total = sum(measured.values())
+        if not measured:
+            print(f"ERROR {name}: no toggle points under {scopes} in {path}")
+            return False
+        busy = sorted(((count, key) for key, count in measured.items() if count), reverse=True)
+        for count, (hierarchy, signal, direction, _) in busy[:20]:
+            print(f"INFO {name}: {hierarchy}.{signal} {direction} {count}")
+        print(f"INFO {name}: {len(measured) // 2} signal bits watched over {cycles} cycles")
+        result(name, total, "toggles", "0", total == 0)
+        return total == 0
+    if kind == "equal":
+        scopes, select, path, reference = words[2], words[3], words[4], words[5]
+        measured = selected(load(path), scopes, select)
+        base = selected(load(reference), scopes, select)
+        if not base or sum(base.values()) == 0:
+            print(f"ERROR {name}: no {select} toggles under {scopes} in {reference}")
+            return False
+        differ = [key for key in set(measured) | set(base) if measured.get(key, 0) != base.get(key, 0)]
+        for hierarchy, signal, direction, _ in sorted(differ)[:20]:
+            key = (hierarchy, signal, direction, _)
+            print(f"INFO {name}: {hierarchy}.{signal} {direction} "
+                  f"{measured.get(key, 0)} against {base.get(key, 0)}")
+        extra = sum(measured.values()) - sum(base.values())
+        print(f"INFO {name}: {sum(measured.values())} toggles against {sum(base.values())}, "
+              f"{len(differ)} points differ")
+        result(name, extra, "extra toggles", "0", not differ)
+        return not differ
+    if kind in ("rose", "fell"):
+        signal, path = words[3], words[4]
+        direction = "0->1" if kind == "rose" else "1->0"
+        rams = {key: count for key, count in load(path).items()
+                if "tmx_ram" in key[3] and key[1] == signal and key[2] == direction}
+        if not rams:
+            print(f"ERROR {name}: no {signal} toggle points of RAM wrappers in {path}")
+            return False
+        missing = [key[0] for key, count in rams.items() if count == 0]
+        for hierarchy in sorted(missing)[:20]:
+            print(f"INFO {name}: {hierarchy}.{signal} never went {direction}")
+        print(f"INFO {name}: {len(rams) - len(missing)} of {len(rams)} RAM wrappers went {direction}")
+        result(name, len(rams) - len(missing), "RAMs", f"{len(rams)}", not missing)
+        return not missing
+    print(f"ERROR unknown check {kind}")
+    return False
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: toggle_report.py MANIFEST")
+        return 2
+    try:
+        with open(sys.argv[1], encoding="ascii") as handle:
+            lines = [line.split() for line in handle if line.strip()]
+    except OSError as error:
+        print(f"ERROR toggle manifest: {error}")
+        return 1
+    if not lines:
+        print("ERROR toggle manifest lists no check")
+        return 1
+    cache = {}
+    passed = True
+    for words in lines:
+        try:
+            passed = check(words, cache) and passed
+        except (OSError, ValueError, IndexError) as error:
+            print(f"ERROR {' '.join(words)}: {error}")
+            passed = False
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
