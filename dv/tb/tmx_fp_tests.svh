@@ -625,9 +625,49 @@ class tmx_fp_tests extends tmx_tests;
                   utilization >= 90.0);
   endtask
 
-  // Placeholder until the counting rule is fixed
+  // CNT_STALL_BANK and CNT_STALL_LOAD against the testbench's own counts of
+  // the stall causes, over random jobs under throttled and random memory
   task automatic test_stall_counters();
-    tmx_report::error("stall_counters: exact counting rule not written yet");
+    longint bank_total = 0;
+    memory_mode_from_plusargs();
+    start(8);
+    for (int round = 0; round < 4; round++) begin
+      tmx_gemm_job jobs[$];
+      bit [31:0] bank;
+      bit [31:0] load;
+      longint bank_seen;
+      longint load_seen;
+      env.axil.write(REG_CNT_CTRL, 32'h1);
+      env.cycles(2);
+      bank_seen = ctl.stall_bank_seen;
+      load_seen = ctl.stall_load_seen;
+      for (int i = 0; i < 3; i++) begin
+        if (round % 2 == 0) jobs.push_back(env.random_job());
+        else jobs.push_back(env.random_fp_job());
+      end
+      fp_batch($sformatf("stall round %0d", round), jobs);
+      env.cycles(20);
+      env.axil.read(REG_CNT_STALL_BANK, bank);
+      env.axil.read(REG_CNT_STALL_LOAD, load);
+      bank_seen = ctl.stall_bank_seen - bank_seen;
+      load_seen = ctl.stall_load_seen - load_seen;
+      tmx_report::info($sformatf(
+                       "stall round %0d: bank %0d counted %0d, load %0d counted %0d",
+                       round,
+                       bank,
+                       bank_seen,
+                       load,
+                       load_seen
+                       ));
+      if (longint'(bank) != bank_seen)
+        tmx_report::error($sformatf("CNT_STALL_BANK %0d, testbench counted %0d", bank, bank_seen));
+      if (longint'(load) != load_seen)
+        tmx_report::error($sformatf("CNT_STALL_LOAD %0d, testbench counted %0d", load, load_seen));
+      if (load_seen == 0) tmx_report::error("stall counters: no load stall in a round");
+      bank_total += bank_seen;
+      env.axi.set_mode_random(round + 1);
+    end
+    if (bank_total == 0) tmx_report::error("stall counters: no bank conflict in any round");
   endtask
 
   // Toggle window files, listed in the manifest for the toggle report
