@@ -74,6 +74,9 @@ class tmx_axi_mem;
   bit once_check = 1'b1;
   bit written[addr_t];
 
+  // Write burst addresses, for tests that count bursts
+  addr_t aw_log[$];
+
   // Statistics
   int reads_seen;
   int writes_seen;
@@ -415,6 +418,7 @@ class tmx_axi_mem;
     burst.len = int'(vif.awlen);
     burst.beat = 0;
     burst.resp = 2'b00;
+    aw_log.push_back(vif.awaddr);
     write_queue.push_back(burst);
     outstanding_writes++;
     writes_seen++;

@@ -44,9 +44,12 @@ class tmx_fp_tests extends tmx_tests;
                              int unsigned n, int unsigned k, int fmt_d, int init = INIT_ZERO,
                              int act = ACT_NONE);
     tmx_fp_job job = env.new_fp_job();
+    bit done = 1'b0;
     job.pair = pair;
     job.pair_fixed = 1'b1;
-    if (!job.randomize()) tmx_report::error("fp job randomization failed");
+    // The solver now and then gives up on a satisfiable set, so try again
+    for (int attempt = 0; attempt < 16 && !done; attempt++) done = job.randomize();
+    if (!done) tmx_report::error("fp job randomization failed 16 times");
     job.fmt_a = tmx_fp_job::format_of_pair(pair, a_e5m2);
     job.fmt_b = tmx_fp_job::format_of_pair(pair, b_e5m2);
     job.acc = acc;
@@ -623,6 +626,32 @@ class tmx_fp_tests extends tmx_tests;
                      ));
     report_figure($sformatf("utilization_256x256x1024_%s_pct", label), utilization, "%", ">= 90",
                   utilization >= 90.0);
+
+    // MX output scales leave in one burst per sub-tile row and block
+    if (tmx_fp::output_is_mx(fmt_d)) begin
+      int scale_bursts = 0;
+      int expected = 0;
+      // A span that crosses a 4 KB boundary needs a second burst
+      for (int row = 0; row < 256; row += env.lanes)
+      for (int col = 0; col < 256; col += env.blk) begin
+        addr_t first = job.sd_address + addr_t'(longint'(row) * job.sd_stride + col / 32);
+        addr_t last = job.sd_address + addr_t'(longint'(row + env.lanes - 1) * job.sd_stride +
+                                               (col + env.blk - 1) / 32);
+        expected += 1 + int'(last[39:12] != first[39:12]);
+      end
+      foreach (env.axi.aw_log[i])
+      if (env.axi.aw_log[i] >= {job.sd_address[39:6], 6'd0} &&
+          env.axi.aw_log[i] < job.sd_address + addr_t'(job.sd_bytes))
+        scale_bursts++;
+      tmx_report::info($sformatf("utilization %s: %0d scale bursts, %0d expected", label,
+                                 scale_bursts, expected));
+      if (scale_bursts != expected)
+        tmx_report::error($sformatf(
+                          "MX output scales took %0d bursts, expected one per sub-tile row (%0d)",
+                          scale_bursts,
+                          expected
+                          ));
+    end
   endtask
 
   // CNT_STALL_BANK and CNT_STALL_LOAD against the testbench's own counts of
@@ -638,6 +667,7 @@ class tmx_fp_tests extends tmx_tests;
       longint bank_seen;
       longint load_seen;
       env.axil.write(REG_CNT_CTRL, 32'h1);
+      env.jobs_retired = 0;
       env.cycles(2);
       bank_seen = ctl.stall_bank_seen;
       load_seen = ctl.stall_load_seen;
@@ -793,6 +823,7 @@ class tmx_fp_tests extends tmx_tests;
     run_one(zero_skip_job(1'b0, 55), "fast memory");
     fast = toggle_save("fast");
     env.axil.write(REG_CNT_CTRL, 32'h1);
+    env.jobs_retired = 0;
     env.axi.set_mode_random(0);
     env.axi.read_latency_min = 100;
     env.axi.read_latency_max = 400;
@@ -803,7 +834,8 @@ class tmx_fp_tests extends tmx_tests;
     env.axil.read(REG_CNT_STALL_LOAD, stalls);
     tmx_report::info($sformatf("toggle stall hold: CNT_STALL_LOAD %0d in the stalled run", stalls));
     if (stalls == 0) tmx_report::error("toggle stall hold: the slow run had no load stall");
-    toggle_check({"equal stall_hold_lane_register_toggles u_array regs ", slow, " ", fast});
+    // Step tags carry the job number and block parity, which differ between the runs
+    toggle_check({"equal stall_hold_lane_register_toggles u_array regs ", slow, " ", fast, " tag_reg"});
     toggle_close();
   endtask
 

@@ -4,7 +4,8 @@
 The test writes a manifest with one check per line:
   ratio NAME SCOPES SELECT FILE FILE_REF LIMIT_PCT   toggles of FILE at most LIMIT_PCT of FILE_REF
   zero  NAME SCOPES SELECT FILE CYCLES               no toggle in FILE
-  equal NAME SCOPES SELECT FILE FILE_REF             the same toggles per signal in both
+  equal NAME SCOPES SELECT FILE FILE_REF [SKIP]      the same toggles per signal in both,
+                                                     signals named SKIP left out
   rose  NAME ram SIGNAL FILE                         SIGNAL rose in every RAM wrapper
   fell  NAME ram SIGNAL FILE                         SIGNAL fell in every RAM wrapper
 SCOPES is a comma list of instances under the top level (u_array,u_acc).
@@ -129,8 +130,13 @@ def check(words, cache):
         return total == 0
     if kind == "equal":
         scopes, select, path, reference = words[2], words[3], words[4], words[5]
+        skip = words[6] if len(words) > 6 else None
         measured = selected(load(path), scopes, select)
         base = selected(load(reference), scopes, select)
+        if skip:
+            measured = {key: n for key, n in measured.items() if base_name(key[1]) != skip}
+            base = {key: n for key, n in base.items() if base_name(key[1]) != skip}
+            print(f"INFO {name}: signals named {skip} are not compared")
         if not base or sum(base.values()) == 0:
             print(f"ERROR {name}: no {select} toggles under {scopes} in {reference}")
             return False
