@@ -130,21 +130,20 @@ class tmx_fp_tests extends tmx_tests;
     job.b_profile = PROF_SUBNORMAL;
     fill(job);
     unit_scales(job);
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < job.k; i++) begin
       job.a_values[0*job.k+i] = 0;
       job.a_values[1*job.k+i] = 0;
       job.b_values[0*job.k+i] = 0;
+      job.b_values[1*job.k+i] = 0;
     end
     job.a_values[0*job.k+0] = 16'h03;
-    job.b_values[0*job.k+0] = 16'h7A;
     job.a_values[0*job.k+1] = 16'h58;
+    job.b_values[0*job.k+0] = 16'h7A;
     job.b_values[0*job.k+1] = 16'h58;
     job.a_values[1*job.k+0] = 16'h03;
     job.a_values[1*job.k+1] = 16'h7E;
-    for (int i = 32; i < job.k; i++) begin
-      job.a_values[0*job.k+i] = 0;
-      job.a_values[1*job.k+i] = 0;
-    end
+    job.b_values[1*job.k+0] = 16'h7A;
+    job.b_values[1*job.k+1] = 16'h7E;
     jobs.push_back(job);
     job = fp_job(PAIR_FP16, 0, 0, ACC_FP32, env.blk / 2 + 5, env.blk + 2, 40, OUT_FP32);
     job.a_profile = PROF_SUBNORMAL;
@@ -168,7 +167,8 @@ class tmx_fp_tests extends tmx_tests;
       tmx_fp_job first;
       void'($cast(first, jobs[0]));
       void'(env.predict());
-      expect_output(first, 1, 0, 32'h4844_0000, "subnormal beside 0x7E x 0x7E");
+      expect_output(first, 0, 0, 32'h4380_F000, "subnormal beside 0x58 x 0x58");
+      expect_output(first, 1, 1, 32'h4844_0000, "subnormal beside 0x7E x 0x7E");
     end
     env.run_and_check("subnormal groups");
   endtask

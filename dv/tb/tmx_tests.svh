@@ -103,6 +103,13 @@ class tmx_tests;
     byte unsigned bytes[];
     int expected[4];
 
+    // Worked examples of the numerical specification
+    begin
+      int failed = tmx_model_selfcheck();
+      if (failed != 0)
+        tmx_report::error($sformatf("model self-check: %0d worked examples fail", failed));
+    end
+
     // acc, mult, shift, activation, clamp bounds, expected
     expect_requantize(5, 1, 1, ACT_NONE, 0, 0, 2);
     expect_requantize(7, 1, 1, ACT_NONE, 0, 0, 4);
@@ -447,7 +454,7 @@ class tmx_tests;
       bad = shaped(6, 6, 33, OUT_INT8);
       case (kind)
         0: bad.opcode = OP_CONV;
-        1: bad.opcode = OP_FENCE;
+        1: bad.opcode = 6;
         2: bad.fmt_a = FMT_E4M3;
         3: bad.fmt_d = 10;
         4: bad.init = 3;
