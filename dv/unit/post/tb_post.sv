@@ -606,30 +606,43 @@ module tb_post;
     b.drive_cycles = cycle - start;
   endtask
 
+  // The parameters of the next block load while the current block streams,
+  // as they do behind tmx_acc, so blocks of different formats meet in the
+  // pipeline without a gap.
   task automatic run_blocks();
-    int index = 0;
-    foreach (blocks[i]) begin
-      block_c b = blocks[i];
-      bit par = index % 2;
-      b.expect_all();
-      while (!parity_free[par]) @(posedge clk);
-      parity_free[par] = 1'b0;
-      send_block_info(b, par);
-      if (verbose)
-        $display("cycle %0d: block %0d parity %0d format %0d acc %0d act %0d, %0d x %0d", cycle, i, par,
-                 b.fmt, b.acc, b.act, b.rows, b.cols);
-      for (int r = 0; r < b.rows; r++) begin
-        expect_rows_block.push_back(b);
-        expect_rows_index.push_back(r);
-        if (b.is_mx()) begin
-          expect_rec_block.push_back(b);
-          expect_rec_index.push_back(r);
+    bit loaded[] = new[blocks.size()];
+    fork
+      begin
+        foreach (blocks[i]) begin
+          bit par = i % 2;
+          blocks[i].expect_all();
+          while (!parity_free[par]) @(posedge clk);
+          parity_free[par] = 1'b0;
+          send_block_info(blocks[i], par);
+          loaded[i] = 1'b1;
         end
       end
-      released_par.push_back(par);
-      send_segments(b, par);
-      index++;
-    end
+      begin
+        foreach (blocks[i]) begin
+          block_c b = blocks[i];
+          bit par = i % 2;
+          while (!loaded[i]) @(negedge clk);
+          if (verbose)
+            $display("cycle %0d: block %0d parity %0d format %0d acc %0d act %0d, %0d x %0d", cycle, i,
+                     par, b.fmt, b.acc, b.act, b.rows, b.cols);
+          for (int r = 0; r < b.rows; r++) begin
+            expect_rows_block.push_back(b);
+            expect_rows_index.push_back(r);
+            if (b.is_mx()) begin
+              expect_rec_block.push_back(b);
+              expect_rec_index.push_back(r);
+            end
+          end
+          released_par.push_back(par);
+          send_segments(b, par);
+        end
+      end
+    join
   endtask
 
   // Flush or reset in mid-traffic. Everything in flight is dropped, and the
@@ -889,6 +902,7 @@ module tb_post;
                          segments));
       end
       if (accepted != rate_segments) fail("segment count");
+      if (span != accepted) fail($sformatf("%0d segments took %0d cycles across the blocks", accepted, span));
       if (ready_low != 0) fail($sformatf("drain ready low for %0d cycles at full output rate", ready_low));
     end
 
