@@ -226,8 +226,9 @@ module tb_acc;
         // Blocks that need no parameters put a step in the first cycle after
         // each reset or flush
         if (index == n_blocks / 3 || index == 2 * (n_blocks / 3)) begin
-          b.init  = INIT_ZERO;
+          b.init = INIT_ZERO;
           b.fmt_d = OUT_INT32;
+          b.bubble_pct = 0;
         end
       end
       "queue": begin
@@ -236,7 +237,9 @@ module tb_acc;
         b.slices = $urandom_range(1, 2);
         b.cols = index[0] ? $urandom_range(1, 2 * LANES) : $urandom_range(BLK - 2 * LANES, BLK);
         b.rows = $urandom_range(1, LANES);
-        b.bubble_pct = 0;
+        // Idle steps in the narrow blocks move their row completion across
+        // the drain of the wide row in front
+        b.bubble_pct = index[0] ? $urandom_range(0, 8) * 5 : 0;
         if (!index[0]) b.fmt_d = OUT_INT32;
       end
       "narrow": begin
@@ -516,10 +519,6 @@ module tb_acc;
             while (!init && cycle - last_issue[entry] < MIN_DISTANCE && !abort_traffic) idle_cycle();
             while (final_ && slot_busy[tj] && !abort_traffic) idle_cycle();
             while ($urandom_range(0, 99) < b.bubble_pct && !abort_traffic) idle_cycle();
-            // Queue test: the row end of a narrow block waits a random while
-            // after its slot is free, to meet the drain of the row in front
-            if (test_name == "queue" && b.index[0] && final_ && tj == b.sub_cols(LANES) - 1)
-              repeat ($urandom_range(0, 12)) if (!abort_traffic) idle_cycle();
             if (abort_traffic) return;
             issue_step(b, ti, tj, init, final_);
           end
@@ -648,6 +647,9 @@ module tb_acc;
       if (u_acc.hit_2) hit_count[mode_hist[(cycle-2)%16]][2]++;
       check_toggles();
       if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
+      if (verbose && u_acc.u_drain.row_valid) $display("cycle %0d: sub-tile row complete", cycle);
+      if (verbose && u_acc.u_drain.head_pop) $display("cycle %0d: drain row done", cycle);
+      if (verbose && drain_free != '0) $display("cycle %0d: slots %b released", cycle, drain_free);
       if (out_valid && !out_ready) stall_cycles++;
       if (drn_valid && drn_ready) check_segment();
       if (out_valid && out_ready) check_beat();
@@ -786,8 +788,7 @@ module tb_acc;
   always @(negedge clk) begin
     if (cycle % 64 == 0) begin
       ready_now = ready_pct;
-      if (test_name == "queue")
-        ready_now = $urandom_range(0, 1) ? $urandom_range(5, 25) : $urandom_range(25, ready_pct);
+      if (test_name == "queue") ready_now = $urandom_range(5, ready_pct);
     end
     out_ready = ($urandom_range(0, 99) < ready_now);
   end
