@@ -2,10 +2,9 @@
 // single-port banks per operand, with line l of row r in bank (r + l) mod LANES,
 // so the LANES lines of a step come from LANES different banks and are rotated
 // back into lane order on the way out. Write ports 0 and 1 reach only the A
-// banks and ports 2 and 3 only the B banks. Compute reads win every bank
-// conflict and a DMA write to a bank being read waits on its port. Beside the
-// banks sits the MX scale store, one RAM per half and operand, read with the
-// lines on MX steps only.
+// banks and ports 2 and 3 only the B banks, and a write to a bank that compute
+// reads waits on its port. Beside the banks sits the MX scale store, one RAM per
+// half and operand, read with the lines on MX steps only.
 module tmx_spm #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
