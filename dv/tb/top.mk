@@ -26,12 +26,13 @@ VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initi
           -Wno-MULTITOP -j $(VJOBS) -CFLAGS -O1 $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
 VJOBS ?= 0
 
-# The toggle builds count toggles in the array, the accumulator, clock gates
-# and RAM wrappers only, for the energy tests
+# Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
 DUT_layout_toggle = $(DUT_layout)
 PARAMS_ship_toggle := $(PARAMS_ship)
 PARAMS_layout_toggle := $(PARAMS_layout)
+# The toggle builds count toggles in the array, the accumulator, clock gates
+# and RAM wrappers only (dv/tb/toggle.vlt)
 EXTRA_ship_toggle := --coverage-toggle dv/tb/toggle.vlt
 EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
 
