@@ -567,8 +567,10 @@ class tmx_fp_tests extends tmx_tests;
                        depths[1],
                        cycles[1]
                        ));
+      // Eight terms per lane and step, 512 MACs per cycle in the shipped build
       report_figure($sformatf("steady_state_%s_macs_per_cycle", (p == 0) ? "fp16" : "bf16"), rate,
-                    "MACs/cycle", ">= 512", rate >= 512.0 - 0.5);
+                    "MACs/cycle", $sformatf(">= %0d", 8 * env.lanes * env.lanes),
+                    rate >= 8.0 * env.lanes * env.lanes - 0.5);
     end
   endtask
 

@@ -336,18 +336,16 @@ class tmx_fp_job extends tmx_gemm_job;
   rand bit a_e5m2;
   rand bit b_e5m2;
   bit acc_fp16;
-  rand tmx_profile_e a_profile;
-  rand tmx_profile_e b_profile;
-  rand tmx_scale_kind_e sa_kind;
-  rand tmx_scale_kind_e sb_kind;
-  rand int unsigned sa_pad;
-  rand int unsigned sb_pad;
-  rand int unsigned sd_pad;
-  rand int unsigned c_pad;
-  rand int unsigned c_offset;
-  rand int unsigned s_offset;
-  rand int c_kind;
-  rand int scale_kind;
+  tmx_profile_e a_profile;
+  tmx_profile_e b_profile;
+  tmx_scale_kind_e sa_kind;
+  tmx_scale_kind_e sb_kind;
+  int unsigned sa_pad;
+  int unsigned sb_pad;
+  int unsigned sd_pad;
+  int unsigned c_pad;
+  int unsigned c_offset;
+  int unsigned s_offset;
 
   // Extension record and FP32 post parameters
   bit [31:0] clamp_lo_f;
@@ -443,6 +441,46 @@ class tmx_fp_job extends tmx_gemm_job;
     };
   }
 
+  // Operand profiles, scales and the placement of the extra tensors. These
+  // are drawn here rather than by the solver, which fails now and then on
+  // this many distributions.
+  static function int pick_pad(int limit);
+    return ($urandom_range(4) < 2) ? 0 : $urandom_range(limit, 1);
+  endfunction
+
+  static function tmx_profile_e pick_profile();
+    int roll = $urandom_range(13);
+    if (roll < 5) return PROF_TYPICAL;
+    if (roll < 7) return PROF_WIDE;
+    if (roll < 9) return PROF_SUBNORMAL;
+    if (roll < 11) return PROF_SPARSE;
+    if (roll < 13) return PROF_SPECIAL;
+    return PROF_EXTREME;
+  endfunction
+
+  static function tmx_scale_kind_e pick_scale();
+    int roll = $urandom_range(10);
+    if (roll < 1) return SCALE_ONE;
+    if (roll < 6) return SCALE_NEAR;
+    if (roll < 7) return SCALE_WIDE;
+    if (roll < 9) return SCALE_ENDS;
+    if (roll < 10) return SCALE_NAN;
+    return SCALE_GAP;
+  endfunction
+
+  function void pick_data();
+    a_profile = pick_profile();
+    b_profile = pick_profile();
+    sa_kind = pick_scale();
+    sb_kind = pick_scale();
+    sa_pad = pick_pad(70);
+    sb_pad = pick_pad(70);
+    sd_pad = pick_pad(70);
+    c_pad = pick_pad(100);
+    c_offset = $urandom_range(63);
+    s_offset = $urandom_range(63);
+  endfunction
+
   // The accepted combinations of the interface specification
   function void pick_modes();
     int roll = $urandom_range(99);
@@ -460,63 +498,9 @@ class tmx_fp_job extends tmx_gemm_job;
     else act = $urandom_range(ACT_LEAKY, ACT_NONE);
   endfunction
 
-  constraint c_data {
-    a_profile dist {
-      PROF_TYPICAL := 5,
-      PROF_WIDE := 2,
-      PROF_SUBNORMAL := 2,
-      PROF_SPARSE := 2,
-      PROF_SPECIAL := 2,
-      PROF_EXTREME := 1
-    };
-    b_profile dist {
-      PROF_TYPICAL := 5,
-      PROF_WIDE := 2,
-      PROF_SUBNORMAL := 2,
-      PROF_SPARSE := 2,
-      PROF_SPECIAL := 2,
-      PROF_EXTREME := 1
-    };
-    sa_kind dist {
-      SCALE_ONE := 1,
-      SCALE_NEAR := 5,
-      SCALE_WIDE := 1,
-      SCALE_ENDS := 2,
-      SCALE_NAN := 1,
-      SCALE_GAP := 1
-    };
-    sb_kind dist {
-      SCALE_ONE := 1,
-      SCALE_NEAR := 5,
-      SCALE_WIDE := 1,
-      SCALE_ENDS := 2,
-      SCALE_NAN := 1,
-      SCALE_GAP := 1
-    };
-    sa_pad dist {
-      0 := 3,
-      [1 : 70] :/ 2
-    };
-    sb_pad dist {
-      0 := 3,
-      [1 : 70] :/ 2
-    };
-    sd_pad dist {
-      0 := 3,
-      [1 : 70] :/ 2
-    };
-    c_pad dist {
-      0 := 3,
-      [1 : 100] :/ 2
-    };
-    c_offset inside {[0 : 63]};
-    s_offset inside {[0 : 63]};
-    c_kind inside {[0 : 3]};
-    scale_kind inside {[0 : 5]};
-  }
-
   function void post_randomize();
     pick_modes();
+    pick_data();
     acc_fp16 = ($urandom_range(2) == 0);
     begin
       int roll = $urandom_range(9);
