@@ -37,9 +37,11 @@ module tmx_array_sva (
   // Expected step pipeline, cleared by reset and flush like the design
   reg [ARRAY_LAT-1:0] valid_shadow;
   reg [TAG_W-1:0] tag_shadow[0:ARRAY_LAT-1];
-  reg [NLANE-1:0] zero_shadow[0:ARRAY_LAT-1];
+  reg [2*NLANE-1:0] zero_shadow[0:ARRAY_LAT-1];
+  reg [ARRAY_LAT-1:0] fp4_shadow;
   reg [NLANE-1:0] busy_shadow[0:ARRAY_LAT-1];
-  wire [NLANE-1:0] zero_now;
+  wire [2*NLANE-1:0] zero_now;
+  wire fp4_now = (s_dec_tag[T_FMT_A+:FMT_W] == FMT_FP4) || (s_dec_tag[T_FMT_A+:FMT_W] == FMT_MXFP4);
   wire [NLANE-1:0] busy_now;
   integer k;
 
@@ -50,6 +52,7 @@ module tmx_array_sva (
       valid_shadow <= {valid_shadow[ARRAY_LAT-2:0], s_dec_valid};
     end
     tag_shadow[0]  <= s_dec_tag;
+    fp4_shadow     <= {fp4_shadow[ARRAY_LAT-2:0], fp4_now};
     zero_shadow[0] <= zero_now;
     busy_shadow[0] <= busy_now;
     for (k = 1; k < ARRAY_LAT; k = k + 1) begin
@@ -74,32 +77,58 @@ module tmx_array_sva (
 
   a_skip_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skip_valid |-> skip_count != 8'd0 && 32'(skip_count) <= NLANE);
+      skip_valid |-> skip_count != 8'd0 && 32'(skip_count) <= 2 * NLANE);
 
-  genvar i, j;
+  // Both operands of a step are of one class (tmx_cmd rejects other pairs)
+  function automatic int fmt_class(logic [FMT_W-1:0] fmt);
+    case (fmt)
+      FMT_INT8: return 0;
+      FMT_E4M3, FMT_E5M2, FMT_MXE4M3, FMT_MXE5M2: return 1;
+      FMT_FP4, FMT_MXFP4: return 2;
+      FMT_FP16, FMT_BF16: return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  a_format_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dec_valid |-> fmt_class(
+      s_dec_tag[T_FMT_A+:FMT_W]
+  ) == fmt_class(
+      s_dec_tag[T_FMT_B+:FMT_W]
+  ) && fmt_class(
+      s_dec_tag[T_FMT_A+:FMT_W]
+  ) != 4);
+
+  genvar i, j, g;
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       for (j = 0; j < LANES; j = j + 1) begin : g_col
         localparam integer LANE = i * LANES + j;
-        wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+:DEC_GRP_W];
-        wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+:DEC_GRP_W];
         wire in_mask = s_dec_tag[T_ROWM+i] && s_dec_tag[T_COLM+j];
         wire [GS_W-1:0] slot0 = m_gs_data[GS_LANE_W*LANE+:GS_W];
         wire [GS_W-1:0] slot1 = m_gs_data[GS_LANE_W*LANE+GS_W+:GS_W];
         wire stage_busy;
 
-        // Zero groups without specials or NaN scales, and masked lanes
-        assign zero_now[LANE] = !in_mask ||
-            (((a_group[DG_ZERO] && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_group[DG_SPC])) &&
-             a_group[DG_SCALE+:E8M0_W] != E8M0_NAN && b_group[DG_SCALE+:E8M0_W] != E8M0_NAN);
+        // Zero groups without specials or NaN scales, and masked lanes. Group
+        // 1 is zero on every step but FP4 steps.
+        for (g = 0; g < 2; g = g + 1) begin : g_group
+          wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
+          wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
+
+          assign zero_now[2*LANE+g] = !in_mask ||
+              (((a_group[DG_ZERO] && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_group[DG_SPC])) &&
+               a_group[DG_SCALE+:E8M0_W] != E8M0_NAN && b_group[DG_SCALE+:E8M0_W] != E8M0_NAN);
+        end
         assign busy_now[LANE] = s_dec_valid && in_mask;
 
-        a_zero_lane_delivers_zero :
+        a_zero_group0_delivers_zero :
         assert property (@(posedge clk) disable iff (!rst_n)
-            m_gs_valid && zero_shadow[ARRAY_LAT-1][LANE] |-> slot0 == {GS_W{1'b0}});
+            m_gs_valid && zero_shadow[ARRAY_LAT-1][2*LANE] |-> slot0 == {GS_W{1'b0}});
 
-        a_slot1_unused :
-        assert property (@(posedge clk) disable iff (!rst_n) m_gs_valid |-> slot1 == {GS_W{1'b0}});
+        a_zero_group1_delivers_zero :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            m_gs_valid && (zero_shadow[ARRAY_LAT-1][2*LANE+1] || !fp4_shadow[ARRAY_LAT-1]) |->
+            slot1 == {GS_W{1'b0}});
 
         // The lane clock must run while the lane has a step in flight
         assign stage_busy = busy_now[LANE] ||
@@ -115,23 +144,44 @@ module tmx_array_sva (
 
 endmodule
 
-// Operand isolation inside a lane, on the lane's own gated clock
+// Operand isolation inside a lane, on the lane's own gated clock: each half
+// holds its operand registers unless it loads, and BF16 steps never load the
+// last three multipliers of a quad
 module tmx_lane_sva #(
-    parameter integer A_W = 8,
-    parameter integer B_W = 8
+    parameter integer SLOT_W = 8,
+    parameter integer MULTS  = 32
 ) (
     input wire clk,
-    input wire a_load,
-    input wire b_load,
-    input wire [A_W-1:0] a_state,
-    input wire [B_W-1:0] b_state
+    input wire [1:0] a_load,
+    input wire [1:0] b_load,
+    input wire bf16_step,
+    input wire [MULTS*SLOT_W-1:0] a_slots,
+    input wire [MULTS*SLOT_W-1:0] b_slots
 );
 
-  a_a_held :
-  assert property (@(posedge clk) !a_load |=> $stable(a_state));
+  localparam integer HALF_W = MULTS * SLOT_W / 2;
 
-  a_b_held :
-  assert property (@(posedge clk) !b_load |=> $stable(b_state));
+  genvar h, s;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_half
+      a_a_held :
+      assert property (@(posedge clk) !a_load[h] |=> $stable(a_slots[HALF_W*h+:HALF_W]));
+
+      a_b_held :
+      assert property (@(posedge clk) !b_load[h] |=> $stable(b_slots[HALF_W*h+:HALF_W]));
+    end
+
+    for (s = 0; s < MULTS; s = s + 1) begin : g_slot
+      if (s % 4 != 0) begin : g_spare
+        a_bf16_held :
+        assert property (@(posedge clk) bf16_step |=> $stable(
+            a_slots[SLOT_W*s+:SLOT_W]
+        ) && $stable(
+            b_slots[SLOT_W*s+:SLOT_W]
+        ));
+      end
+    end
+  endgenerate
 
 endmodule
 
@@ -155,14 +205,13 @@ bind tmx_array tmx_array_sva #(
 );
 
 bind tmx_lane tmx_lane_sva #(
-    .A_W(MULTS * DEC_SLOT_W + 1),
-    .B_W(MULTS * (DEC_SLOT_W + KEY_W + 3) + SCALE_W + 3)
+    .SLOT_W(DEC_SLOT_W),
+    .MULTS (MULTS)
 ) u_lane_sva (
-    .clk(clk),
-    .a_load(a_load),
-    .b_load(b_load),
-    .a_state({a_reg, signed_a_reg}),
-    .b_state({
-      b_reg, key_reg, sign_reg, nan_reg, inf_reg, scale_reg, scale_nan_reg, signed_b_reg, float_reg
-    })
+    .clk      (clk),
+    .a_load   (a_load),
+    .b_load   (b_load),
+    .bf16_step(fmt_bf16 && (b_load != 2'b00)),
+    .a_slots  (a_reg),
+    .b_slots  (b_reg)
 );

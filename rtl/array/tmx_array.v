@@ -1,9 +1,10 @@
 // The LANES x LANES grid of lanes. Lane (i, j) takes decoded A row i and B
-// column j and produces the group sum of output element (i, j) of the step's
-// sub-tile, ARRAY_LAT cycles after the step arrives. A lane whose A or B group
-// is all zero, or that the step masks off, keeps its operands and pipeline
-// still and delivers an exact zero. The valid, tag and per-lane control bits
-// travel beside the lanes on the free-running clock.
+// column j and produces the group sums of output element (i, j) of the step's
+// sub-tile, ARRAY_LAT cycles after the step arrives. A group whose A or B
+// group is all zero, or a lane that the step masks off, keeps its operands and
+// pipeline still and delivers an exact zero. The two groups of an FP4 step
+// skip on their own. The valid, tag and per-lane control bits travel beside
+// the lanes on the free-running clock.
 module tmx_array (
     clk,
     rst_n,
@@ -28,7 +29,7 @@ module tmx_array (
   `include "tmx_defs.vh"
 
   localparam integer COUNT_W = 8;
-  localparam integer ROW_COUNT_W = $clog2(LANES + 1);
+  localparam integer ROW_COUNT_W = $clog2(2 * LANES + 1);
 
   input wire clk;
   input wire rst_n;
@@ -47,17 +48,19 @@ module tmx_array (
   output wire [COUNT_W-1:0] skip_count;
 
   // Step pipeline beside the lanes. Stage k holds the step that lane stage k
-  // works on: operands (0), products (1), aligned rows (2) and group sum (3).
+  // works on: operands (0), products (1), aligned rows (2) and group sums (3).
+  // Each lane has two live bits per stage, one per half. The halves move
+  // together except on FP4 steps, where half g carries group g.
   reg [ARRAY_LAT-1:0] valid_reg;
   reg [TAG_W-1:0] tag_reg[0:ARRAY_LAT-1];
-  reg [NLANE-1:0] live_reg[0:ARRAY_LAT-1];
+  reg [2*NLANE-1:0] live_reg[0:ARRAY_LAT-1];
 
-  // Lanes that must load A at their next live step
-  reg [NLANE-1:0] a_pend_reg;
+  // Lane halves that must load A at their next live step
+  reg [2*NLANE-1:0] a_pend_reg;
 
   // Skip counter pipeline
   reg skip_step_reg;
-  reg [NLANE-1:0] skip_reg;
+  reg [2*NLANE-1:0] skip_reg;
   reg row_count_valid_reg;
   reg [LANES*ROW_COUNT_W-1:0] row_count_reg;
   reg skip_valid_reg;
@@ -66,39 +69,44 @@ module tmx_array (
   wire [LANES-1:0] row_mask = s_dec_tag[T_ROWM+:LANES];
   wire [LANES-1:0] col_mask = s_dec_tag[T_COLM+:LANES];
   wire [FMT_W-1:0] fmt_a = s_dec_tag[T_FMT_A+:FMT_W];
-  wire [FMT_W-1:0] fmt_b = s_dec_tag[T_FMT_B+:FMT_W];
-  wire signed_a = (fmt_a == FMT_INT8);
-  wire signed_b = (fmt_b == FMT_INT8);
-  wire float_a = (fmt_a == FMT_E4M3) || (fmt_a == FMT_E5M2) || (fmt_a == FMT_MXE4M3) ||
-      (fmt_a == FMT_MXE5M2);
-  wire float_b = (fmt_b == FMT_E4M3) || (fmt_b == FMT_E5M2) || (fmt_b == FMT_MXE4M3) ||
-      (fmt_b == FMT_MXE5M2);
-  wire float_step = float_a && float_b;
+  wire fp4_step = (fmt_a == FMT_FP4) || (fmt_a == FMT_MXFP4);
 
-  wire [NLANE-1:0] live;
-  wire [NLANE-1:0] skip;
-  wire [NLANE-1:0] a_load;
+  wire [2*NLANE-1:0] live;
+  wire [2*NLANE-1:0] skip;
+  wire [2*NLANE-1:0] a_load;
 
-  // Per-lane step decision. A lane skips when either group is all zero,
-  // unless the other group holds an infinity or NaN or a scale is NaN.
-  genvar i, j, k;
+  // Per-lane step decision. A group is skipped when either operand's group
+  // is all zero, unless the other one holds an infinity or NaN or a scale is
+  // NaN. Group 1 only exists on FP4 steps.
+  genvar i, j, g, k;
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       for (j = 0; j < LANES; j = j + 1) begin : g_col
         localparam integer LANE = i * LANES + j;
-        wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+:DEC_GRP_W];
-        wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+:DEC_GRP_W];
-        wire scale_nan = (a_group[DG_SCALE+:E8M0_W] == E8M0_NAN) ||
-            (b_group[DG_SCALE+:E8M0_W] == E8M0_NAN);
-        wire zero_group = (a_group[DG_ZERO] && !b_group[DG_SPC]) ||
-            (b_group[DG_ZERO] && !a_group[DG_SPC]);
         wire active = s_dec_valid && row_mask[i] && col_mask[j];
+        wire [1:0] zero_group;
         wire lane_clk;
         wire [GS_LANE_W-1:0] lane_gs;
+        wire [DEC_GRP*E8M0_W-1:0] a_scales;
+        wire [DEC_GRP*E8M0_W-1:0] b_scales;
 
-        assign skip[LANE]   = active && zero_group && !scale_nan;
-        assign live[LANE]   = active && !(zero_group && !scale_nan);
-        assign a_load[LANE] = live[LANE] && (s_dec_aload || a_pend_reg[LANE]);
+        for (g = 0; g < DEC_GRP; g = g + 1) begin : g_group
+          wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
+          wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
+          wire scale_nan = (a_group[DG_SCALE+:E8M0_W] == E8M0_NAN) ||
+              (b_group[DG_SCALE+:E8M0_W] == E8M0_NAN);
+
+          assign zero_group[g] = ((a_group[DG_ZERO] && !b_group[DG_SPC]) ||
+                                  (b_group[DG_ZERO] && !a_group[DG_SPC])) && !scale_nan;
+          assign a_scales[E8M0_W*g+:E8M0_W] = a_group[DG_SCALE+:E8M0_W];
+          assign b_scales[E8M0_W*g+:E8M0_W] = b_group[DG_SCALE+:E8M0_W];
+        end
+
+        assign skip[2*LANE] = active && zero_group[0];
+        assign skip[2*LANE+1] = active && fp4_step && zero_group[1];
+        assign live[2*LANE] = active && !zero_group[0];
+        assign live[2*LANE+1] = active && (fp4_step ? !zero_group[1] : !zero_group[0]);
+        assign a_load[2*LANE+:2] = live[2*LANE+:2] & ({2{s_dec_aload}} | a_pend_reg[2*LANE+:2]);
 
         tmx_cg u_cg (
             .clk    (clk),
@@ -113,40 +121,26 @@ module tmx_array (
             .MULTS (DEC_SLOTS)
         ) u_lane (
             .clk       (lane_clk),
-            .a_load    (a_load[LANE]),
-            .b_load    (live[LANE]),
-            .mult_load (valid_reg[0] && live_reg[0][LANE]),
-            .align_load(valid_reg[1] && live_reg[1][LANE]),
-            .sum_load  (valid_reg[2] && live_reg[2][LANE]),
-            .s_float   (float_step),
-            .s_signed_a(signed_a),
-            .s_signed_b(signed_b),
+            .a_load    (a_load[2*LANE+:2]),
+            .b_load    (live[2*LANE+:2]),
+            .mult_load ({2{valid_reg[0]}} & live_reg[0][2*LANE+:2]),
+            .align_load({2{valid_reg[1]}} & live_reg[1][2*LANE+:2]),
+            .sum_load  ({2{valid_reg[2]}} & live_reg[2][2*LANE+:2]),
+            .s_fmt_a   (fmt_a),
             .s_a       (s_dec_rows[DROW_W*i+DR_SLOT+:DEC_SLOTS*DEC_SLOT_W]),
             .s_b       (s_dec_cols[DROW_W*j+DR_SLOT+:DEC_SLOTS*DEC_SLOT_W]),
-            .s_a_terms (s_dec_rows[DROW_W*i+DR_TERM+:DEC_SLOTS*DEC_TERM_W]),
-            .s_b_terms (s_dec_cols[DROW_W*j+DR_TERM+:DEC_SLOTS*DEC_TERM_W]),
-            .s_a_scale (a_group[DG_SCALE+:E8M0_W]),
-            .s_b_scale (b_group[DG_SCALE+:E8M0_W]),
+            .s_a_terms (s_dec_rows[DROW_W*i+DR_TERM+:DEC_TERMS*DEC_TERM_W]),
+            .s_b_terms (s_dec_cols[DROW_W*j+DR_TERM+:DEC_TERMS*DEC_TERM_W]),
+            .s_a_scales(a_scales),
+            .s_b_scales(b_scales),
             .m_gs      (lane_gs)
         );
 
-        assign m_gs_data[GS_LANE_W*LANE+:GS_LANE_W] =
-            live_reg[ARRAY_LAT-1][LANE] ? lane_gs : {GS_LANE_W{1'b0}};
+        assign m_gs_data[GS_LANE_W*LANE+:GS_W] =
+            live_reg[ARRAY_LAT-1][2*LANE] ? lane_gs[0+:GS_W] : {GS_W{1'b0}};
+        assign m_gs_data[GS_LANE_W*LANE+GS_W+:GS_W] =
+            live_reg[ARRAY_LAT-1][2*LANE+1] ? lane_gs[GS_W+:GS_W] : {GS_W{1'b0}};
       end
-    end
-  endgenerate
-
-  // FP4 terms and the second group of a row wait for the FP4 lane
-  wire [2*LANES-1:0] unused_fp4;
-
-  generate
-    for (i = 0; i < LANES; i = i + 1) begin : g_fp4
-      localparam integer SPARE = DROW_W * i + DR_TERM + DEC_SLOTS * DEC_TERM_W;
-      localparam integer SPARE_W = (DEC_TERMS - DEC_SLOTS) * DEC_TERM_W;
-      localparam integer GROUP1 = DROW_W * i + DR_GRP + DEC_GRP_W;
-
-      assign unused_fp4[2*i]   = ^{s_dec_rows[SPARE+:SPARE_W], s_dec_rows[GROUP1+:DEC_GRP_W]};
-      assign unused_fp4[2*i+1] = ^{s_dec_cols[SPARE+:SPARE_W], s_dec_cols[GROUP1+:DEC_GRP_W]};
     end
   endgenerate
 
@@ -167,7 +161,7 @@ module tmx_array (
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      live_reg[0] <= {NLANE{1'b0}};
+      live_reg[0] <= {2 * NLANE{1'b0}};
     end else if (s_dec_valid) begin
       live_reg[0] <= live;
     end
@@ -183,7 +177,7 @@ module tmx_array (
 
       always @(posedge clk) begin
         if (!rst_n || flush) begin
-          live_reg[k] <= {NLANE{1'b0}};
+          live_reg[k] <= {2 * NLANE{1'b0}};
         end else if (valid_reg[k-1]) begin
           live_reg[k] <= live_reg[k-1];
         end
@@ -194,23 +188,23 @@ module tmx_array (
   assign m_gs_valid = valid_reg[ARRAY_LAT-1];
   assign m_gs_tag   = tag_reg[ARRAY_LAT-1];
 
-  // A lane that misses the A load of its sweep, because it was skipped or
-  // masked, loads A at its next live step instead.
+  // A lane half that misses the A load of its sweep, because it was skipped
+  // or masked, loads A at its next live step instead.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      a_pend_reg <= {NLANE{1'b1}};
+      a_pend_reg <= {2 * NLANE{1'b1}};
     end else if (s_dec_valid) begin
-      a_pend_reg <= (a_pend_reg | {NLANE{s_dec_aload}}) & ~a_load;
+      a_pend_reg <= (a_pend_reg | {2 * NLANE{s_dec_aload}}) & ~a_load;
     end
   end
 
-  // Skip counter, one lane row per adder in the first stage
+  // Skipped groups, one lane row per adder in the first stage
   function [ROW_COUNT_W-1:0] count_ones;
-    input [LANES-1:0] bits;
+    input [2*LANES-1:0] bits;
     integer b;
     begin
       count_ones = {ROW_COUNT_W{1'b0}};
-      for (b = 0; b < LANES; b = b + 1) begin
+      for (b = 0; b < 2 * LANES; b = b + 1) begin
         count_ones = count_ones + {{(ROW_COUNT_W - 1) {1'b0}}, bits[b]};
       end
     end
@@ -233,14 +227,14 @@ module tmx_array (
       row_count_valid_reg <= 1'b0;
       skip_valid_reg <= 1'b0;
     end else begin
-      skip_step_reg <= s_dec_valid && (skip != {NLANE{1'b0}});
+      skip_step_reg <= s_dec_valid && (skip != {2 * NLANE{1'b0}});
       row_count_valid_reg <= skip_step_reg;
       skip_valid_reg <= row_count_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s_dec_valid && (skip != {NLANE{1'b0}})) begin
+    if (s_dec_valid && (skip != {2 * NLANE{1'b0}})) begin
       skip_reg <= skip;
     end
   end
@@ -249,7 +243,7 @@ module tmx_array (
     for (i = 0; i < LANES; i = i + 1) begin : g_count
       always @(posedge clk) begin
         if (skip_step_reg) begin
-          row_count_reg[ROW_COUNT_W*i+:ROW_COUNT_W] <= count_ones(skip_reg[LANES*i+:LANES]);
+          row_count_reg[ROW_COUNT_W*i+:ROW_COUNT_W] <= count_ones(skip_reg[2*LANES*i+:2*LANES]);
         end
       end
     end

@@ -1,12 +1,10 @@
-// One lane of the grid: MULTS multipliers and one carry-save adder tree that
-// sum a 32-term group per step. The product exponents, zero and special flags
-// are formed from the broadcast rows and columns on the way into the operand
-// registers. Stage 1 multiplies and finds the largest product exponent E.
-// Stage 2 aligns each FP8 product into the 16-bit window whose top bit weighs
-// 2^(E+1), truncating what falls below it, and starts the tree. Stage 3
-// finishes the tree and adds sum and carry.
-// Operands sit in the lane's own registers, so a skipped or masked lane holds
-// its multiplier inputs while the broadcast rows and columns move on.
+// One lane of the grid: MULTS multipliers and one carry-save adder tree in two
+// halves. Stage 1 multiplies (two small products per multiplier on FP4 steps,
+// one 16-bit product per quad on FP16 and BF16 steps) and finds the largest
+// product exponent of each half. Stage 2 aligns every product into its group's
+// window, truncating what falls below it, and reduces each half of the tree to
+// two rows. Stage 3 joins the halves, as one 8-bit group or as the low and high
+// parts of the 16-bit window, or keeps them apart as the two FP4 groups.
 module tmx_lane (
     clk,
     a_load,
@@ -14,15 +12,13 @@ module tmx_lane (
     mult_load,
     align_load,
     sum_load,
-    s_float,
-    s_signed_a,
-    s_signed_b,
+    s_fmt_a,
     s_a,
     s_b,
     s_a_terms,
     s_b_terms,
-    s_a_scale,
-    s_b_scale,
+    s_a_scales,
+    s_b_scales,
     m_gs
 );
 
@@ -32,229 +28,629 @@ module tmx_lane (
 
   `include "tmx_defs.vh"
 
+  localparam integer HALF = MULTS / 2;
+  localparam integer QUADS = MULTS / 4;
+  localparam integer QUAD_REGS = (QUADS < 1) ? 1 : QUADS;
+  localparam integer TERMS = 2 * MULTS;
+  localparam integer HALF_ROWS = (HALF < 2) ? 2 : HALF;
   localparam integer PROD_W = 2 * (DEC_SLOT_W + 1);
-  localparam integer MID_ROWS = (MULTS >= 8) ? MULTS / 4 : 2;
+  localparam integer WIDE_PROD_W = 22;
   localparam integer PEXP_W = DEC_EXP_W + 1;
   localparam integer KEY_W = PEXP_W + 1;
-  localparam integer WINDOW_W = 16;
-  localparam integer FP_PROD_W = 8;
-  localparam integer SHIFT_W = $clog2(WINDOW_W);
+  localparam integer NARROW_W = 3;
+  localparam integer SHORT_WINDOW = 16;
+  localparam integer LONG_WINDOW = 32;
   localparam integer SCALE_W = E8M0_W + 2;
-  localparam integer WINDOW_LSB = WINDOW_W - 2;
+  localparam integer COUNT_W = $clog2(MULTS + 1);
+  localparam integer FP4_PROD_W = 5;
+  localparam integer FP4_ALIGN_W = 11;
+  localparam integer FP4_PAIR_W = 12;
+  localparam integer FP4_LSB = 6;
+  localparam integer HIGH_JOIN_W = 20;
+  localparam integer SUM1_W = LANE_SUM_W;
+
+  // Lane modes, one-hot apart from BF16, which also sets MODE_WIDE
+  localparam integer MODE_W = 5;
+  localparam integer MODE_INT8 = 0;
+  localparam integer MODE_FP8 = 1;
+  localparam integer MODE_FP4 = 2;
+  localparam integer MODE_WIDE = 3;
+  localparam integer MODE_BF16 = 4;
+
+  // FP4 product exponents lie in [-2, 4]. They are kept as exponent + 3, so
+  // that zero marks a term with a zero operand.
+  localparam [NARROW_W-1:0] NARROW_BIAS = 3'd3;
+  localparam [PEXP_W-1:0] NARROW_KEY_BASE = 10'd509;
+  localparam [GS_EXP_W-1:0] SHORT_LSB = 12'd14;
+  localparam [GS_EXP_W-1:0] LONG_LSB = 12'd30;
 
   input wire clk;
-  input wire a_load;
-  input wire b_load;
-  input wire mult_load;
-  input wire align_load;
-  input wire sum_load;
-  input wire s_float;
-  input wire s_signed_a;
-  input wire s_signed_b;
+  input wire [1:0] a_load;
+  input wire [1:0] b_load;
+  input wire [1:0] mult_load;
+  input wire [1:0] align_load;
+  input wire [1:0] sum_load;
+  input wire [FMT_W-1:0] s_fmt_a;
   input wire [MULTS*DEC_SLOT_W-1:0] s_a;
   input wire [MULTS*DEC_SLOT_W-1:0] s_b;
-  input wire [MULTS*DEC_TERM_W-1:0] s_a_terms;
-  input wire [MULTS*DEC_TERM_W-1:0] s_b_terms;
-  input wire [E8M0_W-1:0] s_a_scale;
-  input wire [E8M0_W-1:0] s_b_scale;
+  input wire [TERMS*DEC_TERM_W-1:0] s_a_terms;
+  input wire [TERMS*DEC_TERM_W-1:0] s_b_terms;
+  input wire [DEC_GRP*E8M0_W-1:0] s_a_scales;
+  input wire [DEC_GRP*E8M0_W-1:0] s_b_scales;
   output wire [GS_LANE_W-1:0] m_gs;
 
   // Operand registers
   reg [MULTS*DEC_SLOT_W-1:0] a_reg;
   reg [MULTS*DEC_SLOT_W-1:0] b_reg;
-  reg [MULTS*KEY_W-1:0] key_reg;
+  reg [KEY_W-1:0] key_reg[0:MULTS-1];
+  reg [NARROW_W-1:0] narrow_reg[0:MULTS-1];
   reg [MULTS-1:0] sign_reg;
-  reg [MULTS-1:0] nan_reg;
-  reg [MULTS-1:0] inf_reg;
-  reg [SCALE_W-1:0] scale_reg;
-  reg scale_nan_reg;
-  reg signed_a_reg;
-  reg signed_b_reg;
-  reg float_reg;
+  reg [MULTS-1:0] sign_odd_reg;
+  reg [MODE_W-1:0] mode_reg;
+  reg [GS_SPC_W-1:0] spc0_reg;
+  reg [GS_SPC_W-1:0] spc1_reg;
+  reg [SCALE_W-1:0] scale0_reg;
+  reg [SCALE_W-1:0] scale1_reg;
 
   // Stage 1
-  reg [MULTS*PROD_W-1:0] prod_reg;
+  reg [PROD_W-1:0] prod_reg[0:MULTS-1];
+  reg [WIDE_PROD_W-PROD_W-1:0] prod_top_reg[0:QUAD_REGS-1];
+  reg [PEXP_W-1:0] prod_exp_reg[0:MULTS-1];
+  reg [NARROW_W-1:0] prod_narrow_reg[0:MULTS-1];
+  reg [MULTS-1:0] prod_valid_reg;
   reg [MULTS-1:0] prod_sign_reg;
-  reg [MULTS*PEXP_W-1:0] prod_exp_reg;
-  reg [PEXP_W-1:0] max_exp_reg;
-  reg live_mult_reg;
-  reg [GS_SPC_W-1:0] spc_mult_reg;
-  reg [SCALE_W-1:0] scale_mult_reg;
-  reg float_mult_reg;
+  reg [KEY_W-1:0] max0_reg;
+  reg [KEY_W-1:0] max1_reg;
+  reg [COUNT_W-1:0] count_mult_reg;
+  reg [MODE_W-1:0] mode_mult_reg;
+  reg [GS_SPC_W-1:0] spc0_mult_reg;
+  reg [GS_SPC_W-1:0] spc1_mult_reg;
+  reg [SCALE_W-1:0] scale0_mult_reg;
+  reg [SCALE_W-1:0] scale1_mult_reg;
 
   // Stage 2
-  reg [MID_ROWS*LANE_SUM_W-1:0] mid_reg;
-  reg [GS_EXP_W-1:0] exp_mid_reg;
-  reg [GS_SPC_W-1:0] spc_mid_reg;
+  reg [4*LANE_SUM_W-1:0] mid_reg;
+  reg [COUNT_W-1:0] count_mid_reg;
+  reg [MODE_W-1:0] mode_mid_reg;
+  reg [GS_EXP_W-1:0] exp0_mid_reg;
+  reg [GS_EXP_W-1:0] exp1_mid_reg;
+  reg [GS_SPC_W-1:0] spc0_mid_reg;
+  reg [GS_SPC_W-1:0] spc1_mid_reg;
 
   // Stage 3
-  reg [LANE_SUM_W-1:0] sum_reg;
-  reg [GS_EXP_W-1:0] exp_reg;
-  reg [GS_SPC_W-1:0] spc_reg;
+  reg [GS_MANT_W-1:0] sum0_reg;
+  reg [SUM1_W-1:0] sum1_reg;
+  reg [GS_EXP_W-1:0] exp0_reg;
+  reg [GS_EXP_W-1:0] exp1_reg;
+  reg [GS_SPC_W-1:0] spc0_reg_out;
+  reg [GS_SPC_W-1:0] spc1_reg_out;
+  reg fp4_reg;
 
-  wire [MULTS*KEY_W-1:0] key_next;
-  wire [MULTS-1:0] sign_next;
-  wire [MULTS-1:0] nan_next;
-  wire [MULTS-1:0] inf_next;
-  wire [MULTS*PROD_W-1:0] prod_next;
-  wire [MULTS*PEXP_W-1:0] prod_exp_next;
-  wire [KEY_W-1:0] max_key;
-  wire [MULTS*LANE_SUM_W-1:0] aligned;
-  wire [MID_ROWS*LANE_SUM_W-1:0] mid_next;
-  wire [2*LANE_SUM_W-1:0] tree_next;
+  // Step mode
+  wire fmt_int8 = (s_fmt_a == FMT_INT8);
+  wire fmt_fp8 = (s_fmt_a == FMT_E4M3) || (s_fmt_a == FMT_E5M2) || (s_fmt_a == FMT_MXE4M3) ||
+      (s_fmt_a == FMT_MXE5M2);
+  wire fmt_fp4 = (s_fmt_a == FMT_FP4) || (s_fmt_a == FMT_MXFP4);
+  wire fmt_bf16 = (s_fmt_a == FMT_BF16);
+  wire fmt_wide = (s_fmt_a == FMT_FP16) || fmt_bf16;
+  wire [MODE_W-1:0] mode_next = {fmt_bf16, fmt_wide, fmt_fp4, fmt_fp8, fmt_int8};
+  wire fmt_float = fmt_fp8 || fmt_wide;
 
-  // Term pairs. A term with a zero operand stays out of the maximum and
-  // gives a zero product whatever its operands hold. The key is the product
-  // exponent in offset binary under a valid bit, so an unsigned maximum works.
-  genvar m;
+  // Term fields
+  function [DEC_TERM_W-1:0] term_of;
+    input [TERMS*DEC_TERM_W-1:0] terms;
+    input integer index;
+    begin
+      term_of = terms[DEC_TERM_W*index+:DEC_TERM_W];
+    end
+  endfunction
+
+  function [PEXP_W-1:0] exp_of;
+    input [DEC_TERM_W-1:0] term;
+    begin
+      exp_of = {term[DT_EXP+DEC_EXP_W-1], term[DT_EXP+:DEC_EXP_W]};
+    end
+  endfunction
+
+  // Infinity and NaN terms of the group. FP4 and INT8 have neither.
+  wire [MULTS-1:0] term_nan;
+  wire [MULTS-1:0] term_pos_inf;
+  wire [MULTS-1:0] term_neg_inf;
+
+  genvar s, t;
   generate
-    for (m = 0; m < MULTS; m = m + 1) begin : g_term
-      wire [DEC_TERM_W-1:0] a_term = s_a_terms[DEC_TERM_W*m+:DEC_TERM_W];
-      wire [DEC_TERM_W-1:0] b_term = s_b_terms[DEC_TERM_W*m+:DEC_TERM_W];
-      wire zero = a_term[DT_ZERO] || b_term[DT_ZERO];
-      wire [PEXP_W-1:0] exp_sum = {a_term[DT_EXP+DEC_EXP_W-1], a_term[DT_EXP+:DEC_EXP_W]} +
-          {b_term[DT_EXP+DEC_EXP_W-1], b_term[DT_EXP+:DEC_EXP_W]};
+    for (t = 0; t < MULTS; t = t + 1) begin : g_special
+      wire [DEC_TERM_W-1:0] a_term = term_of(s_a_terms, t);
+      wire [DEC_TERM_W-1:0] b_term = term_of(s_b_terms, t);
       wire nan = a_term[DT_NAN] || b_term[DT_NAN] || (a_term[DT_INF] && b_term[DT_ZERO]) ||
           (a_term[DT_ZERO] && b_term[DT_INF]);
+      wire infinite = (a_term[DT_INF] || b_term[DT_INF]) && !nan;
+      wire negative = a_term[DT_SIGN] ^ b_term[DT_SIGN];
 
-      assign key_next[KEY_W*m+:KEY_W] = zero ? {KEY_W{1'b0}} :
-          {1'b1, ~exp_sum[PEXP_W-1], exp_sum[PEXP_W-2:0]};
-      assign sign_next[m] = a_term[DT_SIGN] ^ b_term[DT_SIGN];
-      assign nan_next[m] = nan;
-      assign inf_next[m] = (a_term[DT_INF] || b_term[DT_INF]) && !nan;
+      assign term_nan[t] = fmt_float && nan;
+      assign term_pos_inf[t] = fmt_float && infinite && !negative;
+      assign term_neg_inf[t] = fmt_float && infinite && negative;
     end
   endgenerate
 
-  // Operand registers. Every A load comes with a B load, and the A terms must
-  // be current on every B load, as the held rows of tmx_unpack are.
-  always @(posedge clk) begin
-    if (a_load) begin
-      a_reg <= s_a;
-      signed_a_reg <= s_signed_a;
-    end
-  end
+  wire [E8M0_W-1:0] a_scale0 = s_a_scales[0+:E8M0_W];
+  wire [E8M0_W-1:0] b_scale0 = s_b_scales[0+:E8M0_W];
+  wire [E8M0_W-1:0] a_scale1 = s_a_scales[E8M0_W+:E8M0_W];
+  wire [E8M0_W-1:0] b_scale1 = s_b_scales[E8M0_W+:E8M0_W];
+  wire scale0_nan = (a_scale0 == E8M0_NAN) || (b_scale0 == E8M0_NAN);
+  wire scale1_nan = (a_scale1 == E8M0_NAN) || (b_scale1 == E8M0_NAN);
+  wire any_pos_inf = |term_pos_inf;
+  wire any_neg_inf = |term_neg_inf;
+  wire group0_nan = !fmt_int8 && (scale0_nan || (|term_nan) || (any_pos_inf && any_neg_inf));
 
-  always @(posedge clk) begin
-    if (b_load) begin
-      b_reg <= s_b;
-      key_reg <= key_next;
-      sign_reg <= sign_next;
-      nan_reg <= nan_next;
-      inf_reg <= inf_next;
-      scale_reg <= {2'b00, s_a_scale} + {2'b00, s_b_scale} - {1'b0, E8M0_ONE, 1'b0};
-      scale_nan_reg <= (s_a_scale == E8M0_NAN) || (s_b_scale == E8M0_NAN);
-      signed_b_reg <= s_signed_b;
-      float_reg <= s_float;
-    end
-  end
+  wire [GS_SPC_W-1:0] spc0_next = group0_nan ? SPC_NAN : any_pos_inf ? SPC_PINF :
+      any_neg_inf ? SPC_NINF : SPC_FINITE;
+  wire [GS_SPC_W-1:0] spc1_next = (fmt_fp4 && scale1_nan) ? SPC_NAN : SPC_FINITE;
 
-  // Multipliers. Each is 9x9 signed, so one array serves signed INT8 and
-  // unsigned significands.
+  // Scales less their biases
+  wire [SCALE_W-1:0] scale0_next = {2'b00, a_scale0} + {2'b00, b_scale0} - {1'b0, E8M0_ONE, 1'b0};
+  wire [SCALE_W-1:0] scale1_next = {2'b00, a_scale1} + {2'b00, b_scale1} - {1'b0, E8M0_ONE, 1'b0};
+
+  // Slots. The primary term of a slot is term s (INT8, FP8), the low nibble
+  // term 2s (FP4) or term s/4 at the first slot of its quad (FP16, BF16). The
+  // key is the product exponent in offset binary under a valid bit, so that an
+  // unsigned maximum works and a term with a zero operand never wins.
   generate
-    for (m = 0; m < MULTS; m = m + 1) begin : g_mult
-      wire [DEC_SLOT_W-1:0] a = a_reg[DEC_SLOT_W*m+:DEC_SLOT_W];
-      wire [DEC_SLOT_W-1:0] b = b_reg[DEC_SLOT_W*m+:DEC_SLOT_W];
-      wire signed [DEC_SLOT_W:0] a_ext = $signed({signed_a_reg & a[DEC_SLOT_W-1], a});
-      wire signed [DEC_SLOT_W:0] b_ext = $signed({signed_b_reg & b[DEC_SLOT_W-1], b});
-      wire signed [PROD_W-1:0] product = a_ext * b_ext;
-      wire [KEY_W-1:0] key = key_reg[KEY_W*m+:KEY_W];
+    for (s = 0; s < MULTS; s = s + 1) begin : g_slot
+      localparam integer HALF_INDEX = s / HALF;
+      localparam integer QUAD_LEAD = ((s % 4 == 0) && (s + 3 < MULTS)) ? 1 : 0;
+      wire [DEC_TERM_W-1:0] a_plain = term_of(s_a_terms, s);
+      wire [DEC_TERM_W-1:0] b_plain = term_of(s_b_terms, s);
+      wire [DEC_TERM_W-1:0] a_low = term_of(s_a_terms, 2 * s);
+      wire [DEC_TERM_W-1:0] b_low = term_of(s_b_terms, 2 * s);
+      wire [DEC_TERM_W-1:0] a_high = term_of(s_a_terms, 2 * s + 1);
+      wire [DEC_TERM_W-1:0] b_high = term_of(s_b_terms, 2 * s + 1);
+      wire [DEC_TERM_W-1:0] a_quad = term_of(s_a_terms, s / 4);
+      wire [DEC_TERM_W-1:0] b_quad = term_of(s_b_terms, s / 4);
+      wire [DEC_TERM_W-1:0] a_term = fmt_fp4 ? a_low : fmt_wide ? a_quad : a_plain;
+      wire [DEC_TERM_W-1:0] b_term = fmt_fp4 ? b_low : fmt_wide ? b_quad : b_plain;
+      wire in_use = fmt_int8 || fmt_fp8 || fmt_fp4 || (fmt_wide && QUAD_LEAD == 1);
+      wire valid = in_use && !a_term[DT_ZERO] && !b_term[DT_ZERO];
+      wire [PEXP_W-1:0] exp_sum = exp_of(a_term) + exp_of(b_term);
+      wire high_valid = fmt_fp4 && !a_high[DT_ZERO] && !b_high[DT_ZERO];
+      wire [NARROW_W-1:0] high_exp = a_high[DT_EXP+:NARROW_W] + b_high[DT_EXP+:NARROW_W] +
+          NARROW_BIAS;
+      // BF16 leaves the last three multipliers of each quad alone
+      wire slot_used = !(fmt_bf16 && QUAD_LEAD == 0);
 
-      assign prod_next[PROD_W*m+:PROD_W] = key[KEY_W-1] ? $unsigned(product) : {PROD_W{1'b0}};
-      assign prod_exp_next[PEXP_W*m+:PEXP_W] = {~key[PEXP_W-1], key[PEXP_W-2:0]};
+      always @(posedge clk) begin
+        if (a_load[HALF_INDEX] && slot_used) begin
+          a_reg[DEC_SLOT_W*s+:DEC_SLOT_W] <= s_a[DEC_SLOT_W*s+:DEC_SLOT_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (b_load[HALF_INDEX] && slot_used) begin
+          b_reg[DEC_SLOT_W*s+:DEC_SLOT_W] <= s_b[DEC_SLOT_W*s+:DEC_SLOT_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (b_load[HALF_INDEX]) begin
+          key_reg[s] <= valid ? {1'b1, ~exp_sum[PEXP_W-1], exp_sum[PEXP_W-2:0]} : {KEY_W{1'b0}};
+          narrow_reg[s] <= high_valid ? high_exp : {NARROW_W{1'b0}};
+          sign_reg[s] <= a_term[DT_SIGN] ^ b_term[DT_SIGN];
+          sign_odd_reg[s] <= a_high[DT_SIGN] ^ b_high[DT_SIGN];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (b_load != 2'b00) begin
+      mode_reg <= mode_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_load[0]) begin
+      spc0_reg   <= spc0_next;
+      scale0_reg <= scale0_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_load[1]) begin
+      spc1_reg   <= spc1_next;
+      scale1_reg <= scale1_next;
+    end
+  end
+
+  // Stage 1: multipliers. Each is 9x9 signed, so one array serves signed
+  // INT8 and unsigned significands. On FP4 steps each slot carries two 2-bit
+  // significands and their products are formed apart, already signed.
+  wire [PROD_W-1:0] product[0:MULTS-1];
+  wire [KEY_W-1:0] leaf[0:MULTS-1];
+  wire [MULTS-1:0] live_sign;
+  wire int8_mode = mode_reg[MODE_INT8];
+  wire fp4_mode = mode_reg[MODE_FP4];
+  wire wide_mode = mode_reg[MODE_WIDE];
+
+  generate
+    for (s = 0; s < MULTS; s = s + 1) begin : g_mult
+      localparam integer QUAD_LEAD = ((s % 4 == 0) && (s + 3 < MULTS)) ? 1 : 0;
+      wire [DEC_SLOT_W-1:0] a = a_reg[DEC_SLOT_W*s+:DEC_SLOT_W];
+      wire [DEC_SLOT_W-1:0] b = b_reg[DEC_SLOT_W*s+:DEC_SLOT_W];
+      wire signed [DEC_SLOT_W:0] a_ext = $signed({int8_mode & a[DEC_SLOT_W-1], a});
+      wire signed [DEC_SLOT_W:0] b_ext = $signed({int8_mode & b[DEC_SLOT_W-1], b});
+      wire signed [PROD_W-1:0] full = a_ext * b_ext;
+      wire [KEY_W-1:0] key = key_reg[s];
+      wire [NARROW_W-1:0] narrow = narrow_reg[s];
+      wire [3:0] low = a[1:0] * b[1:0];
+      wire [3:0] high = a[5:4] * b[5:4];
+      wire [FP4_PROD_W-1:0] low_signed = !key[KEY_W-1] ? {FP4_PROD_W{1'b0}} :
+          sign_reg[s] ? -{1'b0, low} : {1'b0, low};
+      wire [FP4_PROD_W-1:0] high_signed = (narrow == {NARROW_W{1'b0}}) ? {FP4_PROD_W{1'b0}} :
+          sign_odd_reg[s] ? -{1'b0, high} : {1'b0, high};
+      wire [KEY_W-1:0] narrow_key = (narrow == {NARROW_W{1'b0}}) ? {KEY_W{1'b0}} :
+          {1'b1, NARROW_KEY_BASE + {{(PEXP_W - NARROW_W) {1'b0}}, narrow}};
+      wire [PROD_W-1:0] short_product = int8_mode ? $unsigned(
+          full
+      ) : fp4_mode ? {{(PROD_W - 2 * FP4_PROD_W) {1'b0}}, high_signed, low_signed} :
+          {{(PROD_W - 8) {1'b0}}, full[7:0]};
+
+      assign product[s] = $unsigned(full);
+      assign leaf[s] = (fp4_mode && narrow_key > key) ? narrow_key : key;
+      assign live_sign[s] = key[KEY_W-1] && sign_reg[s] && (mode_reg[MODE_FP8] || wide_mode);
+
+      if (QUAD_LEAD == 1) begin : g_lead
+        // The quad's partial products lo*lo, lo*hi, hi*lo and hi*hi weigh
+        // 2^0, 2^8, 2^8 and 2^16. The outer two do not overlap.
+        wire [15:0] lo_lo = product[s][15:0];
+        wire [10:0] lo_hi = product[s+1][10:0];
+        wire [10:0] hi_lo = product[s+2][10:0];
+        wire [5:0] hi_hi = product[s+3][5:0];
+        wire [WIDE_PROD_W-1:0] joined = {hi_hi, lo_lo} + {3'b000, lo_hi, 8'h00} +
+            {3'b000, hi_lo, 8'h00};
+        wire [WIDE_PROD_W-1:0] wide = mode_reg[MODE_BF16] ? {lo_lo, 6'b000000} : joined;
+
+        always @(posedge clk) begin
+          if (mult_load[s/HALF]) begin
+            prod_reg[s] <= wide_mode ? wide[PROD_W-1:0] : short_product;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (mult_load[s/HALF] && wide_mode) begin
+            prod_top_reg[s/4] <= wide[WIDE_PROD_W-1:PROD_W];
+          end
+        end
+      end else begin : g_rest
+        always @(posedge clk) begin
+          if (mult_load[s/HALF] && !wide_mode) begin
+            prod_reg[s] <= short_product;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (mult_load[s/HALF]) begin
+          prod_exp_reg[s] <= {~key[PEXP_W-1], key[PEXP_W-2:0]};
+          prod_narrow_reg[s] <= narrow;
+          prod_valid_reg[s] <= key[KEY_W-1];
+          prod_sign_reg[s] <= sign_reg[s];
+        end
+      end
+    end
+  endgenerate
+
+  // Largest exponent of each half
+  wire [HALF*KEY_W-1:0] leaves0;
+  wire [HALF*KEY_W-1:0] leaves1;
+  wire [KEY_W-1:0] half_max0;
+  wire [KEY_W-1:0] half_max1;
+
+  generate
+    for (s = 0; s < HALF; s = s + 1) begin : g_leaf
+      assign leaves0[KEY_W*s+:KEY_W] = leaf[s];
+      assign leaves1[KEY_W*s+:KEY_W] = leaf[HALF+s];
     end
   endgenerate
 
   tmx_max #(
-      .ROWS (MULTS),
+      .ROWS (HALF),
       .WIDTH(KEY_W)
-  ) u_max (
-      .s_values(key_reg),
-      .m_max   (max_key)
+  ) u_max0 (
+      .s_values(leaves0),
+      .m_max   (half_max0)
   );
 
-  wire [MULTS-1:0] pos_inf = inf_reg & ~sign_reg;
-  wire [MULTS-1:0] neg_inf = inf_reg & sign_reg;
-  wire group_nan = (|nan_reg) || ((|pos_inf) && (|neg_inf)) || scale_nan_reg;
+  tmx_max #(
+      .ROWS (HALF),
+      .WIDTH(KEY_W)
+  ) u_max1 (
+      .s_values(leaves1),
+      .m_max   (half_max1)
+  );
+
+  wire [KEY_W-1:0] lane_max = (half_max1 > half_max0) ? half_max1 : half_max0;
+
+  // Negative FP8, FP16 and BF16 products enter the tree inverted, and their
+  // count is added at the end to complete the negation.
+  function [COUNT_W-1:0] count_ones;
+    input [MULTS-1:0] bits;
+    integer b;
+    begin
+      count_ones = {COUNT_W{1'b0}};
+      for (b = 0; b < MULTS; b = b + 1) begin
+        count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[b]};
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
-    if (mult_load) begin
-      prod_reg <= prod_next;
-      prod_sign_reg <= sign_reg;
-      prod_exp_reg <= prod_exp_next;
-      max_exp_reg <= {~max_key[PEXP_W-1], max_key[PEXP_W-2:0]};
-      live_mult_reg <= max_key[KEY_W-1];
-      spc_mult_reg <= group_nan ? SPC_NAN : (|pos_inf) ? SPC_PINF : (|neg_inf) ? SPC_NINF :
-          SPC_FINITE;
-      scale_mult_reg <= scale_reg;
-      float_mult_reg <= float_reg;
+    if (mult_load[0]) begin
+      max0_reg <= fp4_mode ? half_max0 : lane_max;
+      count_mult_reg <= count_ones(live_sign);
+      spc0_mult_reg <= spc0_reg;
+      scale0_mult_reg <= scale0_reg;
     end
   end
 
-  // Alignment. An FP8 product (significands 1.xxx, so up to 8 bits) is placed
-  // at the top of the window and shifted right by E minus its own exponent.
-  // INT8 products pass through unchanged.
-  generate
-    for (m = 0; m < MULTS; m = m + 1) begin : g_align
-      wire [PROD_W-1:0] product = prod_reg[PROD_W*m+:PROD_W];
-      wire [PEXP_W-1:0] distance = max_exp_reg - prod_exp_reg[PEXP_W*m+:PEXP_W];
-      wire far = |distance[PEXP_W-1:SHIFT_W];
-      wire [WINDOW_W-1:0] placed = {product[FP_PROD_W-1:0], {(WINDOW_W - FP_PROD_W) {1'b0}}};
-      wire [WINDOW_W-1:0] magnitude = far ? {WINDOW_W{1'b0}} : placed >> distance[SHIFT_W-1:0];
-      wire [LANE_SUM_W-1:0] wide = {{(LANE_SUM_W - WINDOW_W) {1'b0}}, magnitude};
-      wire [LANE_SUM_W-1:0] value = prod_sign_reg[m] ? -wide : wide;
+  always @(posedge clk) begin
+    if (mult_load[1]) begin
+      max1_reg <= fp4_mode ? half_max1 : lane_max;
+      spc1_mult_reg <= spc1_reg;
+      scale1_mult_reg <= scale1_reg;
+    end
+  end
 
-      assign aligned[LANE_SUM_W*m+:LANE_SUM_W] = float_mult_reg ? value :
-          {{(LANE_SUM_W - PROD_W) {product[PROD_W-1]}}, product};
+  always @(posedge clk) begin
+    if (mult_load != 2'b00) begin
+      mode_mult_reg <= mode_reg;
+    end
+  end
+
+  // Stage 2: alignment. An FP8 product (up to 8 bits) is placed at the top of
+  // the 16-bit window and shifted right by E minus its own exponent. A 16-bit
+  // product (22 bits) is placed at the top of the 32-bit window, and the
+  // window is split into a low half for tree half 0 and a signed high half
+  // for tree half 1. FP4 products never fall below their window, so each pair
+  // is aligned exactly, in units of 2^6, and added before the tree. INT8
+  // products pass through unchanged.
+  wire [PEXP_W-1:0] top0 = {~max0_reg[PEXP_W-1], max0_reg[PEXP_W-2:0]};
+  wire [PEXP_W-1:0] top1 = {~max1_reg[PEXP_W-1], max1_reg[PEXP_W-2:0]};
+  wire [NARROW_W-1:0] narrow_top0 = top0[NARROW_W-1:0] + NARROW_BIAS;
+  wire [NARROW_W-1:0] narrow_top1 = top1[NARROW_W-1:0] + NARROW_BIAS;
+  wire int8_align = mode_mult_reg[MODE_INT8];
+  wire fp8_align = mode_mult_reg[MODE_FP8];
+  wire fp4_align = mode_mult_reg[MODE_FP4];
+  wire wide_align = mode_mult_reg[MODE_WIDE];
+
+  wire [PEXP_W-1:0] distance[0:MULTS-1];
+  wire [LANE_SUM_W-1:0] short_row[0:MULTS-1];
+  wire [LANE_SUM_W-1:0] low_row[0:HALF_ROWS-1];
+  wire [LANE_SUM_W-1:0] high_row[0:HALF_ROWS-1];
+
+  generate
+    for (s = 0; s < MULTS; s = s + 1) begin : g_align
+      localparam integer HALF_INDEX = s / HALF;
+      wire [PEXP_W-1:0] top = (HALF_INDEX == 0) ? top0 : top1;
+      wire [NARROW_W-1:0] narrow_top = (HALF_INDEX == 0) ? narrow_top0 : narrow_top1;
+      wire [PROD_W-1:0] prod = prod_reg[s];
+      wire negative = prod_sign_reg[s];
+
+      // FP8
+      wire far = |distance[s][PEXP_W-1:4];
+      wire [SHORT_WINDOW-1:0] placed = {prod[7:0], 8'h00};
+      wire [SHORT_WINDOW-1:0] magnitude = far ? {SHORT_WINDOW{1'b0}} : placed >> distance[s][3:0];
+      wire [SHORT_WINDOW:0] fp8_value = {negative, magnitude ^ {SHORT_WINDOW{negative}}};
+
+      // FP4 pair
+      wire [NARROW_W-1:0] high_distance = narrow_top - prod_narrow_reg[s];
+      wire signed [FP4_ALIGN_W-1:0] low_aligned = $signed(
+          {prod[FP4_PROD_W-1:0], {FP4_LSB{1'b0}}}
+      ) >>> distance[s][NARROW_W-1:0];
+      wire signed [FP4_ALIGN_W-1:0] high_aligned = $signed(
+          {prod[2*FP4_PROD_W-1:FP4_PROD_W], {FP4_LSB{1'b0}}}
+      ) >>> high_distance;
+      wire [FP4_PAIR_W-1:0] pair = {low_aligned[FP4_ALIGN_W-1], low_aligned} +
+          {high_aligned[FP4_ALIGN_W-1], high_aligned};
+
+      assign distance[s] = top - prod_exp_reg[s];
+      assign short_row[s] = int8_align ? (prod_valid_reg[s] ?
+          {{(LANE_SUM_W - PROD_W) {prod[PROD_W-1]}}, prod[PROD_W-1:0]} : {LANE_SUM_W{1'b0}}) :
+          fp8_align ? (prod_valid_reg[s] ?
+          {{(LANE_SUM_W - SHORT_WINDOW - 1) {negative}}, fp8_value} : {LANE_SUM_W{1'b0}}) :
+          fp4_align ? {{(LANE_SUM_W - FP4_PAIR_W - FP4_LSB) {pair[FP4_PAIR_W-1]}}, pair,
+                       {FP4_LSB{1'b0}}} :
+          {LANE_SUM_W{1'b0}};
+    end
+
+    // 16-bit terms, one per quad. Low halves are unsigned, so half 0 of the
+    // tree never wraps and its two rows add up to the exact low sum.
+    for (t = 0; t < HALF_ROWS; t = t + 1) begin : g_wide
+      if (t < QUADS) begin : g_term
+        localparam integer LEAD = 4 * t;
+        wire [PEXP_W-1:0] wide_distance = distance[LEAD];
+        wire far = |wide_distance[PEXP_W-1:5];
+        wire [LONG_WINDOW-1:0] placed = {prod_top_reg[t], prod_reg[LEAD], 10'b0000000000};
+        wire [LONG_WINDOW-1:0] magnitude = far ? {LONG_WINDOW{1'b0}} : placed >> wide_distance[4:0];
+        wire negative = prod_sign_reg[LEAD];
+        wire live = wide_align && prod_valid_reg[LEAD];
+        wire [15:0] low_part = magnitude[15:0] ^ {16{negative}};
+        wire [16:0] high_part = {negative, magnitude[31:16] ^ {16{negative}}};
+
+        assign low_row[t] = live ? {{(LANE_SUM_W - 16) {1'b0}}, low_part} : {LANE_SUM_W{1'b0}};
+        assign high_row[t] = live ? {{(LANE_SUM_W - 17) {negative}}, high_part} :
+            {LANE_SUM_W{1'b0}};
+      end else begin : g_none
+        assign low_row[t]  = {LANE_SUM_W{1'b0}};
+        assign high_row[t] = {LANE_SUM_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Tree halves
+  wire [HALF_ROWS*LANE_SUM_W-1:0] tree_in0;
+  wire [HALF_ROWS*LANE_SUM_W-1:0] tree_in1;
+  wire [2*LANE_SUM_W-1:0] tree_out0;
+  wire [2*LANE_SUM_W-1:0] tree_out1;
+
+  generate
+    for (s = 0; s < HALF_ROWS; s = s + 1) begin : g_tree_in
+      if (s < HALF) begin : g_used
+        assign tree_in0[LANE_SUM_W*s+:LANE_SUM_W] = wide_align ? low_row[s] : short_row[s];
+        assign tree_in1[LANE_SUM_W*s+:LANE_SUM_W] = wide_align ? high_row[s] : short_row[HALF+s];
+      end else begin : g_pad
+        assign tree_in0[LANE_SUM_W*s+:LANE_SUM_W] = low_row[s];
+        assign tree_in1[LANE_SUM_W*s+:LANE_SUM_W] = high_row[s];
+      end
     end
   endgenerate
 
   tmx_compress #(
-      .ROWS_IN (MULTS),
-      .ROWS_OUT(MID_ROWS),
-      .WIDTH   (LANE_SUM_W)
-  ) u_compress_align (
-      .s_rows(aligned),
-      .m_rows(mid_next)
-  );
-
-  // The window's lowest bit has weight 2^(E-14), and the scales, less their
-  // biases, add to that.
-  wire [GS_EXP_W-1:0] window_exp = {{(GS_EXP_W - PEXP_W) {max_exp_reg[PEXP_W-1]}}, max_exp_reg} -
-      WINDOW_LSB[GS_EXP_W-1:0] + {{(GS_EXP_W - SCALE_W) {scale_mult_reg[SCALE_W-1]}}, scale_mult_reg};
-
-  always @(posedge clk) begin
-    if (align_load) begin
-      mid_reg <= mid_next;
-      exp_mid_reg <= (float_mult_reg && live_mult_reg) ? window_exp : {GS_EXP_W{1'b0}};
-      spc_mid_reg <= spc_mult_reg;
-    end
-  end
-
-  // Rest of the tree and the carry-propagate add
-  tmx_compress #(
-      .ROWS_IN (MID_ROWS),
+      .ROWS_IN (HALF_ROWS),
       .ROWS_OUT(2),
       .WIDTH   (LANE_SUM_W)
-  ) u_compress_sum (
-      .s_rows(mid_reg),
-      .m_rows(tree_next)
+  ) u_tree0 (
+      .s_rows(tree_in0),
+      .m_rows(tree_out0)
   );
 
+  tmx_compress #(
+      .ROWS_IN (HALF_ROWS),
+      .ROWS_OUT(2),
+      .WIDTH   (LANE_SUM_W)
+  ) u_tree1 (
+      .s_rows(tree_in1),
+      .m_rows(tree_out1)
+  );
+
+  // Window exponents: the lowest window bit weighs 2^(E+2-W), and the scales,
+  // less their biases, add to that.
+  function [GS_EXP_W-1:0] window_exp;
+    input [PEXP_W-1:0] top;
+    input [SCALE_W-1:0] scale;
+    input wide;
+    begin
+      window_exp = {{(GS_EXP_W - PEXP_W) {top[PEXP_W-1]}}, top} - (wide ? LONG_LSB : SHORT_LSB) +
+          {{(GS_EXP_W - SCALE_W) {scale[SCALE_W-1]}}, scale};
+    end
+  endfunction
+
+  wire exp0_live = max0_reg[KEY_W-1] && !int8_align && (spc0_mult_reg == SPC_FINITE);
+  wire exp1_live = max1_reg[KEY_W-1] && fp4_align && (spc1_mult_reg == SPC_FINITE);
+
   always @(posedge clk) begin
-    if (sum_load) begin
-      sum_reg <= tree_next[0+:LANE_SUM_W] + tree_next[LANE_SUM_W+:LANE_SUM_W];
-      exp_reg <= exp_mid_reg;
-      spc_reg <= spc_mid_reg;
+    if (align_load[0]) begin
+      mid_reg[0+:2*LANE_SUM_W] <= tree_out0;
+      count_mid_reg <= count_mult_reg;
+      exp0_mid_reg <= exp0_live ? window_exp(top0, scale0_mult_reg, wide_align) : {GS_EXP_W{1'b0}};
+      spc0_mid_reg <= spc0_mult_reg;
     end
   end
 
-  // Special results carry a zero mantissa and exponent. Slot 1 belongs to FP4.
-  wire finite = (spc_reg == SPC_FINITE);
+  always @(posedge clk) begin
+    if (align_load[1]) begin
+      mid_reg[2*LANE_SUM_W+:2*LANE_SUM_W] <= tree_out1;
+      exp1_mid_reg <= exp1_live ? window_exp(top1, scale1_mult_reg, 1'b0) : {GS_EXP_W{1'b0}};
+      spc1_mid_reg <= spc1_mult_reg;
+    end
+  end
 
-  assign m_gs[GS_MANT+:GS_MANT_W] = finite ?
-      {{(GS_MANT_W - LANE_SUM_W) {sum_reg[LANE_SUM_W-1]}}, sum_reg} : {GS_MANT_W{1'b0}};
-  assign m_gs[GS_EXP+:GS_EXP_W] = finite ? exp_reg : {GS_EXP_W{1'b0}};
-  assign m_gs[GS_SPC+:GS_SPC_W] = spc_reg;
-  assign m_gs[GS_W+:GS_W] = {GS_W{1'b0}};
+  always @(posedge clk) begin
+    if (align_load != 2'b00) begin
+      mode_mid_reg <= mode_mult_reg;
+    end
+  end
+
+  // Stage 3: join the halves. The high half of a 16-bit window is exact
+  // modulo 2^20 and weighs 2^16, so its low 20 bits give the join modulo
+  // 2^36. On FP4 steps half 1 stays out of group 0.
+  wire fp4_sum = mode_mid_reg[MODE_FP4];
+  wire wide_sum = mode_mid_reg[MODE_WIDE];
+  wire [LANE_SUM_W-1:0] low_a = mid_reg[0+:LANE_SUM_W];
+  wire [LANE_SUM_W-1:0] low_b = mid_reg[LANE_SUM_W+:LANE_SUM_W];
+  wire [LANE_SUM_W-1:0] high_a = mid_reg[2*LANE_SUM_W+:LANE_SUM_W];
+  wire [LANE_SUM_W-1:0] high_b = mid_reg[3*LANE_SUM_W+:LANE_SUM_W];
+
+  function [GS_MANT_W-1:0] high_join;
+    input [LANE_SUM_W-1:0] row;
+    input fp4;
+    input wide;
+    begin
+      if (fp4) begin
+        high_join = {GS_MANT_W{1'b0}};
+      end else if (wide) begin
+        high_join = {row[HIGH_JOIN_W-1:0], 16'h0000};
+      end else begin
+        high_join = {{(GS_MANT_W - LANE_SUM_W) {1'b0}}, row};
+      end
+    end
+  endfunction
+
+  wire [4*GS_MANT_W-1:0] join_in = {
+    high_join(high_b, fp4_sum, wide_sum),
+    high_join(high_a, fp4_sum, wide_sum),
+    {(GS_MANT_W - LANE_SUM_W) {1'b0}},
+    low_b,
+    {(GS_MANT_W - LANE_SUM_W) {1'b0}},
+    low_a
+  };
+  wire [2*GS_MANT_W-1:0] join_out;
+
+  tmx_compress #(
+      .ROWS_IN (4),
+      .ROWS_OUT(2),
+      .WIDTH   (GS_MANT_W)
+  ) u_join (
+      .s_rows(join_in),
+      .m_rows(join_out)
+  );
+
+  wire [GS_MANT_W-1:0] join_x = join_out[0+:GS_MANT_W];
+  wire [GS_MANT_W-1:0] join_y = join_out[GS_MANT_W+:GS_MANT_W];
+  wire [GS_MANT_W-1:0] join_z = {{(GS_MANT_W - COUNT_W) {1'b0}}, count_mid_reg};
+  wire [GS_MANT_W-1:0] carry_x = join_x ^ join_y ^ join_z;
+  wire [GS_MANT_W-1:0] carry_y = {
+    (join_x[GS_MANT_W-2:0] & join_y[GS_MANT_W-2:0]) |
+        (join_x[GS_MANT_W-2:0] & join_z[GS_MANT_W-2:0]) |
+        (join_y[GS_MANT_W-2:0] & join_z[GS_MANT_W-2:0]),
+    1'b0
+  };
+  wire [GS_MANT_W-1:0] total = carry_x + carry_y;
+  wire [SUM1_W-1:0] total1 = high_a + high_b;
+
+  always @(posedge clk) begin
+    if (sum_load[0]) begin
+      sum0_reg <= wide_sum ? total :
+          {{(GS_MANT_W - LANE_SUM_W) {total[LANE_SUM_W-1]}}, total[LANE_SUM_W-1:0]};
+      exp0_reg <= exp0_mid_reg;
+      spc0_reg_out <= spc0_mid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sum_load[1] && fp4_sum) begin
+      sum1_reg <= total1;
+      exp1_reg <= exp1_mid_reg;
+      spc1_reg_out <= spc1_mid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sum_load != 2'b00) begin
+      fp4_reg <= fp4_sum;
+    end
+  end
+
+  // Special results carry a zero mantissa and exponent. Slot 1 is an exact
+  // zero on steps other than FP4.
+  wire finite0 = (spc0_reg_out == SPC_FINITE);
+  wire finite1 = (spc1_reg_out == SPC_FINITE);
+
+  assign m_gs[GS_MANT+:GS_MANT_W] = finite0 ? sum0_reg : {GS_MANT_W{1'b0}};
+  assign m_gs[GS_EXP+:GS_EXP_W] = exp0_reg;
+  assign m_gs[GS_SPC+:GS_SPC_W] = spc0_reg_out;
+  assign m_gs[GS_W+GS_MANT+:GS_MANT_W] = (fp4_reg && finite1) ?
+      {{(GS_MANT_W - SUM1_W) {sum1_reg[SUM1_W-1]}}, sum1_reg} : {GS_MANT_W{1'b0}};
+  assign m_gs[GS_W+GS_EXP+:GS_EXP_W] = fp4_reg ? exp1_reg : {GS_EXP_W{1'b0}};
+  assign m_gs[GS_W+GS_SPC+:GS_SPC_W] = fp4_reg ? spc1_reg_out : SPC_FINITE;
 
 endmodule

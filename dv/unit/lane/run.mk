@@ -11,8 +11,10 @@ RTL := rtl/lib/tmx_cg.v \
 	$(addprefix rtl/unpack/,$(shell cat rtl/unpack/tmx_unpack.f)) \
 	$(addprefix rtl/array/,$(shell cat rtl/array/tmx_array.f))
 SVA := dv/sva/tmx_unpack_sva.sv dv/sva/tmx_array_sva.sv
-TB := dv/unit/lane/tb_solo_lane.sv dv/unit/lane/tb_lane.sv
-TB_INC := dv/unit/lane/tb_lane_fp8.svh
+MODEL ?= dv/model/tmx_model_pkg.sv
+CHECK := dv/formal/tmx_lane_decode.sv dv/formal/tmx_lane_spec.sv dv/formal/tmx_lane_check.sv
+TB := $(MODEL) $(CHECK) dv/unit/lane/tb_solo_lane.sv dv/unit/lane/tb_lane.sv
+TB_INC := dv/unit/lane/tb_lane_formats.svh
 
 VFLAGS := --binary --timing --assert --top-module tb_lane -Irtl/include -Idv/unit/lane \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j 0 -CFLAGS -O1 rtl/lint/waivers.vlt

@@ -21,6 +21,8 @@ module tb_lane;
   reg [LANES*LINE_W-1:0] line_a;
   reg [LANES*LINE_W-1:0] line_b;
   reg [TAG_W-1:0] line_tag;
+  reg [SCL_LINE_W-1:0] line_scale_a;
+  reg [SCL_LINE_W-1:0] line_scale_b;
   reg [NLANE-1:0] lane_en;
 
   wire dec_valid;
@@ -46,6 +48,8 @@ module tb_lane;
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (line_tag),
+      .s_scale_a   (line_scale_a),
+      .s_scale_b   (line_scale_b),
       .m_dec_valid (dec_valid),
       .m_dec_aload (dec_aload),
       .m_dec_rows  (dec_rows),
@@ -85,7 +89,7 @@ module tb_lane;
   reg enable_all;
   wire [NLANE-1:0] busy_now;
 
-  genvar gi, gj;
+  genvar gi, gj, gs;
   generate
     for (gi = 0; gi < LANES; gi = gi + 1) begin : g_busy_row
       for (gj = 0; gj < LANES; gj = gj + 1) begin : g_busy_col
@@ -110,50 +114,67 @@ module tb_lane;
   longint toggles[NLANE];
   longint toggles_start[NLANE];
 
+  // Every register of a lane, slot by slot and then the shared ones
+  localparam integer SLOT_STATE_W = 66;
+  localparam integer LANE_STATE_W = 238;
+
   generate
     for (gi = 0; gi < LANES; gi = gi + 1) begin : g_mon_row
       for (gj = 0; gj < LANES; gj = gj + 1) begin : g_mon_col
         localparam integer L = gi * LANES + gj;
-        localparam integer OPERANDS_W = DEC_SLOTS * (2 * DEC_SLOT_W + DEC_EXP_W + 5) + 3;
-        localparam integer PIPELINE_W = DEC_SLOTS * (2 * DEC_SLOT_W + DEC_EXP_W + 4) + 9 * LANE_SUM_W;
-        wire [OPERANDS_W-1:0] operands = {
-          u_array.g_row[gi].g_col[gj].u_lane.a_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.b_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.key_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.sign_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.nan_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.inf_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.signed_a_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.signed_b_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.float_reg
-        };
-        wire [PIPELINE_W-1:0] pipeline = {
-          u_array.g_row[gi].g_col[gj].u_lane.prod_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.prod_sign_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.prod_exp_reg,
+        wire [DEC_SLOTS*SLOT_STATE_W-1:0] slots;
+        wire [LANE_STATE_W-1:0] shared = {
           u_array.g_row[gi].g_col[gj].u_lane.mid_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.sum_reg
+          u_array.g_row[gi].g_col[gj].u_lane.sum0_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.sum1_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.exp0_mid_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.exp1_mid_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.exp0_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.exp1_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.max0_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.max1_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.count_mult_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.count_mid_reg
         };
-        reg [OPERANDS_W-1:0] operands_last;
-        reg [PIPELINE_W-1:0] pipeline_last;
+        reg [DEC_SLOTS*SLOT_STATE_W-1:0] slots_last;
+        reg [LANE_STATE_W-1:0] shared_last;
+
+        for (gs = 0; gs < DEC_SLOTS; gs = gs + 1) begin : g_mon_slot
+          assign slots[SLOT_STATE_W*gs+:SLOT_STATE_W] = {
+            u_array.g_row[gi].g_col[gj].u_lane.a_reg[DEC_SLOT_W*gs+:DEC_SLOT_W],
+            u_array.g_row[gi].g_col[gj].u_lane.b_reg[DEC_SLOT_W*gs+:DEC_SLOT_W],
+            u_array.g_row[gi].g_col[gj].u_lane.key_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.prod_exp_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.sign_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.prod_valid_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.narrow_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.prod_narrow_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.prod_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.sign_odd_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.prod_sign_reg[gs],
+            u_array.g_row[gi].g_col[gj].u_lane.prod_top_reg[gs/4][gs%4]
+          };
+        end
 
         always @(negedge clk) begin
           if (watch[L]) begin
-            toggles[L] += $countones(operands ^ operands_last);
-            toggles[L] += $countones(pipeline ^ pipeline_last);
+            toggles[L] += $countones(slots ^ slots_last);
+            toggles[L] += $countones(shared ^ shared_last);
           end
-          operands_last <= operands;
-          pipeline_last <= pipeline;
+          slots_last  <= slots;
+          shared_last <= shared;
         end
       end
     end
   endgenerate
 
-  // One step as the scratchpad presents it
+  // One step as the scratchpad presents it, with the scale lines
   class lane_step;
     bit aload;
     bit [7:0] a[LANES][TERMS];
     bit [7:0] b[LANES][TERMS];
+    bit [15:0] a_scale[LANES];
+    bit [15:0] b_scale[LANES];
     bit [TAG_W-1:0] tag;
   endclass
 
@@ -164,60 +185,74 @@ module tb_lane;
     int skips;
   endclass
 
-  `include "tb_lane_fp8.svh"
+  `include "tb_lane_formats.svh"
 
-  // Reference model: the current sweep's A rows, plain signed dot products
-  // for INT8, and for FP8 the group sum of the numerical specification (exact
-  // products truncated to the 16-bit window whose top bit weighs 2^(E+1))
+  // Expected group sums from the reference model, for the current sweep's
+  // A rows and A scales. Skip counts follow the zero-group rule.
   class lane_model;
-    bit [7:0] a_rows[LANES][TERMS];
+    bit [ 7:0] a_rows  [LANES] [TERMS];
+    bit [15:0] a_scales[LANES];
 
-    function bit [GS_W-1:0] group_sum(bit [7:0] a[TERMS], bit [7:0] b[TERMS], bit [FMT_W-1:0] fmt_a,
-                                      bit [FMT_W-1:0] fmt_b);
-      bit [GS_W-1:0] gs = '0;
-      longint sum = 0;
-      if (!is_fp8(fmt_a)) begin
-        for (int t = 0; t < TERMS; t++) sum += longint'($signed(a[t])) * longint'($signed(b[t]));
-        gs[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
-      end else begin
-        gs = fp8_group_sum(a, b, fmt_a, fmt_b);
+    function bit [GS_LANE_W-1:0] sums(bit [7:0] a[TERMS], bit [7:0] b[TERMS], bit [FMT_W-1:0] fmt_a,
+                                      bit [FMT_W-1:0] fmt_b, bit khalf, bit [15:0] sa,
+                                      bit [15:0] sb);
+      bit [GS_LANE_W-1:0] out = '0;
+      for (int g = 0; g < fmt_groups(fmt_a); g++) begin
+        bit [15:0] ea[];
+        bit [15:0] eb[];
+        group_elements(a, fmt_a, khalf, g, ea);
+        group_elements(b, fmt_b, khalf, g, eb);
+        out[GS_W*g+:GS_W] = tmx_model_pkg::tmx_gs_pack(
+            tmx_model_pkg::tmx_group_sum(
+                int'(fmt_a),
+                int'(fmt_b),
+                ea,
+                eb,
+                fmt_is_mx(
+                    fmt_a
+                ) ? sa[8*g+:8] : 8'd127,
+                fmt_is_mx(
+                    fmt_b) ? sb[8*g+:8] : 8'd127)
+        );
       end
-      return gs;
-    endfunction
-
-    // All-zero group, and a group holding an infinity or NaN
-    function void group_flags(bit [7:0] v[TERMS], bit [FMT_W-1:0] fmt, output bit zero,
-                              output bit special);
-      zero = 1;
-      special = 0;
-      for (int t = 0; t < TERMS; t++) begin
-        if (is_fp8(fmt)) begin
-          fp8_t x = fp8_read(v[t], fmt == FMT_E5M2);
-          if (!x.zero) zero = 0;
-          if (x.infinite || x.nan) special = 1;
-        end else if (v[t] != 0) zero = 0;
-      end
+      return out;
     endfunction
 
     function lane_expect apply(lane_step step);
       lane_expect e = new;
       bit [FMT_W-1:0] fmt_a = step.tag[T_FMT_A+:FMT_W];
       bit [FMT_W-1:0] fmt_b = step.tag[T_FMT_B+:FMT_W];
+      bit khalf = step.tag[T_KHALF];
       e.tag   = step.tag;
       e.data  = '0;
       e.skips = 0;
-      if (step.aload) a_rows = step.a;
+      if (step.aload) begin
+        a_rows   = step.a;
+        a_scales = step.a_scale;
+      end
       for (int i = 0; i < LANES; i++) begin
         for (int j = 0; j < LANES; j++) begin
-          bit a_zero;
-          bit a_special;
-          bit b_zero;
-          bit b_special;
           if (!(step.tag[T_ROWM+i] && step.tag[T_COLM+j])) continue;
-          group_flags(a_rows[i], fmt_a, a_zero, a_special);
-          group_flags(step.b[j], fmt_b, b_zero, b_special);
-          if ((a_zero && !b_special) || (b_zero && !a_special)) e.skips++;
-          e.data[GS_LANE_W*(i*LANES+j)+:GS_W] = group_sum(a_rows[i], step.b[j], fmt_a, fmt_b);
+          for (int g = 0; g < fmt_groups(fmt_a); g++) begin
+            bit [15:0] ea[];
+            bit [15:0] eb[];
+            bit a_nan = fmt_is_mx(fmt_a) && a_scales[i][8*g+:8] == 8'hFF;
+            bit b_nan = fmt_is_mx(fmt_b) && step.b_scale[j][8*g+:8] == 8'hFF;
+            group_elements(a_rows[i], fmt_a, khalf, g, ea);
+            group_elements(step.b[j], fmt_b, khalf, g, eb);
+            if (((all_zero(
+                    fmt_a, ea
+                ) && !any_special(
+                    fmt_b, eb
+                )) || (all_zero(
+                    fmt_b, eb
+                ) && !any_special(
+                    fmt_a, ea
+                ))) && !a_nan && !b_nan)
+              e.skips++;
+          end
+          e.data[GS_LANE_W*(i*LANES+j)+:GS_LANE_W] =
+              sums(a_rows[i], step.b[j], fmt_a, fmt_b, khalf, a_scales[i], step.b_scale[j]);
         end
       end
       return e;
@@ -264,25 +299,25 @@ module tb_lane;
 
   function automatic bit [7:0] finite_byte(bit [FMT_W-1:0] fmt);
     bit [7:0] v = 8'($urandom);
-    if (is_fp8(fmt)) while (!fp8_finite(v, fmt == FMT_E5M2)) v = 8'($urandom);
+    if (is_fp8(fmt)) while (!fp8_finite(v, is_e5m2(fmt))) v = 8'($urandom);
     return v;
   endfunction
 
   function automatic bit [7:0] large_byte(bit [FMT_W-1:0] fmt);
-    if (fmt == FMT_E5M2) return {1'($urandom), 5'($urandom_range(30, 25)), 2'($urandom)};
-    if (fmt == FMT_E4M3) return {1'($urandom), 4'($urandom_range(15, 12)), 3'($urandom_range(6))};
+    if (is_e5m2(fmt)) return {1'($urandom), 5'($urandom_range(30, 25)), 2'($urandom)};
+    if (is_fp8(fmt)) return {1'($urandom), 4'($urandom_range(15, 12)), 3'($urandom_range(6))};
     return 8'($urandom);
   endfunction
 
   function automatic bit [7:0] tiny_byte(bit [FMT_W-1:0] fmt);
-    if (fmt == FMT_E5M2) return {1'($urandom), 5'h00, 2'($urandom_range(3, 1))};
-    if (fmt == FMT_E4M3) return {1'($urandom), 4'h0, 3'($urandom_range(7, 1))};
+    if (is_e5m2(fmt)) return {1'($urandom), 5'h00, 2'($urandom_range(3, 1))};
+    if (is_fp8(fmt)) return {1'($urandom), 4'h0, 3'($urandom_range(7, 1))};
     return 8'($urandom_range(3, 1));
   endfunction
 
   // Infinity (most of the time) or NaN, E4M3 having only NaN
   function automatic bit [7:0] special_byte(bit [FMT_W-1:0] fmt);
-    if (fmt == FMT_E5M2) begin
+    if (is_e5m2(fmt)) begin
       if ($urandom_range(4) != 0) return {1'($urandom), 7'h7C};
       return {1'($urandom), 5'h1F, 2'($urandom_range(3, 1))};
     end
@@ -299,7 +334,7 @@ module tb_lane;
 
   function automatic bit [7:0] fill_byte(int fill, bit [FMT_W-1:0] fmt);
     bit fp = is_fp8(fmt);
-    bit e5m2 = fmt == FMT_E5M2;
+    bit e5m2 = is_e5m2(fmt);
     case (fill)
       FILL_DENSE: return finite_byte(fmt);
       FILL_SPARSE: return ($urandom_range(99) < 60) ? zero_byte(fmt) : finite_byte(fmt);
@@ -329,6 +364,85 @@ module tb_lane;
     endcase
   endfunction
 
+  // Format pairs by kind
+  localparam integer KIND_INT8 = 0;
+  localparam integer KIND_FP8 = 1;
+  localparam integer KIND_MXFP8 = 2;
+  localparam integer KIND_FP4 = 3;
+  localparam integer KIND_MXFP4 = 4;
+  localparam integer KIND_FP16 = 5;
+  localparam integer KIND_BF16 = 6;
+
+  task automatic pick_formats(int kind, output bit [FMT_W-1:0] fa, output bit [FMT_W-1:0] fb);
+    bit pick_a = 1'($urandom);
+    bit pick_b = 1'($urandom);
+    case (kind)
+      KIND_FP8: begin
+        fa = pick_a ? FMT_E4M3 : FMT_E5M2;
+        fb = pick_b ? FMT_E4M3 : FMT_E5M2;
+      end
+      KIND_MXFP8: begin
+        fa = pick_a ? FMT_MXE4M3 : FMT_MXE5M2;
+        fb = pick_b ? FMT_MXE4M3 : FMT_MXE5M2;
+      end
+      KIND_FP4: begin
+        fa = FMT_FP4;
+        fb = FMT_FP4;
+      end
+      KIND_MXFP4: begin
+        fa = FMT_MXFP4;
+        fb = FMT_MXFP4;
+      end
+      KIND_FP16: begin
+        fa = FMT_FP16;
+        fb = FMT_FP16;
+      end
+      KIND_BF16: begin
+        fa = FMT_BF16;
+        fb = FMT_BF16;
+      end
+      default: begin
+        fa = FMT_INT8;
+        fb = FMT_INT8;
+      end
+    endcase
+  endtask
+
+  // Two E8M0 bytes, now and then a NaN one. Formats without scales get
+  // junk, which tmx_unpack must replace with 127.
+  function automatic bit [15:0] scale_bytes(bit [FMT_W-1:0] fmt);
+    bit [15:0] v = 16'($urandom);
+    if (!fmt_is_mx(fmt)) return v;
+    for (int g = 0; g < 2; g++) begin
+      v[8*g+:8] = 8'($urandom_range(254));
+      if ($urandom_range(99) < scale_nan_pct) v[8*g+:8] = 8'hFF;
+    end
+    return v;
+  endfunction
+
+  // A line of FP4, FP16 or BF16 elements: zeros, specials and extremes
+  // mixed into random values as the fill asks
+  function automatic void element_row(input bit [FMT_W-1:0] fmt, input int fill,
+                                      output bit [7:0] row[TERMS]);
+    int width = fmt_is_fp4(fmt) ? 4 : 16;
+    int count = 256 / width;
+    bit [255:0] bits = '0;
+    int zero_pct = (fill == FILL_SPARSE) ? 60 : (fill == FILL_SPECIAL) ? 25 : 10;
+    for (int k = 0; k < count; k++) begin
+      bit [15:0] v = 16'($urandom);
+      if ($urandom_range(99) < zero_pct) v = {v[15], 15'd0};
+      else if (fill == FILL_SPECIAL && $urandom_range(99) < 3 && fmt_is_wide(fmt))
+        v = (fmt == FMT_FP16) ? {v[15], 5'h1F, (v[0] ? 10'd0 : v[10:1])} :
+            {v[15], 8'hFF, (v[0] ? 7'd0 : v[7:1])};
+      else if (fill == FILL_EXTREME || fill == FILL_WIDE)
+        v = (fmt == FMT_FP16) ? {v[15], (v[1] ? 5'h1E : 5'h00), v[9:0]} :
+            (fmt == FMT_BF16) ? {v[15], (v[1] ? 8'hFE : 8'h00), v[6:0]} : v;
+      if (fmt_is_fp4(fmt)) v = {12'd0, v[15], v[2:0]};
+      for (int b = 0; b < width; b++) bits[width*k+b] = v[b];
+    end
+    for (int t = 0; t < TERMS; t++) row[t] = bits[8*t+:8];
+  endfunction
+
   // Sweep shape for the generator
   int a_fill;
   int b_fill;
@@ -340,14 +454,17 @@ module tb_lane;
   bit [LANES-1:0] fixed_col_mask;
   bit [LANES-1:0] zero_a_rows;
   bit hold_b_large;
-  bit fp8_mode;
+  int fmt_kind;
+  int scale_nan_pct;
   bit cancel_pairs;
   int special_pct;
 
   task automatic drive_idle();
     line_valid = 0;
+    line_scale_a = {LANES{16'($urandom)}};
+    line_scale_b = {LANES{16'($urandom)}};
     line_aload = 1'($urandom);
-    line_tag   = TAG_W'({$urandom, $urandom, $urandom});
+    line_tag = TAG_W'({$urandom, $urandom, $urandom});
     for (int w = 0; w < LANES * LINE_W / 32; w++) begin
       line_a[32*w+:32] = $urandom;
       line_b[32*w+:32] = $urandom;
@@ -377,6 +494,10 @@ module tb_lane;
     line_aload = step.aload;
     line_tag   = step.tag;
     for (int i = 0; i < LANES; i++) begin
+      line_scale_a[16*i+:16] = step.aload ? step.a_scale[i] : 16'($urandom);
+      line_scale_b[16*i+:16] = step.b_scale[i];
+    end
+    for (int i = 0; i < LANES; i++) begin
       for (int t = 0; t < TERMS; t++) begin
         // A lines are only read on A-load steps, so anything else must be ignored
         line_a[LINE_W*i+8*t+:8] = step.aload ? step.a[i][t] : 8'($urandom);
@@ -397,24 +518,26 @@ module tb_lane;
     bit [TAG_W-1:0] tag_bits = TAG_W'({$urandom, $urandom, $urandom});
     bit [FMT_W-1:0] fmt_a = FMT_INT8;
     bit [FMT_W-1:0] fmt_b = FMT_INT8;
-    if (fp8_mode) begin
-      fmt_a = ($urandom_range(1) == 0) ? FMT_E4M3 : FMT_E5M2;
-      fmt_b = ($urandom_range(1) == 0) ? FMT_E4M3 : FMT_E5M2;
-    end
+    bit [15:0] a_scale_keep[LANES];
+    pick_formats(fmt_kind, fmt_a, fmt_b);
     for (int i = 0; i < LANES; i++) begin
       bit zero_row = zero_a_rows[i] || ($urandom_range(99) < zero_a_rows_pct);
+      a_scale_keep[i] = scale_bytes(fmt_a);
+      if (fmt_kind >= KIND_FP4) element_row(fmt_a, a_fill, a_keep[i]);
       for (int t = 0; t < TERMS; t++) begin
         if (zero_row) a_keep[i][t] = zero_byte(fmt_a);
+        else if (fmt_kind >= KIND_FP4) continue;
         else if (cancel_pairs && t < 2) a_keep[i][t] = (t == 0) ? large_byte(fmt_a) : a_keep[i][0];
         else if (cancel_pairs) a_keep[i][t] = finite_byte(fmt_a);
         else a_keep[i][t] = fill_byte(a_fill, fmt_a);
       end
-      if (fp8_mode && !zero_row) add_specials(a_keep[i], fmt_a, special_pct);
+      if (is_fp8(fmt_a) && !zero_row) add_specials(a_keep[i], fmt_a, special_pct);
     end
     for (int n = 0; n < SWEEP; n++) begin
       step = new;
       step.aload = (n == 0);
       step.a = a_keep;
+      step.a_scale = a_scale_keep;
       step.tag = tag_bits;
       step.tag[T_TJ+:SUB_W] = SUB_W'(n);
       step.tag[T_FMT_A+:FMT_W] = fmt_a;
@@ -423,8 +546,11 @@ module tb_lane;
       step.tag[T_COLM+:LANES] = random_masks ? LANES'($urandom) : fixed_col_mask;
       for (int j = 0; j < LANES; j++) begin
         bit zero_col = $urandom_range(99) < zero_b_cols_pct;
+        step.b_scale[j] = scale_bytes(fmt_b);
+        if (fmt_kind >= KIND_FP4) element_row(fmt_b, b_fill, step.b[j]);
         for (int t = 0; t < TERMS; t++) begin
           if (zero_col) step.b[j][t] = zero_byte(fmt_b);
+          else if (fmt_kind >= KIND_FP4) continue;
           else if (hold_b_large && n[0]) step.b[j][t] = (b_last[j][t] != 0 && t[0]) ? 8'h00 : 8'h80;
           else if (hold_b_large) step.b[j][t] = 8'h80;
           else if (cancel_pairs && t == 0) step.b[j][t] = large_byte(fmt_b);
@@ -432,7 +558,7 @@ module tb_lane;
           else if (cancel_pairs) step.b[j][t] = finite_byte(fmt_b);
           else step.b[j][t] = fill_byte(b_fill, fmt_b);
         end
-        if (fp8_mode && !zero_col) add_specials(step.b[j], fmt_b, special_pct);
+        if (is_fp8(fmt_b) && !zero_col) add_specials(step.b[j], fmt_b, special_pct);
       end
       b_last = step.b;
       if (bubble_pct != 0) begin
@@ -453,7 +579,8 @@ module tb_lane;
     fixed_col_mask = '1;
     zero_a_rows = '0;
     hold_b_large = 0;
-    fp8_mode = 0;
+    fmt_kind = 0;
+    scale_nan_pct = 0;
     cancel_pairs = 0;
     special_pct = 0;
     enable_all = 0;
@@ -555,48 +682,48 @@ module tb_lane;
   end
 
   // Single lanes
-  reg solo_start;
-  wire solo_done[3];
-  int solo_errors[3];
-  int solo_checked[3];
+  reg  solo_start;
+  wire solo_done  [3];
+  int  solo_passed[3];
+  int  solo_failed[3];
 
   tb_solo_lane #(
       .LANES (LANES),
       .SPM_KB(SPM_KB),
-      .MULTS (DEC_SLOTS)
+      .MULTS (DEC_SLOTS),
+      .ROUNDS(400)
   ) u_solo_32 (
-      .clk    (clk),
-      .start  (solo_start),
-      .steps  (2000),
-      .done   (solo_done[0]),
-      .errors (solo_errors[0]),
-      .checked(solo_checked[0])
+      .clk   (clk),
+      .start (solo_start),
+      .done  (solo_done[0]),
+      .passed(solo_passed[0]),
+      .failed(solo_failed[0])
   );
 
   tb_solo_lane #(
       .LANES (LANES),
       .SPM_KB(SPM_KB),
-      .MULTS (4)
+      .MULTS (4),
+      .ROUNDS(400)
   ) u_solo_4 (
-      .clk    (clk),
-      .start  (solo_start),
-      .steps  (2000),
-      .done   (solo_done[1]),
-      .errors (solo_errors[1]),
-      .checked(solo_checked[1])
+      .clk   (clk),
+      .start (solo_start),
+      .done  (solo_done[1]),
+      .passed(solo_passed[1]),
+      .failed(solo_failed[1])
   );
 
   tb_solo_lane #(
       .LANES (LANES),
       .SPM_KB(SPM_KB),
-      .MULTS (2)
+      .MULTS (2),
+      .ROUNDS(400)
   ) u_solo_2 (
-      .clk    (clk),
-      .start  (solo_start),
-      .steps  (2000),
-      .done   (solo_done[2]),
-      .errors (solo_errors[2]),
-      .checked(solo_checked[2])
+      .clk   (clk),
+      .start (solo_start),
+      .done  (solo_done[2]),
+      .passed(solo_passed[2]),
+      .failed(solo_failed[2])
   );
 
   // Test plan. Every action is one entry, so each task has a single call
@@ -614,7 +741,8 @@ module tb_lane;
     DO_ZERO_A_ROWS,
     DO_HOLD_B_LARGE,
     DO_ENABLE_ALL,
-    DO_FP8,
+    DO_KIND,
+    DO_SCALE_NAN_PCT,
     DO_CANCEL,
     DO_TOGGLE_MARK,
     DO_TOGGLE_RATIO,
@@ -762,13 +890,13 @@ module tb_lane;
 
     // FP8, E4M3 and E5M2 in any pairing: dense finite values
     add(DO_DEFAULTS);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_SWEEPS, 6);
     add(DO_FINISH, 0, "fp8_dense");
 
     // FP8 subnormals grouped with large operands, and the extremes
     add(DO_DEFAULTS);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_A_FILL, FILL_WIDE);
     add(DO_B_FILL, FILL_WIDE);
     add(DO_SWEEPS, 4);
@@ -785,14 +913,14 @@ module tb_lane;
 
     // Near-total cancellation, where truncated bits decide the sign
     add(DO_DEFAULTS);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_CANCEL, 1);
     add(DO_SWEEPS, 4);
     add(DO_FINISH, 0, "fp8_cancellation");
 
     // Sparse zeros and all-zero groups, with masks and bubbles
     add(DO_DEFAULTS);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_A_FILL, FILL_SPARSE);
     add(DO_B_FILL, FILL_SPARSE);
     add(DO_ZERO_ROWS_PCT, 30);
@@ -806,7 +934,7 @@ module tb_lane;
     // Infinities, NaNs and zeros side by side, including infinity times zero
     // and zero groups facing special groups, which must not skip
     add(DO_DEFAULTS);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_A_FILL, FILL_SPECIAL);
     add(DO_B_FILL, FILL_SPECIAL);
     add(DO_SPECIAL_PCT, 30);
@@ -818,17 +946,16 @@ module tb_lane;
     // INT8 and FP8 sweeps back to back with no gap
     add(DO_DEFAULTS);
     add(DO_SWEEPS, 1);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_SWEEPS, 1);
-    add(DO_FP8, 0);
+    add(DO_KIND, KIND_INT8);
     add(DO_SWEEPS, 1);
-    add(DO_FP8, 1);
+    add(DO_KIND, KIND_FP8);
     add(DO_SWEEPS, 1);
     add(DO_FINISH, 0, "format_switch");
 
     // Single lanes of 32, 4 and 2 multipliers
     add(DO_SINGLE_LANES);
-    add(DO_FINISH, 0, "single_lane");
   endfunction
 
   task automatic check_still();
@@ -878,19 +1005,13 @@ module tb_lane;
     end
   endtask
 
+  // Named cases of the single lanes count as tests of their own
   task automatic single_lanes();
     solo_start = 1;
     wait (solo_done[0] && solo_done[1] && solo_done[2]);
-    checked = 0;
-    for (int s = 0; s < 3; s++) begin
-      errors += solo_errors[s];
-      checked += solo_checked[s];
-      $display("single lane %0d: %0d steps checked, %0d errors", s, solo_checked[s],
-               solo_errors[s]);
-      if (solo_checked[s] < 1000) begin
-        errors++;
-        $display("single lane %0d checked only %0d steps", s, solo_checked[s]);
-      end
+    for (int l = 0; l < 3; l++) begin
+      passed += solo_passed[l];
+      failed += solo_failed[l];
     end
   endtask
 
@@ -925,7 +1046,8 @@ module tb_lane;
         DO_ZERO_A_ROWS: zero_a_rows = LANES'(plan[p].arg);
         DO_HOLD_B_LARGE: hold_b_large = plan[p].arg != 0;
         DO_ENABLE_ALL: enable_all = plan[p].arg != 0;
-        DO_FP8: fp8_mode = plan[p].arg != 0;
+        DO_KIND: fmt_kind = plan[p].arg;
+        DO_SCALE_NAN_PCT: scale_nan_pct = plan[p].arg;
         DO_CANCEL: cancel_pairs = plan[p].arg != 0;
         DO_TOGGLE_MARK: begin
           dense_toggles = 0;

@@ -1,0 +1,233 @@
+// A lane of MULTS multipliers fed as tmx_array feeds it, checked against the
+// specification's group sums of the raw operand bytes. With FREE_CONTROL = 0
+// every cycle is a new A-load step with both halves live, so the lane state
+// depends only on the last ARRAY_LAT steps. With FREE_CONTROL = 1 bubbles,
+// sweeps that hold A, half-skips and idle junk are free as well. FORMATS
+// limits the operand pairs: bit 0 INT8, 1 FP8 and MXFP8, 2 FP4 and MXFP4,
+// 3 FP16 and BF16.
+module tmx_lane_check (
+    clk,
+    rst_n,
+    in_valid,
+    in_aload,
+    in_live,
+    in_fmt_a,
+    in_fmt_b,
+    in_a,
+    in_b,
+    in_a_scales,
+    in_b_scales,
+    in_junk_a,
+    in_junk_b,
+    in_junk_fmt
+);
+
+  parameter integer LANES = 8;
+  parameter integer SPM_KB = 128;
+  parameter integer MULTS = 2;
+  parameter integer FREE_CONTROL = 1;
+  parameter integer FORMATS = 4'b0111;
+
+  `include "tmx_defs.vh"
+
+  localparam integer RAW_W = 8 * MULTS;
+  localparam integer SLOTS_W = MULTS * DEC_SLOT_W;
+  localparam integer TERMS_W = 2 * MULTS * DEC_TERM_W;
+  localparam integer SCALES_W = 2 * E8M0_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire in_aload;
+  input wire [1:0] in_live;
+  input wire [FMT_W-1:0] in_fmt_a;
+  input wire [FMT_W-1:0] in_fmt_b;
+  input wire [RAW_W-1:0] in_a;
+  input wire [RAW_W-1:0] in_b;
+  input wire [SCALES_W-1:0] in_a_scales;
+  input wire [SCALES_W-1:0] in_b_scales;
+  input wire [SLOTS_W+TERMS_W-1:0] in_junk_a;
+  input wire [SLOTS_W+TERMS_W-1:0] in_junk_b;
+  input wire [FMT_W-1:0] in_junk_fmt;
+
+  // Step as the array presents it
+  wire step_valid = (FREE_CONTROL == 0) ? 1'b1 : in_valid;
+  wire step_aload = (FREE_CONTROL == 0) ? 1'b1 : in_aload;
+  wire [1:0] step_live = (FREE_CONTROL == 0) ? 2'b11 : in_live;
+
+  // A row of the sweep, held like the decoded rows of tmx_unpack
+  reg have_a_reg;
+  reg [RAW_W-1:0] a_row_reg;
+  reg [SCALES_W-1:0] a_scales_reg;
+  reg [FMT_W-1:0] fmt_a_reg;
+  reg [FMT_W-1:0] fmt_b_reg;
+  reg [1:0] a_pend_reg;
+
+  wire new_sweep = step_valid && step_aload;
+  wire [FMT_W-1:0] fmt_a = new_sweep ? in_fmt_a : fmt_a_reg;
+  wire [FMT_W-1:0] fmt_b = new_sweep ? in_fmt_b : fmt_b_reg;
+  wire [RAW_W-1:0] a_row = new_sweep ? in_a : a_row_reg;
+  wire [SCALES_W-1:0] a_scales = new_sweep ? in_a_scales : a_scales_reg;
+  wire fp4 = (fmt_a == FMT_FP4) || (fmt_a == FMT_MXFP4);
+  wire [1:0] live = {2{step_valid}} & (fp4 ? step_live : {2{step_live[0]}});
+  wire [1:0] a_load = live & ({2{step_aload}} | a_pend_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_a_reg <= 1'b0;
+      a_pend_reg <= 2'b11;
+    end else if (step_valid) begin
+      have_a_reg <= have_a_reg || step_aload;
+      a_pend_reg <= (a_pend_reg | {2{step_aload}}) & ~a_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_sweep) begin
+      a_row_reg <= in_a;
+      a_scales_reg <= in_a_scales;
+      fmt_a_reg <= in_fmt_a;
+      fmt_b_reg <= in_fmt_b;
+    end
+  end
+
+  // Decoded operands, or junk when no step is offered
+  wire [ SLOTS_W-1:0] a_slots;
+  wire [ SLOTS_W-1:0] b_slots;
+  wire [ TERMS_W-1:0] a_terms;
+  wire [ TERMS_W-1:0] b_terms;
+  wire [SCALES_W-1:0] a_lane_scales;
+  wire [SCALES_W-1:0] b_lane_scales;
+
+  tmx_lane_decode #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (MULTS),
+      .B_SIDE(0)
+  ) u_decode_a (
+      .fmt     (fmt_a),
+      .bytes   (a_row),
+      .scales  (a_scales),
+      .m_slots (a_slots),
+      .m_terms (a_terms),
+      .m_scales(a_lane_scales)
+  );
+
+  tmx_lane_decode #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (MULTS),
+      .B_SIDE(1)
+  ) u_decode_b (
+      .fmt     (fmt_b),
+      .bytes   (in_b),
+      .scales  (in_b_scales),
+      .m_slots (b_slots),
+      .m_terms (b_terms),
+      .m_scales(b_lane_scales)
+  );
+
+  // Lane, with the stage enables of tmx_array
+  reg [ARRAY_LAT-1:0] valid_reg;
+  reg [1:0] live_reg[0:ARRAY_LAT-1];
+  reg [GS_LANE_W-1:0] expect_reg[0:ARRAY_LAT-1];
+  wire [GS_LANE_W-1:0] expected;
+  wire [GS_LANE_W-1:0] lane_gs;
+
+  tmx_lane #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (MULTS)
+  ) u_lane (
+      .clk       (clk),
+      .a_load    (a_load),
+      .b_load    (live),
+      .mult_load ({2{valid_reg[0]}} & live_reg[0]),
+      .align_load({2{valid_reg[1]}} & live_reg[1]),
+      .sum_load  ({2{valid_reg[2]}} & live_reg[2]),
+      .s_fmt_a   (step_valid ? fmt_a : in_junk_fmt),
+      .s_a       (step_valid ? a_slots : in_junk_a[0+:SLOTS_W]),
+      .s_b       (step_valid ? b_slots : in_junk_b[0+:SLOTS_W]),
+      .s_a_terms (step_valid ? a_terms : in_junk_a[SLOTS_W+:TERMS_W]),
+      .s_b_terms (step_valid ? b_terms : in_junk_b[SLOTS_W+:TERMS_W]),
+      .s_a_scales(step_valid ? a_lane_scales : in_junk_a[0+:SCALES_W]),
+      .s_b_scales(step_valid ? b_lane_scales : in_junk_b[0+:SCALES_W]),
+      .m_gs      (lane_gs)
+  );
+
+  tmx_lane_spec #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (MULTS)
+  ) u_spec (
+      .fmt_a   (fmt_a),
+      .fmt_b   (fmt_b),
+      .a_bytes (a_row),
+      .b_bytes (in_b),
+      .a_scales(a_scales),
+      .b_scales(in_b_scales),
+      .gs      (expected)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= '0;
+    end else begin
+      valid_reg <= {valid_reg[ARRAY_LAT-2:0], step_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    live_reg[0]   <= live;
+    expect_reg[0] <= expected;
+    for (int k = 1; k < ARRAY_LAT; k++) begin
+      live_reg[k]   <= live_reg[k-1];
+      expect_reg[k] <= expect_reg[k-1];
+    end
+  end
+
+  wire [GS_W-1:0] lane_group0 = lane_gs[0+:GS_W];
+  wire [GS_W-1:0] lane_group1 = lane_gs[GS_W+:GS_W];
+  wire [GS_W-1:0] spec_group0 = expect_reg[ARRAY_LAT-1][0+:GS_W];
+  wire [GS_W-1:0] spec_group1 = expect_reg[ARRAY_LAT-1][GS_W+:GS_W];
+  wire out_valid = rst_n && valid_reg[ARRAY_LAT-1];
+  wire [1:0] out_live = live_reg[ARRAY_LAT-1];
+
+  a_group0_spec :
+  assert property (@(posedge clk) !(out_valid && out_live[0]) || (lane_group0 == spec_group0));
+
+  a_group1_spec :
+  assert property (@(posedge clk) !(out_valid && out_live[1]) || (lane_group1 == spec_group1));
+
+  // Operand pairs of the interface specification, within FORMATS
+  function automatic logic pair_ok(input logic [FMT_W-1:0] a, input logic [FMT_W-1:0] b);
+    logic plain_fp8_a = (a == FMT_E4M3) || (a == FMT_E5M2);
+    logic plain_fp8_b = (b == FMT_E4M3) || (b == FMT_E5M2);
+    logic mx_fp8_a = (a == FMT_MXE4M3) || (a == FMT_MXE5M2);
+    logic mx_fp8_b = (b == FMT_MXE4M3) || (b == FMT_MXE5M2);
+    return (FORMATS[0] && a == FMT_INT8 && b == FMT_INT8) ||
+        (FORMATS[1] && ((plain_fp8_a && plain_fp8_b) || (mx_fp8_a && mx_fp8_b))) ||
+        (FORMATS[2] && ((a == FMT_FP4 && b == FMT_FP4) || (a == FMT_MXFP4 && b == FMT_MXFP4))) ||
+        (FORMATS[3] && ((a == FMT_FP16 && b == FMT_FP16) || (a == FMT_BF16 && b == FMT_BF16)));
+  endfunction
+
+  wire step_ok = !step_valid || ((step_aload || have_a_reg) && pair_ok(fmt_a, fmt_b));
+
+  a_step_legal :
+  assume property (@(posedge clk) !rst_n || step_ok);
+
+`ifdef FORMAL
+  logic formal_started = 1'b0;
+  always @(posedge clk) formal_started <= 1'b1;
+
+  m_reset_first :
+  assume property (@(posedge clk) formal_started || !rst_n);
+
+  c_group0_checked :
+  cover property (@(posedge clk) out_valid && out_live[0] && spec_group0[GS_MANT+:GS_MANT_W] != '0);
+
+  c_group1_checked :
+  cover property (@(posedge clk) out_valid && out_live[1] && spec_group1[GS_MANT+:GS_MANT_W] != '0);
+`endif
+
+endmodule
