@@ -59,6 +59,7 @@ test-top:
 formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/seq dv/formal/tmx_seq.sby
+	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby
 
 # Mutants of dv/mutants/table.tsv, each on a copy of the sources
 mutants:

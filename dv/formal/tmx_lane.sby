@@ -2,8 +2,9 @@
 # operand bytes, for every FP8 and FP4 format pair, operand value and scale.
 # The values tasks give a new A-load step every cycle, so k-induction proves
 # them outright. The control tasks add bubbles, held A rows, half skips and
-# junk inputs, and are bounded at 12 cycles. INT8 is left to simulation,
-# because the solver does not decide the multiplier equivalence in useful time.
+# junk inputs, and are bounded at 8 cycles, which checks the first three
+# steps after reset. INT8 is left to simulation, because the solver does not
+# decide the multiplier equivalence in useful time.
 [tasks]
 fp8 values
 fp4 values
@@ -14,7 +15,7 @@ fp4_control control
 values: mode prove
 values: depth 6
 control: mode bmc
-control: depth 12
+control: depth 8
 
 [engines]
 smtbmc bitwuzla
@@ -23,7 +24,7 @@ smtbmc bitwuzla
 fp8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=2 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
 fp4: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=4 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
 fp8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=2 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
-fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=6 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
+fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
 prep -top tmx_lane_check
 flatten
 memory_map

@@ -26,7 +26,7 @@ module tmx_lane_check (
   parameter integer SPM_KB = 128;
   parameter integer MULTS = 2;
   parameter integer FREE_CONTROL = 1;
-  parameter integer FORMATS = 4'b0111;
+  parameter integer FORMATS = 7;
 
   `include "tmx_defs.vh"
 

@@ -3,6 +3,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 OUT := $(BUILD)/unit/lane
 SEED ?= 7
+VJOBS ?= 0
 CONFIGS := ship layout
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
 layout_PARAMS := -GLANES=2 -GSPM_KB=16
@@ -17,7 +18,7 @@ TB := $(MODEL) $(CHECK) dv/unit/lane/tb_solo_lane.sv dv/unit/lane/tb_lane.sv
 TB_INC := dv/unit/lane/tb_lane_formats.svh
 
 VFLAGS := --binary --timing --assert --top-module tb_lane -Irtl/include -Idv/unit/lane \
-	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j 0 -CFLAGS -O1 rtl/lint/waivers.vlt
+	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j $(VJOBS) -CFLAGS -O1 rtl/lint/waivers.vlt
 
 .PHONY: run build
 

@@ -287,6 +287,7 @@ module tb_lane;
   localparam integer FILL_SPECIAL = 6;
   localparam integer FILL_LARGE = 7;
   localparam integer FILL_TINY = 8;
+  localparam integer FILL_GROUP = 9;
 
   function automatic bit fp8_finite(bit [7:0] v, bit e5m2);
     return e5m2 ? v[6:2] != 5'h1F : v[6:0] != 7'h7F;
@@ -428,6 +429,7 @@ module tb_lane;
     int count = 256 / width;
     bit [255:0] bits = '0;
     int zero_pct = (fill == FILL_SPARSE) ? 60 : (fill == FILL_SPECIAL) ? 25 : 10;
+    int zero_group = $urandom_range(1);
     for (int k = 0; k < count; k++) begin
       bit [15:0] v = 16'($urandom);
       if ($urandom_range(99) < zero_pct) v = {v[15], 15'd0};
@@ -438,6 +440,7 @@ module tb_lane;
         v = (fmt == FMT_FP16) ? {v[15], (v[1] ? 5'h1E : 5'h00), v[9:0]} :
             (fmt == FMT_BF16) ? {v[15], (v[1] ? 8'hFE : 8'h00), v[6:0]} : v;
       if (fmt_is_fp4(fmt)) v = {12'd0, v[15], v[2:0]};
+      if (fill == FILL_GROUP && k / 32 == zero_group) v = 16'd0;
       for (int b = 0; b < width; b++) bits[width*k+b] = v[b];
     end
     for (int t = 0; t < TERMS; t++) row[t] = bits[8*t+:8];
@@ -953,6 +956,70 @@ module tb_lane;
     add(DO_KIND, KIND_FP8);
     add(DO_SWEEPS, 1);
     add(DO_FINISH, 0, "format_switch");
+
+    // MXE4M3 and MXE5M2 in any pairing, with block scales and NaN scales
+    add(DO_DEFAULTS);
+    add(DO_KIND, KIND_MXFP8);
+    add(DO_SCALE_NAN_PCT, 3);
+    add(DO_A_FILL, FILL_SPARSE);
+    add(DO_SWEEPS, 2);
+    add(DO_A_FILL, FILL_DENSE);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_SPECIAL_PCT, 20);
+    add(DO_SWEEPS, 3);
+    add(DO_FINISH, 0, "mxfp8_scales");
+
+    // MXFP4 steps whose two groups skip on their own: one group of a row or
+    // column all zero, next to NaN scales and whole zero rows
+    add(DO_DEFAULTS);
+    add(DO_KIND, KIND_MXFP4);
+    add(DO_A_FILL, FILL_GROUP);
+    add(DO_B_FILL, FILL_GROUP);
+    add(DO_SWEEPS, 2);
+    add(DO_SCALE_NAN_PCT, 5);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_ZERO_COLS_PCT, 20);
+    add(DO_B_FILL, FILL_SPARSE);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_BUBBLE_PCT, 20);
+    add(DO_SWEEPS, 3);
+    add(DO_KIND, KIND_FP4);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "fp4_two_groups");
+
+    // FP16 and BF16 on both halves of the slice, with subnormals, extremes,
+    // infinities, NaNs and zero groups
+    add(DO_DEFAULTS);
+    add(DO_KIND, KIND_FP16);
+    add(DO_SWEEPS, 2);
+    add(DO_A_FILL, FILL_WIDE);
+    add(DO_B_FILL, FILL_SPECIAL);
+    add(DO_ZERO_COLS_PCT, 20);
+    add(DO_SWEEPS, 2);
+    add(DO_KIND, KIND_BF16);
+    add(DO_A_FILL, FILL_DENSE);
+    add(DO_B_FILL, FILL_DENSE);
+    add(DO_SWEEPS, 2);
+    add(DO_A_FILL, FILL_WIDE);
+    add(DO_B_FILL, FILL_SPECIAL);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_BUBBLE_PCT, 20);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "fp16_bf16_halves");
+
+    // Every format class back to back with no gap
+    add(DO_DEFAULTS);
+    for (int kind = KIND_INT8; kind <= KIND_BF16; kind++) begin
+      add(DO_KIND, kind);
+      add(DO_SWEEPS, 1);
+    end
+    add(DO_KIND, KIND_FP4);
+    add(DO_SWEEPS, 1);
+    add(DO_KIND, KIND_FP16);
+    add(DO_SWEEPS, 1);
+    add(DO_KIND, KIND_INT8);
+    add(DO_SWEEPS, 1);
+    add(DO_FINISH, 0, "format_switch_all");
 
     // Single lanes of 32, 4 and 2 multipliers
     add(DO_SINGLE_LANES);
