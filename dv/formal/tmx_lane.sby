@@ -1,14 +1,14 @@
 # A two-multiplier lane against the specification's group sums of the raw
 # operand bytes, for every FP8 and FP4 format pair, operand value and scale.
 # The values tasks give a new A-load step every cycle, so k-induction proves
-# them outright. The control tasks add bubbles, held A rows, half skips and
-# junk inputs, and are bounded at 8 cycles, which checks the first three
-# steps after reset. INT8 is left to simulation, because the solver does not
-# decide the multiplier equivalence in useful time.
+# them outright. The control task adds bubbles, held A rows, half skips and
+# junk inputs on FP4 steps and is bounded at 8 cycles, which checks the group
+# sums of the first three steps after reset. The same control task on FP8
+# steps and INT8 values are left to simulation, because the solver does not
+# decide them in useful time.
 [tasks]
 fp8 values
 fp4 values
-fp8_control control
 fp4_control control
 
 [options]
@@ -23,7 +23,6 @@ smtbmc bitwuzla
 [script]
 fp8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=2 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
 fp4: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=4 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
-fp8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=2 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
 fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_check tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_decode.sv tmx_lane_spec.sv tmx_lane_check.sv
 prep -top tmx_lane_check
 flatten
@@ -39,3 +38,4 @@ rtl/array/tmx_lane.v
 dv/formal/tmx_lane_decode.sv
 dv/formal/tmx_lane_spec.sv
 dv/formal/tmx_lane_check.sv
+
