@@ -3,7 +3,7 @@
 # The values tasks give a new A-load step every cycle, so k-induction proves
 # them outright. The control task adds bubbles, held A rows, half skips and
 # junk inputs on FP4 steps and is bounded at 8 cycles, which checks the group
-# sums of the first three steps after reset. The same control task on FP8
+# sums of the first two steps after reset. The same control task on FP8
 # steps and INT8 values are left to simulation, because the solver does not
 # decide them in useful time.
 [tasks]
@@ -13,7 +13,7 @@ fp4_control control
 
 [options]
 values: mode prove
-values: depth 6
+values: depth 8
 control: mode bmc
 control: depth 8
 
