@@ -154,7 +154,9 @@ module tmx_array (
   end
 
   always @(posedge clk) begin
-    if (s_dec_valid) begin
+    if (!rst_n || flush) begin
+      tag_reg[0] <= {TAG_W{1'b0}};
+    end else if (s_dec_valid) begin
       tag_reg[0] <= s_dec_tag;
     end
   end
@@ -170,7 +172,9 @@ module tmx_array (
   generate
     for (k = 1; k < ARRAY_LAT; k = k + 1) begin : g_stage
       always @(posedge clk) begin
-        if (valid_reg[k-1]) begin
+        if (!rst_n || flush) begin
+          tag_reg[k] <= {TAG_W{1'b0}};
+        end else if (valid_reg[k-1]) begin
           tag_reg[k] <= tag_reg[k-1];
         end
       end
