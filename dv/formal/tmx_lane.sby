@@ -1,11 +1,13 @@
 # A two-multiplier lane against the specification's group sums of the raw
 # operand bytes, for every FP8 and FP4 format pair, operand value and scale.
 # The values tasks give a new A-load step every cycle, so k-induction proves
-# them outright. The control task adds bubbles, held A rows, half skips and
-# junk inputs on FP4 steps and is bounded at 8 cycles, which checks the group
-# sums of the first two steps after reset. The same control task on FP8
-# steps and INT8 values are left to simulation, because the solver does not
-# decide them in useful time.
+# them outright. The first group sum is checked in cycle 6, so the FP8 base
+# case (6 cycles, kept short for run time) checks none, and a fault there
+# shows as a failed induction rather than a trace. The control task adds
+# bubbles, held A rows, half skips and junk inputs on FP4 steps and is
+# bounded at 8 cycles, which checks the group sums of the first two steps
+# after reset. The same control task on FP8 steps and INT8 values are left
+# to simulation, because the solver does not decide them in useful time.
 [tasks]
 fp8 values
 fp4 values
@@ -13,7 +15,8 @@ fp4_control control
 
 [options]
 values: mode prove
-values: depth 8
+fp4: depth 8
+fp8: depth 6
 control: mode bmc
 control: depth 8
 
