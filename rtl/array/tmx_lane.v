@@ -37,7 +37,9 @@ module tmx_lane (
   localparam integer WIDE_PROD_W = 22;
   localparam integer PEXP_W = DEC_EXP_W + 1;
   localparam integer KEY_W = PEXP_W + 1;
-  localparam integer NARROW_W = 3;
+  localparam integer NARROW_W = 5;
+  localparam integer NARROW_EXP_W = 4;
+  localparam integer FP4_SHIFT_W = 3;
   localparam integer SHORT_WINDOW = 16;
   localparam integer LONG_WINDOW = 32;
   localparam integer SCALE_W = E8M0_W + 2;
@@ -57,10 +59,8 @@ module tmx_lane (
   localparam integer MODE_WIDE = 3;
   localparam integer MODE_BF16 = 4;
 
-  // FP4 product exponents lie in [-2, 4]. They are kept as exponent + 3, so
-  // that zero marks a term with a zero operand.
-  localparam [NARROW_W-1:0] NARROW_BIAS = 3'd3;
-  localparam [PEXP_W-1:0] NARROW_KEY_BASE = 10'd509;
+  // The product exponent of the high FP4 term lies in [-2, 4]. It is kept
+  // in four bits under a valid bit, so that its key is plain wiring.
   localparam [GS_EXP_W-1:0] SHORT_LSB = 12'd14;
   localparam [GS_EXP_W-1:0] LONG_LSB = 12'd30;
 
@@ -213,8 +213,8 @@ module tmx_lane (
       wire valid = in_use && !a_term[DT_ZERO] && !b_term[DT_ZERO];
       wire [PEXP_W-1:0] exp_sum = exp_of(a_term) + exp_of(b_term);
       wire high_valid = fmt_fp4 && !a_high[DT_ZERO] && !b_high[DT_ZERO];
-      wire [NARROW_W-1:0] high_exp = a_high[DT_EXP+:NARROW_W] + b_high[DT_EXP+:NARROW_W] +
-          NARROW_BIAS;
+      wire [NARROW_EXP_W-1:0] high_exp = a_high[DT_EXP+:NARROW_EXP_W] +
+          b_high[DT_EXP+:NARROW_EXP_W];
       // BF16 leaves the last three multipliers of each quad alone
       wire slot_used = !(fmt_bf16 && QUAD_LEAD == 0);
 
@@ -233,7 +233,7 @@ module tmx_lane (
       always @(posedge clk) begin
         if (b_load[HALF_INDEX]) begin
           key_reg[s] <= valid ? {1'b1, ~exp_sum[PEXP_W-1], exp_sum[PEXP_W-2:0]} : {KEY_W{1'b0}};
-          narrow_reg[s] <= high_valid ? high_exp : {NARROW_W{1'b0}};
+          narrow_reg[s] <= high_valid ? {1'b1, high_exp} : {NARROW_W{1'b0}};
           sign_reg[s] <= a_term[DT_SIGN] ^ b_term[DT_SIGN];
           sign_odd_reg[s] <= a_high[DT_SIGN] ^ b_high[DT_SIGN];
         end
@@ -285,10 +285,12 @@ module tmx_lane (
       wire [3:0] high = a[5:4] * b[5:4];
       wire [FP4_PROD_W-1:0] low_signed = !key[KEY_W-1] ? {FP4_PROD_W{1'b0}} :
           sign_reg[s] ? -{1'b0, low} : {1'b0, low};
-      wire [FP4_PROD_W-1:0] high_signed = (narrow == {NARROW_W{1'b0}}) ? {FP4_PROD_W{1'b0}} :
+      wire [FP4_PROD_W-1:0] high_signed = !narrow[NARROW_W-1] ? {FP4_PROD_W{1'b0}} :
           sign_odd_reg[s] ? -{1'b0, high} : {1'b0, high};
-      wire [KEY_W-1:0] narrow_key = (narrow == {NARROW_W{1'b0}}) ? {KEY_W{1'b0}} :
-          {1'b1, NARROW_KEY_BASE + {{(PEXP_W - NARROW_W) {1'b0}}, narrow}};
+      wire [KEY_W-1:0] narrow_key = !narrow[NARROW_W-1] ? {KEY_W{1'b0}} : {
+        1'b1, ~narrow[NARROW_EXP_W-1], {(PEXP_W - NARROW_EXP_W - 1) {narrow[NARROW_EXP_W-1]}},
+        narrow[NARROW_EXP_W-1:0]
+      };
       wire [PROD_W-1:0] short_product = int8_mode ? $unsigned(
           full
       ) : fp4_mode ? {{(PROD_W - 2 * FP4_PROD_W) {1'b0}}, high_signed, low_signed} :
@@ -415,8 +417,6 @@ module tmx_lane (
   // products pass through unchanged.
   wire [PEXP_W-1:0] top0 = {~max0_reg[PEXP_W-1], max0_reg[PEXP_W-2:0]};
   wire [PEXP_W-1:0] top1 = {~max1_reg[PEXP_W-1], max1_reg[PEXP_W-2:0]};
-  wire [NARROW_W-1:0] narrow_top0 = top0[NARROW_W-1:0] + NARROW_BIAS;
-  wire [NARROW_W-1:0] narrow_top1 = top1[NARROW_W-1:0] + NARROW_BIAS;
   wire int8_align = mode_mult_reg[MODE_INT8];
   wire fp8_align = mode_mult_reg[MODE_FP8];
   wire fp4_align = mode_mult_reg[MODE_FP4];
@@ -431,7 +431,6 @@ module tmx_lane (
     for (s = 0; s < MULTS; s = s + 1) begin : g_align
       localparam integer HALF_INDEX = s / HALF;
       wire [PEXP_W-1:0] top = (HALF_INDEX == 0) ? top0 : top1;
-      wire [NARROW_W-1:0] narrow_top = (HALF_INDEX == 0) ? narrow_top0 : narrow_top1;
       wire [PROD_W-1:0] prod = prod_reg[s];
       wire negative = prod_sign_reg[s];
 
@@ -442,10 +441,11 @@ module tmx_lane (
       wire [SHORT_WINDOW:0] fp8_value = {negative, magnitude ^ {SHORT_WINDOW{negative}}};
 
       // FP4 pair
-      wire [NARROW_W-1:0] high_distance = narrow_top - prod_narrow_reg[s];
+      wire [FP4_SHIFT_W-1:0] high_distance = top[FP4_SHIFT_W-1:0] -
+          prod_narrow_reg[s][FP4_SHIFT_W-1:0];
       wire signed [FP4_ALIGN_W-1:0] low_aligned = $signed(
           {prod[FP4_PROD_W-1:0], {FP4_LSB{1'b0}}}
-      ) >>> distance[s][NARROW_W-1:0];
+      ) >>> distance[s][FP4_SHIFT_W-1:0];
       wire signed [FP4_ALIGN_W-1:0] high_aligned = $signed(
           {prod[2*FP4_PROD_W-1:FP4_PROD_W], {FP4_LSB{1'b0}}}
       ) >>> high_distance;

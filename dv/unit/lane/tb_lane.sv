@@ -115,7 +115,7 @@ module tb_lane;
   longint toggles_start[NLANE];
 
   // Every register of a lane, slot by slot and then the shared ones
-  localparam integer SLOT_STATE_W = 66;
+  localparam integer SLOT_STATE_W = 70;
   localparam integer LANE_STATE_W = 238;
 
   generate
