@@ -420,19 +420,104 @@ package tmx_model_pkg;
     endcase
   endfunction
 
-  // One group of products: the exact INT8 sum, or the truncated window sum
-  function automatic tmx_gs_t tmx_group_sum(int fmt_a, int fmt_b, bit [15:0] a[], bit [15:0] b[],
-                                            bit [7:0] scale_a, bit [7:0] scale_b);
+  // Decoded operand element: value = mag * 2^exp, top = exp of the leading one
+  typedef struct {
+    int kind;
+    bit sign;
+    int mag;
+    int exp;
+    int top;
+  } tmx_elem_t;
+
+  function automatic tmx_elem_t elem_decode(bit [15:0] raw, int fmt);
+    tmx_elem_t elem;
+    tmx_num_t value = num_unpack(32'(element_bits(raw, fmt)), operand_nf(fmt));
+    elem.kind = value.kind;
+    elem.sign = value.sign;
+    elem.mag = int'(value.mag);
+    elem.exp = value.exp;
+    elem.top = (value.kind == NUM_FINITE) ? value.exp + wide_msb(value.mag) : 0;
+    return elem;
+  endfunction
+
+  function automatic int group_window(int fmt);
+    return (fmt == FMT_FP16 || fmt == FMT_BF16) ? 32 : 16;
+  endfunction
+
+  // Window sum of count products left[left_base + i] * right[right_base + i]
+  function automatic tmx_gs_t group_sum_elems(const ref tmx_elem_t left[], input int left_base,
+                                              const ref tmx_elem_t right[], input int right_base,
+                                              input int count, input int window,
+                                              input bit [7:0] scale_a, input bit [7:0] scale_b);
     tmx_gs_t result;
-    tmx_num_t left[];
-    tmx_num_t right[];
-    int terms;
-    int window;
     int largest;
     bit found;
     bit nan;
     bit pos_inf;
     bit neg_inf;
+    result.spc  = SPC_FINITE;
+    result.mant = 0;
+    result.exp  = 0;
+
+    // Specials, in the order of the rules
+    if (scale_a == 8'hFF || scale_b == 8'hFF) begin
+      result.spc = SPC_NAN;
+      return result;
+    end
+    nan = 1'b0;
+    pos_inf = 1'b0;
+    neg_inf = 1'b0;
+    found = 1'b0;
+    largest = 0;
+    for (int i = 0; i < count; i++) begin
+      tmx_elem_t x = left[left_base+i];
+      tmx_elem_t y = right[right_base+i];
+      if (x.kind == NUM_NAN || y.kind == NUM_NAN) nan = 1'b1;
+      else if (x.kind == NUM_INF || y.kind == NUM_INF) begin
+        if (x.kind == NUM_ZERO || y.kind == NUM_ZERO) nan = 1'b1;
+        else if (x.sign ^ y.sign) neg_inf = 1'b1;
+        else pos_inf = 1'b1;
+      end else if (x.kind == NUM_FINITE && y.kind == NUM_FINITE) begin
+        if (!found || x.top + y.top > largest) largest = x.top + y.top;
+        found = 1'b1;
+      end
+    end
+    if (nan || (pos_inf && neg_inf)) begin
+      result.spc = SPC_NAN;
+      return result;
+    end
+    if (pos_inf || neg_inf) begin
+      result.spc = pos_inf ? SPC_PINF : SPC_NINF;
+      return result;
+    end
+    if (!found) return result;
+
+    // Window places, truncated toward zero
+    result.exp = largest + 2 - window;
+    for (int i = 0; i < count; i++) begin
+      tmx_elem_t x = left[left_base+i];
+      tmx_elem_t y = right[right_base+i];
+      if (x.kind == NUM_FINITE && y.kind == NUM_FINITE) begin
+        longint product = longint'(x.mag) * longint'(y.mag);
+        int shift = x.exp + y.exp - result.exp;
+        longint places;
+        if (shift >= 0) places = product <<< shift;
+        else if (shift > -63) places = product >>> (-shift);
+        else places = 0;
+        result.mant += (x.sign ^ y.sign) ? -places : places;
+      end
+    end
+    result.exp += int'(scale_a) - 127 + int'(scale_b) - 127;
+    return result;
+  endfunction
+
+  // One group of products: the exact INT8 sum, or the truncated window sum
+  function automatic tmx_gs_t tmx_group_sum(int fmt_a, int fmt_b, bit [15:0] a[], bit [15:0] b[],
+                                            bit [7:0] scale_a, bit [7:0] scale_b);
+    tmx_gs_t result;
+    tmx_elem_t left[];
+    tmx_elem_t right[];
+    int terms;
     result.spc  = SPC_FINITE;
     result.mant = 0;
     result.exp  = 0;
@@ -447,65 +532,13 @@ package tmx_model_pkg;
       return result;
     end
 
-    // Specials, in the order of the rules
-    if (scale_a == 8'hFF || scale_b == 8'hFF) begin
-      result.spc = SPC_NAN;
-      return result;
-    end
     left  = new[terms];
     right = new[terms];
-    nan = 1'b0;
-    pos_inf = 1'b0;
-    neg_inf = 1'b0;
     for (int i = 0; i < terms; i++) begin
-      left[i] = (i < a.size()) ? num_unpack(32'(element_bits(a[i], fmt_a)), operand_nf(fmt_a))
-                               : num_zero(1'b0);
-      right[i] = (i < b.size()) ? num_unpack(32'(element_bits(b[i], fmt_b)), operand_nf(fmt_b))
-                                : num_zero(1'b0);
-      if (left[i].kind == NUM_NAN || right[i].kind == NUM_NAN) nan = 1'b1;
-      else if (left[i].kind == NUM_INF || right[i].kind == NUM_INF) begin
-        if (left[i].kind == NUM_ZERO || right[i].kind == NUM_ZERO) nan = 1'b1;
-        else if (left[i].sign ^ right[i].sign) neg_inf = 1'b1;
-        else pos_inf = 1'b1;
-      end
+      left[i]  = elem_decode((i < a.size()) ? a[i] : 16'h0, fmt_a);
+      right[i] = elem_decode((i < b.size()) ? b[i] : 16'h0, fmt_b);
     end
-    if (nan || (pos_inf && neg_inf)) begin
-      result.spc = SPC_NAN;
-      return result;
-    end
-    if (pos_inf || neg_inf) begin
-      result.spc = pos_inf ? SPC_PINF : SPC_NINF;
-      return result;
-    end
-
-    // Largest product exponent
-    found = 1'b0;
-    largest = 0;
-    for (int i = 0; i < terms; i++) begin
-      if (left[i].kind == NUM_FINITE && right[i].kind == NUM_FINITE) begin
-        int exponent = left[i].exp + wide_msb(left[i].mag) + right[i].exp + wide_msb(right[i].mag);
-        if (!found || exponent > largest) largest = exponent;
-        found = 1'b1;
-      end
-    end
-    if (!found) return result;
-
-    // Window places, truncated toward zero
-    window = (operand_nf(fmt_a) == NF_FP16 || operand_nf(fmt_a) == NF_BF16) ? 32 : 16;
-    result.exp = largest + 2 - window;
-    for (int i = 0; i < terms; i++) begin
-      if (left[i].kind == NUM_FINITE && right[i].kind == NUM_FINITE) begin
-        longint product = longint'(left[i].mag) * longint'(right[i].mag);
-        int shift = left[i].exp + right[i].exp - result.exp;
-        longint places;
-        if (shift >= 0) places = product <<< shift;
-        else if (shift > -63) places = product >>> (-shift);
-        else places = 0;
-        result.mant += (left[i].sign ^ right[i].sign) ? -places : places;
-      end
-    end
-    result.exp += int'(scale_a) - 127 + int'(scale_b) - 127;
-    return result;
+    return group_sum_elems(left, 0, right, 0, terms, group_window(fmt_a), scale_a, scale_b);
   endfunction
 
   function automatic bit [49:0] tmx_gs_pack(tmx_gs_t g);
