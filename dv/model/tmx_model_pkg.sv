@@ -62,7 +62,11 @@ package tmx_model_pkg;
 
   localparam int OP_GEMM = 0;
   localparam int OP_CONV = 1;
+  localparam int OP_ATTN_QK = 2;
+  localparam int OP_ATTN_PV = 3;
   localparam int OP_FENCE = 4;
+  localparam int OP_SEM_WAIT = 5;
+  localparam int OP_SEM_SIGNAL = 6;
 
   localparam int FMT_INT8 = 0;
   localparam int FMT_E4M3 = 1;
@@ -81,6 +85,7 @@ package tmx_model_pkg;
 
   localparam int DESC_BYTES = 64;
   localparam int PARAM_BYTES = 16;
+  localparam int EXT_BYTES = 64;
 
   // Operand, accumulator and output codes beyond the INT8 path
   localparam int FMT_E5M2 = 2;
@@ -1016,8 +1021,84 @@ package tmx_model_pkg;
     int clamp_lo;
     int clamp_hi;
 
+    // Attention batch strides
+    longint unsigned a_batch_stride;
+    longint unsigned b_batch_stride;
+    longint unsigned d_batch_stride;
+
+    // Convolution geometry
+    int unsigned oh;
+    int unsigned ow;
+    int unsigned ih;
+    int unsigned iw;
+    int unsigned c_in;
+    int unsigned c_out;
+    int unsigned kernel_h;
+    int unsigned kernel_w;
+    int unsigned stride_y;
+    int unsigned stride_x;
+    int unsigned dil_y;
+    int unsigned dil_x;
+    int unsigned pad_top;
+    int unsigned pad_left;
+
+    // Semaphores
+    bit [31:0] sem_value;
+    bit [31:0] sem_mask;
+    addr_t sem_address;
+
+    // Extension record
+    bit has_ext;
+    addr_t sa;
+    addr_t sb;
+    addr_t sd;
+    longint unsigned sa_stride;
+    longint unsigned sb_stride;
+    longint unsigned sb_blk_stride;
+    longint unsigned sb_chunk_stride;
+    longint unsigned sd_stride;
+    bit [31:0] clamp_lo_f;
+    bit [31:0] clamp_hi_f;
+    bit [31:0] leaky;
+    longint unsigned sa_batch_stride;
+    longint unsigned sb_batch_stride;
+    longint unsigned sd_batch_stride;
+
+    function bit computes();
+      return opcode == OP_GEMM || opcode == OP_CONV || opcode == OP_ATTN_QK || opcode == OP_ATTN_PV;
+    endfunction
+
+    function bit mx_operands();
+      return fmt_a == FMT_MXE4M3 || fmt_a == FMT_MXE5M2 || fmt_a == FMT_MXFP4;
+    endfunction
+
+    function bit mx_output();
+      return fmt_d == OUT_MXE4M3 || fmt_d == OUT_MXE5M2 || fmt_d == OUT_MXFP4;
+    endfunction
+
+    function bit float_output();
+      return fmt_d >= OUT_FP32 && fmt_d <= OUT_MXFP4;
+    endfunction
+
+    function bit needs_ext();
+      return computes() && (fmt_a == FMT_MXE4M3 || fmt_a == FMT_MXE5M2 || fmt_a == FMT_MXFP4 ||
+                            fmt_b == FMT_MXE4M3 || fmt_b == FMT_MXE5M2 || fmt_b == FMT_MXFP4 ||
+                            float_output() || act == ACT_LEAKY);
+    endfunction
+
+    // Output element size in bytes (MXFP4 counts one)
     function int esize();
-      return (fmt_d == OUT_INT32) ? 4 : 1;
+      case (fmt_d)
+        OUT_INT32, OUT_FP32: return 4;
+        OUT_FP16, OUT_BF16: return 2;
+        default: return 1;
+      endcase
+    endfunction
+
+    // Bytes of one output row
+    function longint unsigned row_bytes();
+      if (fmt_d == OUT_MXFP4) return (longint'(n) + 1) / 2;
+      return longint'(n) * esize();
     endfunction
 
     function string describe();
@@ -1058,6 +1139,8 @@ package tmx_model_pkg;
     int err_code;
     int unsigned err_index;
     addr_t err_address;
+    // A SEM_WAIT whose condition does not hold in the image stops the walk
+    bit waiting;
   endclass
 
   class tmx_model;
@@ -1072,9 +1155,18 @@ package tmx_model_pkg;
     // Bytes that may also hold their old value (interrupted jobs)
     byte unsigned loose[addr_t];
 
-    // Vector dump for the Python cross-check
+    // Vector dump for the Python cross-checks
     int dump_fd;
     longint unsigned dump_limit;
+
+    // check() follows this release's reject list unless this is set, in which
+    // case convolution, attention, fences and semaphores and b_kn pass too.
+    bit full_acceptance;
+
+    // Last line read, because operand reads walk lines byte by byte
+    line_index_t cached_index;
+    line_t cached_line;
+    bit cached_valid;
 
     function new(int lanes_value, int spm_kb_value);
       lanes = lanes_value;
@@ -1085,6 +1177,8 @@ package tmx_model_pkg;
       image = new();
       dump_fd = 0;
       dump_limit = 64'd4_000_000;
+      full_acceptance = 1'b0;
+      cached_valid = 1'b0;
     endfunction
 
     function bit [31:0] config_value();
@@ -1125,23 +1219,122 @@ package tmx_model_pkg;
       desc.c_stride = word[14];
       desc.clamp_lo = int'($signed(word[15][15:8]));
       desc.clamp_hi = int'($signed(word[15][23:16]));
+      desc.a_batch_stride = word[11];
+      desc.b_batch_stride = word[12];
+      desc.d_batch_stride = word[13];
+      desc.sem_value = word[1];
+      desc.sem_mask = word[2];
+      desc.sem_address = {word[7][7:0], word[3]};
+
+      if (desc.opcode == OP_CONV) begin
+        int unsigned padded;
+        desc.oh = word[1][15:0];
+        desc.ow = word[1][31:16];
+        desc.ih = word[2][15:0];
+        desc.iw = word[2][31:16];
+        desc.b_stride = word[9];
+        desc.d_stride = word[10];
+        desc.b_blk_stride = word[11];
+        desc.b_chunk_stride = word[12];
+        desc.c_in = word[13][15:0];
+        desc.c_out = word[13][31:16];
+        desc.kernel_h = word[14][3:0];
+        desc.kernel_w = word[14][7:4];
+        desc.stride_y = word[14][11:8];
+        desc.stride_x = word[14][15:12];
+        desc.dil_y = word[14][19:16];
+        desc.dil_x = word[14][23:20];
+        desc.pad_top = word[14][27:24];
+        desc.pad_left = word[14][31:28];
+        desc.batch = word[15][7:0];
+        desc.c = '0;
+        desc.c_stride = 0;
+        padded = 32 * ((desc.c_in + 31) / 32);
+        desc.m = desc.batch * desc.oh * desc.ow;
+        desc.n = desc.c_out;
+        desc.k = desc.kernel_h * desc.kernel_w * padded;
+      end
+
+      desc.has_ext = desc.needs_ext();
+      if (desc.has_ext) begin
+        addr_t record = desc.p - addr_t'(EXT_BYTES);
+        bit [31:0] ext[15];
+        for (int w = 0; w < 15; w++) ext[w] = image.read_word(record + addr_t'(4 * w));
+        desc.sa = {ext[3][7:0], ext[0]};
+        desc.sb = {ext[3][15:8], ext[1]};
+        desc.sd = {ext[3][23:16], ext[2]};
+        desc.sa_stride = ext[4];
+        desc.sb_stride = ext[5];
+        desc.sb_blk_stride = ext[6];
+        desc.sb_chunk_stride = ext[7];
+        desc.sd_stride = ext[8];
+        desc.clamp_lo_f = ext[9];
+        desc.clamp_hi_f = ext[10];
+        desc.leaky = ext[11];
+        desc.sa_batch_stride = ext[12];
+        desc.sb_batch_stride = ext[13];
+        desc.sd_batch_stride = ext[14];
+      end
       return desc;
     endfunction
 
     // Rejection before any memory traffic
     function int check(tmx_desc desc);
+      if (full_acceptance) return check_full(desc);
+      return check_release(desc);
+    endfunction
+
+    function int check_release(tmx_desc desc);
       if (desc.opcode != OP_GEMM) return ERR_OPCODE;
-      if (desc.fmt_a != FMT_INT8 || desc.fmt_b != FMT_INT8 || desc.acc != ACC_INT32)
-        return ERR_FORMAT;
-      if (desc.fmt_d != OUT_INT32 && desc.fmt_d != OUT_INT8) return ERR_FORMAT;
-      if (desc.init != INIT_ZERO && desc.init != INIT_BIAS) return ERR_FORMAT;
-      if (desc.act != ACT_NONE && desc.act != ACT_RELU && desc.act != ACT_CLAMP) return ERR_FORMAT;
-      if (desc.b_kn) return ERR_FORMAT;
+      if (!formats_accepted(desc) || desc.b_kn) return ERR_FORMAT;
       if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
-      if (desc.d_stride < longint'(desc.n) * desc.esize()) return ERR_SHAPE;
+      if (desc.d_stride < desc.row_bytes()) return ERR_SHAPE;
       return ERR_NONE;
     endfunction
 
+    static function bit formats_accepted(tmx_desc desc);
+      bit fp8_a = desc.fmt_a == FMT_E4M3 || desc.fmt_a == FMT_E5M2;
+      bit fp8_b = desc.fmt_b == FMT_E4M3 || desc.fmt_b == FMT_E5M2;
+      bit mx8_a = desc.fmt_a == FMT_MXE4M3 || desc.fmt_a == FMT_MXE5M2;
+      bit mx8_b = desc.fmt_b == FMT_MXE4M3 || desc.fmt_b == FMT_MXE5M2;
+      bit float_pair = (fp8_a && fp8_b) || (mx8_a && mx8_b) || desc.fmt_a == desc.fmt_b &&
+          (desc.fmt_a == FMT_FP4 || desc.fmt_a == FMT_MXFP4 || desc.fmt_a == FMT_FP16 ||
+           desc.fmt_a == FMT_BF16);
+      if (desc.fmt_a == FMT_INT8 && desc.fmt_b == FMT_INT8) begin
+        if (desc.acc != ACC_INT32 || desc.fmt_d > OUT_MXFP4) return 1'b0;
+      end else if (float_pair) begin
+        if (desc.acc != ACC_FP32 && desc.acc != ACC_FP16) return 1'b0;
+        if (!desc.float_output()) return 1'b0;
+      end else begin
+        return 1'b0;
+      end
+      if (desc.init > INIT_PRIOR) return 1'b0;
+      if (desc.init == INIT_PRIOR && desc.opcode != OP_GEMM) return 1'b0;
+      if (desc.act > ACT_LEAKY) return 1'b0;
+      if (desc.act == ACT_LEAKY && !desc.float_output()) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function int check_full(tmx_desc desc);
+      if (desc.opcode > OP_SEM_SIGNAL) return ERR_OPCODE;
+      if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
+        return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
+      if (desc.opcode == OP_FENCE) return ERR_NONE;
+      if (!formats_accepted(desc)) return ERR_FORMAT;
+      if (desc.opcode == OP_CONV) begin
+        if (desc.oh == 0 || desc.ow == 0 || desc.ih == 0 || desc.iw == 0 || desc.c_in == 0 ||
+            desc.c_out == 0 || desc.kernel_h == 0 || desc.kernel_w == 0 || desc.stride_y == 0 ||
+            desc.stride_x == 0 || desc.dil_y == 0 || desc.dil_x == 0 || desc.batch == 0)
+          return ERR_SHAPE;
+      end else begin
+        if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
+        if (desc.opcode != OP_GEMM && desc.batch == 0) return ERR_SHAPE;
+      end
+      if (desc.d_stride < desc.row_bytes()) return ERR_SHAPE;
+      return ERR_NONE;
+    endfunction
+
+    // Bᵀ byte address for column n and byte offset k along the row
     function addr_t b_address(tmx_desc desc, int unsigned n, int unsigned k);
       return desc.b + addr_t'(longint'(n % blk) * desc.b_stride + longint'(n / blk) * desc.b_blk_stride
                      + longint'(k / chunk_bytes) * desc.b_chunk_stride + longint'(k % chunk_bytes));
@@ -1152,84 +1345,328 @@ package tmx_model_pkg;
       return tmx_requantize(acc_value, mult, shift, act, clamp_lo, clamp_hi);
     endfunction
 
-    // One GEMM job into the expected image. With interrupted set, every
-    // output byte may also keep its old value.
-    function void execute(tmx_desc desc, bit interrupted);
-      byte unsigned a_row[];
-      byte unsigned b_run[];
-      int a_values[];
-      int b_values[];
-      int sums[];
-      int bias[];
-      int mult[];
-      int shift[];
-      bit need_params;
+    // Operand reads
+    function byte unsigned fetch_byte(addr_t address);
+      line_index_t index = address[39:6];
+      if (!cached_valid || index != cached_index) begin
+        cached_line = image.read_line(index);
+        cached_index = index;
+        cached_valid = 1'b1;
+      end
+      return cached_line[8*address[5:0]+:8];
+    endfunction
+
+    static function int operand_bits(int fmt);
+      return element_width(fmt);
+    endfunction
+
+    static function int element_width(int fmt);
+      case (fmt)
+        FMT_FP4, FMT_MXFP4: return 4;
+        FMT_FP16, FMT_BF16: return 16;
+        default: return 8;
+      endcase
+    endfunction
+
+    // Byte offset of element k along a row
+    static function longint unsigned element_offset(int fmt, longint unsigned k);
+      case (element_width(fmt))
+        4: return k / 2;
+        16: return 2 * k;
+        default: return k;
+      endcase
+    endfunction
+
+    // Element whose byte offset is at address, k picking the FP4 nibble
+    function bit [15:0] fetch_element(addr_t address, int fmt, longint unsigned k);
+      byte unsigned low = fetch_byte(address);
+      case (element_width(fmt))
+        4: return k[0] ? {12'h0, low[7:4]} : {12'h0, low[3:0]};
+        16: return {fetch_byte(address + 40'd1), low};
+        default: return {8'h0, low};
+      endcase
+    endfunction
+
+    static function int group_terms(int fmt);
+      return (fmt == FMT_FP16 || fmt == FMT_BF16) ? 8 : 32;
+    endfunction
+
+    static function bit mx_format(int fmt);
+      return fmt == FMT_MXE4M3 || fmt == FMT_MXE5M2 || fmt == FMT_MXFP4;
+    endfunction
+
+    // Elements of K in one chunk
+    function int chunk_elements(int fmt);
+      case (element_width(fmt))
+        4: return 2 * chunk_bytes;
+        16: return chunk_bytes / 2;
+        default: return chunk_bytes;
+      endcase
+    endfunction
+
+    // Convolution: input pixel of GEMM row m and tap t, or 0 outside the image
+    function bit conv_pixel(tmx_desc desc, int unsigned m, int unsigned tap, output int unsigned image_row,
+                            output int unsigned ix);
+      int unsigned pixels = desc.oh * desc.ow;
+      int unsigned batch_index = m / pixels;
+      int unsigned oy = (m % pixels) / desc.ow;
+      int unsigned ox = m % desc.ow;
+      int iy = int'(oy * desc.stride_y + (tap / desc.kernel_w) * desc.dil_y) - int'(desc.pad_top);
+      int x = int'(ox * desc.stride_x + (tap % desc.kernel_w) * desc.dil_x) - int'(desc.pad_left);
+      image_row = 0;
+      ix = 0;
+      if (iy < 0 || iy >= int'(desc.ih) || x < 0 || x >= int'(desc.iw)) return 1'b0;
+      image_row = batch_index * desc.ih + int'(iy);
+      ix = int'(x);
+      return 1'b1;
+    endfunction
+
+    function bit [15:0] a_element(tmx_desc desc, int unsigned batch_index, int unsigned m,
+                                  int unsigned k);
+      if (desc.opcode == OP_CONV) begin
+        int unsigned padded = 32 * ((desc.c_in + 31) / 32);
+        int unsigned channel = k % padded;
+        int unsigned image_row;
+        int unsigned ix;
+        longint unsigned index;
+        if (channel >= desc.c_in) return 16'h0;
+        if (!conv_pixel(desc, m, k / padded, image_row, ix)) return 16'h0;
+        index = longint'(ix) * desc.c_in + channel;
+        return fetch_element(desc.a + addr_t'(longint'(image_row) * desc.a_stride +
+                                              element_offset(desc.fmt_a, index)), desc.fmt_a, index);
+      end
+      return fetch_element(desc.a + addr_t'(longint'(batch_index) * desc.a_batch_stride *
+                                            (desc.opcode != OP_GEMM) + longint'(m) * desc.a_stride +
+                                            element_offset(desc.fmt_a, k)), desc.fmt_a, k);
+    endfunction
+
+    function bit [15:0] b_element(tmx_desc desc, int unsigned batch_index, int unsigned n,
+                                  int unsigned k);
+      int fmt = desc.fmt_b;
+      case (desc.opcode)
+        OP_ATTN_QK:
+        return fetch_element(desc.b + addr_t'(longint'(batch_index) * desc.b_batch_stride +
+                                              longint'(n) * desc.b_stride + element_offset(fmt, k)),
+                             fmt, k);
+        OP_ATTN_PV:
+        return fetch_element(desc.b + addr_t'(longint'(batch_index) * desc.b_batch_stride +
+                                              longint'(k) * desc.b_stride + element_offset(fmt, n)),
+                             fmt, n);
+        default: begin
+          if (desc.opcode == OP_GEMM && desc.b_kn)
+            return fetch_element(desc.b + addr_t'(longint'(k) * desc.b_stride +
+                                                  element_offset(fmt, n)), fmt, n);
+          return fetch_element(b_address(desc, n, int'(element_offset(fmt, k))), fmt, k);
+        end
+      endcase
+    endfunction
+
+    // Scale bytes of the block holding element k
+    function bit [7:0] a_scale(tmx_desc desc, int unsigned batch_index, int unsigned m,
+                               int unsigned k);
+      if (!mx_format(desc.fmt_a)) return 8'd127;
+      if (desc.opcode == OP_CONV) begin
+        int unsigned padded = 32 * ((desc.c_in + 31) / 32);
+        int unsigned image_row;
+        int unsigned ix;
+        if (!conv_pixel(desc, m, k / padded, image_row, ix)) return 8'd127;
+        return fetch_byte(desc.sa + addr_t'(longint'(image_row) * desc.sa_stride +
+                                            longint'(ix) * (padded / 32) + (k % padded) / 32));
+      end
+      return fetch_byte(desc.sa + addr_t'(longint'(batch_index) * desc.sa_batch_stride *
+                                          (desc.opcode != OP_GEMM) + longint'(m) * desc.sa_stride +
+                                          k / 32));
+    endfunction
+
+    function bit [7:0] b_scale(tmx_desc desc, int unsigned batch_index, int unsigned n,
+                               int unsigned k);
+      longint unsigned batch_offset;
+      int unsigned per_chunk = chunk_elements(desc.fmt_b);
+      if (!mx_format(desc.fmt_b)) return 8'd127;
+      batch_offset = (desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV) ?
+          longint'(batch_index) * desc.sb_batch_stride : 0;
+      if (desc.opcode == OP_ATTN_PV || (desc.opcode == OP_GEMM && desc.b_kn))
+        return fetch_byte(desc.sb + addr_t'(batch_offset + longint'(k / 32) * desc.sb_stride + n));
+      return fetch_byte(desc.sb + addr_t'(batch_offset + longint'(n % blk) * desc.sb_stride +
+                                          longint'(n / blk) * desc.sb_blk_stride +
+                                          longint'(k / per_chunk) * desc.sb_chunk_stride +
+                                          (k % per_chunk) / 32));
+    endfunction
+
+    // One compute job (one batch entry of an attention job) into the image
+    function void compute(tmx_desc desc, int unsigned batch_index, bit interrupted);
       int unsigned m = desc.m;
       int unsigned n = desc.n;
       int unsigned k = desc.k;
+      bit integer_path = desc.fmt_a == FMT_INT8;
+      int terms = group_terms(desc.fmt_a);
+      int groups = int'((k + terms - 1) / terms);
+      int window = group_window(desc.fmt_a);
+      int a_values[];
+      int b_values[];
+      tmx_elem_t a_elems[];
+      tmx_elem_t b_elems[];
+      bit [7:0] a_scales[];
+      bit [7:0] b_scales[];
+      bit [31:0] bias[];
+      bit [31:0] scale[];
+      int mult[];
+      int shift[];
+      bit [31:0] accs[];
+      int sums[];
+      bit need_params;
+      addr_t d_base;
+      addr_t sd_base;
 
       // Operands
-      a_values = new[m * k];
-      for (int unsigned row = 0; row < m; row++) begin
-        image.read_bytes(desc.a + addr_t'(longint'(row) * desc.a_stride), int'(k), a_row);
-        for (int unsigned col = 0; col < k; col++) a_values[row*k+col] = int'($signed(a_row[col]));
-      end
-      b_values = new[n * k];
-      for (int unsigned col = 0; col < n; col++) begin
-        for (int unsigned base = 0; base < k; base += chunk_bytes) begin
-          int length = (k - base < chunk_bytes) ? int'(k - base) : chunk_bytes;
-          image.read_bytes(b_address(desc, col, base), length, b_run);
-          for (int i = 0; i < length; i++) b_values[col*k+base+i] = int'($signed(b_run[i]));
+      if (integer_path) begin
+        a_values = new[m * k];
+        b_values = new[n * k];
+        for (int unsigned row = 0; row < m; row++)
+        for (int unsigned i = 0; i < k; i++)
+        a_values[row*k+i] = int'($signed(a_element(desc, batch_index, row, i) & 16'hFF));
+        for (int unsigned col = 0; col < n; col++)
+        for (int unsigned i = 0; i < k; i++)
+        b_values[col*k+i] = int'($signed(b_element(desc, batch_index, col, i) & 16'hFF));
+      end else begin
+        a_elems  = new[m * k];
+        b_elems  = new[n * k];
+        a_scales = new[m * groups];
+        b_scales = new[n * groups];
+        for (int unsigned row = 0; row < m; row++) begin
+          for (int unsigned i = 0; i < k; i++)
+          a_elems[row*k+i] = elem_decode(a_element(desc, batch_index, row, i), desc.fmt_a);
+          for (int g = 0; g < groups; g++)
+          a_scales[row*groups+g] = a_scale(desc, batch_index, row, g * terms);
+        end
+        for (int unsigned col = 0; col < n; col++) begin
+          for (int unsigned i = 0; i < k; i++)
+          b_elems[col*k+i] = elem_decode(b_element(desc, batch_index, col, i), desc.fmt_b);
+          for (int g = 0; g < groups; g++)
+          b_scales[col*groups+g] = b_scale(desc, batch_index, col, g * terms);
         end
       end
 
       // Parameters
       need_params = (desc.init == INIT_BIAS) || (desc.fmt_d != OUT_INT32);
-      bias = new[n];
-      mult = new[n];
+      bias  = new[n];
+      scale = new[n];
+      mult  = new[n];
       shift = new[n];
       for (int unsigned col = 0; col < n; col++) begin
         bias[col]  = 0;
+        scale[col] = 0;
         mult[col]  = 0;
         shift[col] = 0;
         if (need_params) begin
           addr_t record = desc.p + addr_t'(PARAM_BYTES * col);
-          if (desc.init == INIT_BIAS) bias[col] = int'(image.read_word(record));
+          if (desc.init == INIT_BIAS) bias[col] = image.read_word(record);
+          scale[col] = image.read_word(record + 40'd4);
           mult[col]  = int'(image.read_word(record + 40'd8));
           shift[col] = int'(image.read_word(record + 40'd12) & 32'h3F);
         end
       end
 
-      // Products, wrapping modulo 2^32
+      // Accumulation in increasing K order
+      accs = new[m * n];
       sums = new[m * n];
       for (int unsigned row = 0; row < m; row++) begin
         for (int unsigned col = 0; col < n; col++) begin
-          int total = 0;
-          int a_base = int'(row * k);
-          int b_base = int'(col * k);
-          for (int unsigned i = 0; i < k; i++) total += a_values[a_base+i] * b_values[b_base+i];
-          sums[row*n+col] = total;
+          bit [31:0] start;
+          bit [31:0] value;
+          case (desc.init)
+            INIT_BIAS: start = bias[col];
+            INIT_PRIOR: begin
+              addr_t at = desc.c + addr_t'(longint'(row) * desc.c_stride +
+                                           longint'(col) * ((desc.acc == ACC_FP16) ? 2 : 4));
+              start = (desc.acc == ACC_FP16) ? {16'h0, image.read_byte(at + 40'd1),
+                                                image.read_byte(at)} : image.read_word(at);
+            end
+            default: start = '0;
+          endcase
+          value = tmx_acc_start(desc.acc, desc.init, start);
+          if (integer_path) begin
+            int total = 0;
+            int a_base = int'(row * k);
+            int b_base = int'(col * k);
+            for (int unsigned i = 0; i < k; i++) total += a_values[a_base+i] * b_values[b_base+i];
+            sums[row*n+col] = total;
+            value = value + total;
+          end else begin
+            for (int g = 0; g < groups; g++) begin
+              int first = g * terms;
+              int count = (int'(k) - first < terms) ? int'(k) - first : terms;
+              tmx_gs_t sum = group_sum_elems(
+                  a_elems, int'(row * k) + first, b_elems, int'(col * k) + first, count, window,
+                  a_scales[row*groups+g], b_scales[col*groups+g]);
+              value = tmx_acc_add(desc.acc, value, sum);
+            end
+          end
+          accs[row*n+col] = value;
         end
       end
 
-      dump(desc, a_values, b_values, sums, bias, mult, shift);
+      if (integer_path && desc.opcode == OP_GEMM && !desc.b_kn &&
+          (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8))
+        dump(desc, a_values, b_values, sums, bias, mult, shift);
 
       // Post and store
+      d_base = desc.d + addr_t'(longint'(batch_index) * desc.d_batch_stride *
+                                (desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV));
+      sd_base = desc.sd + addr_t'(longint'(batch_index) * desc.sd_batch_stride *
+                                  (desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV));
       for (int unsigned row = 0; row < m; row++) begin
-        addr_t row_address = desc.d + addr_t'(longint'(row) * desc.d_stride);
-        for (int unsigned col = 0; col < n; col++) begin
-          int value = sums[row*n+col] + bias[col];
-          if (desc.fmt_d == OUT_INT32) begin
-            for (int b = 0; b < 4; b++)
-            store(row_address + addr_t'(4 * col + b), value[8*b+:8], interrupted);
-          end else begin
-            int y = requantize(
-                value, mult[col], shift[col], desc.act, desc.clamp_lo, desc.clamp_hi
-            );
-            store(row_address + addr_t'(col), y[7:0], interrupted);
+        addr_t row_address = d_base + addr_t'(longint'(row) * desc.d_stride);
+        if (!desc.mx_output()) begin
+          for (int unsigned col = 0; col < n; col++) begin
+            bit [31:0] bits = tmx_post_element(
+                desc.fmt_d, desc.acc, desc.act, accs[row*n+col], scale[col], mult[col], shift[col],
+                desc.clamp_lo, desc.clamp_hi, desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky);
+            for (int b = 0; b < desc.esize(); b++)
+            store(row_address + addr_t'(longint'(col) * desc.esize() + b), bits[8*b+:8],
+                  interrupted);
+          end
+        end else begin
+          for (int unsigned first = 0; first < n; first += 32) begin
+            int count = (n - first < 32) ? int'(n - first) : 32;
+            bit [31:0] y[] = new[count];
+            bit [7:0] scale_byte;
+            bit [7:0] elems[];
+            for (int i = 0; i < count; i++)
+            y[i] = tmx_post_activate(
+                desc.acc, desc.act, accs[row*n+first+i], scale[first+i], desc.clamp_lo_f,
+                desc.clamp_hi_f, desc.leaky);
+            tmx_post_mx_block(desc.fmt_d, y, scale_byte, elems);
+            store(sd_base + addr_t'(longint'(row) * desc.sd_stride + first / 32), scale_byte,
+                  interrupted);
+            if (desc.fmt_d == OUT_MXFP4) begin
+              for (int i = 0; i < count; i += 2) begin
+                bit [3:0] high = (i + 1 < count) ? elems[i+1][3:0] : 4'h0;
+                store(row_address + addr_t'((first + i) / 2), {high, elems[i][3:0]}, interrupted);
+              end
+            end else begin
+              for (int i = 0; i < count; i++)
+              store(row_address + addr_t'(first + i), elems[i], interrupted);
+            end
           end
         end
       end
+    endfunction
+
+    // One job into the expected image. With interrupted set, every output
+    // byte may also keep its old value.
+    function void execute(tmx_desc desc, bit interrupted);
+      cached_valid = 1'b0;
+      case (desc.opcode)
+        OP_GEMM, OP_CONV: compute(desc, 0, interrupted);
+        OP_ATTN_QK, OP_ATTN_PV:
+        for (int unsigned entry = 0; entry < desc.batch; entry++) compute(desc, entry, interrupted);
+        OP_SEM_SIGNAL:
+        for (int b = 0; b < 4; b++)
+        store(desc.sem_address + addr_t'(b), desc.sem_value[8*b+:8], interrupted);
+        default: ;
+      endcase
+      cached_valid = 1'b0;
     endfunction
 
     function void store(addr_t address, byte unsigned value, bit interrupted);
@@ -1240,6 +1677,7 @@ package tmx_model_pkg;
         loose.delete(address);
       end
       image.write_byte(address, value);
+      if (cached_valid && address[39:6] == cached_index) cached_valid = 1'b0;
     endfunction
 
     // Every byte of an interrupted job's output may hold old or new data
@@ -1248,7 +1686,7 @@ package tmx_model_pkg;
     endfunction
 
     function void dump(tmx_desc desc, const ref int a_values[], const ref int b_values[],
-                       const ref int sums[], const ref int bias[], const ref int mult[],
+                       const ref int sums[], const ref bit [31:0] bias[], const ref int mult[],
                        const ref int shift[]);
       longint unsigned size;
       if (dump_fd == 0) return;
@@ -1267,10 +1705,10 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "\n");
       end
       for (int unsigned col = 0; col < desc.n; col++)
-      $fwrite(dump_fd, "%0d %0d %0d\n", bias[col], mult[col], shift[col]);
+      $fwrite(dump_fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
       for (int unsigned row = 0; row < desc.m; row++) begin
         for (int unsigned col = 0; col < desc.n; col++) begin
-          int value = sums[row*desc.n+col] + bias[col];
+          int value = sums[row*desc.n+col] + int'(bias[col]);
           int y = value;
           if (desc.fmt_d == OUT_INT8)
             y = requantize(value, mult[col], shift[col], desc.act, desc.clamp_lo, desc.clamp_hi);
@@ -1292,6 +1730,7 @@ package tmx_model_pkg;
       result.err_code = ERR_NONE;
       result.err_index = 0;
       result.err_address = '0;
+      result.waiting = 1'b0;
       while (index != tail) begin
         addr_t address = ring_base + addr_t'(DESC_BYTES * index);
         tmx_desc desc = decode(address, index);
@@ -1300,6 +1739,12 @@ package tmx_model_pkg;
           result.err_code = code;
           result.err_index = index;
           result.err_address = address;
+          break;
+        end
+        if (desc.opcode == OP_SEM_WAIT &&
+            (image.read_word(desc.sem_address) & desc.sem_mask) != (desc.sem_value & desc.sem_mask))
+        begin
+          result.waiting = 1'b1;
           break;
         end
         execute(desc, 1'b0);
