@@ -1155,9 +1155,12 @@ package tmx_model_pkg;
     // Bytes that may also hold their old value (interrupted jobs)
     byte unsigned loose[addr_t];
 
-    // Vector dump for the Python cross-checks
+    // Vector dumps for the Python cross-checks: INT8 GEMMs with integer
+    // output go to dump_fd, every other compute job to fp_dump_fd
     int dump_fd;
     longint unsigned dump_limit;
+    int fp_dump_fd;
+    longint unsigned fp_dump_limit;
 
     // check() follows this release's reject list unless this is set, in which
     // case convolution, attention, fences and semaphores and b_kn pass too.
@@ -1177,6 +1180,8 @@ package tmx_model_pkg;
       image = new();
       dump_fd = 0;
       dump_limit = 64'd4_000_000;
+      fp_dump_fd = 0;
+      fp_dump_limit = 64'd300_000;
       full_acceptance = 1'b0;
       cached_valid = 1'b0;
     endfunction
@@ -1493,6 +1498,39 @@ package tmx_model_pkg;
                                           (k % per_chunk) / 32));
     endfunction
 
+    // Operands, scales and parameters of one traced job
+    function void fp_dump_operands(tmx_desc desc, int unsigned batch_index, int groups,
+                                   const ref bit [7:0] a_scales[], const ref bit [7:0] b_scales[],
+                                   const ref bit [31:0] scale[], const ref int mult[],
+                                   const ref int shift[]);
+      $fwrite(fp_dump_fd, "fjob %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h %h %0d %0d\n",
+              desc.opcode, desc.fmt_a, desc.fmt_b, desc.fmt_d, desc.acc, desc.init, desc.act,
+              desc.m, desc.n, desc.k, groups, desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky,
+              desc.clamp_lo, desc.clamp_hi);
+      for (int unsigned row = 0; row < desc.m; row++) begin
+        $fwrite(fp_dump_fd, "a %0d", row);
+        for (int unsigned i = 0; i < desc.k; i++)
+        $fwrite(fp_dump_fd, " %h", a_element(desc, batch_index, row, i));
+        $fwrite(fp_dump_fd, "\nsa %0d", row);
+        for (int g = 0; g < groups; g++) $fwrite(fp_dump_fd, " %h", a_scales[row*groups+g]);
+        $fwrite(fp_dump_fd, "\n");
+      end
+      for (int unsigned col = 0; col < desc.n; col++) begin
+        $fwrite(fp_dump_fd, "b %0d", col);
+        for (int unsigned i = 0; i < desc.k; i++)
+        $fwrite(fp_dump_fd, " %h", b_element(desc, batch_index, col, i));
+        $fwrite(fp_dump_fd, "\nsb %0d", col);
+        for (int g = 0; g < groups; g++) $fwrite(fp_dump_fd, " %h", b_scales[col*groups+g]);
+        $fwrite(fp_dump_fd, "\np %0d %h %0d %0d\n", col, scale[col], mult[col], shift[col]);
+      end
+    endfunction
+
+    // Group trace and post values of one output element
+    function void fp_dump_element(int unsigned row, int unsigned col, string trace,
+                                  bit [31:0] start, bit [31:0] acc, bit [31:0] y, bit [31:0] out);
+      $fwrite(fp_dump_fd, "%se %0d %0d %h %h %h %h\n", trace, row, col, start, acc, y, out);
+    endfunction
+
     // One compute job (one batch entry of an attention job) into the image
     function void compute(tmx_desc desc, int unsigned batch_index, bit interrupted);
       int unsigned m = desc.m;
@@ -1517,6 +1555,9 @@ package tmx_model_pkg;
       bit need_params;
       addr_t d_base;
       addr_t sd_base;
+      bit [31:0] starts[];
+      string traces[];
+      bit tracing;
 
       // Operands
       if (integer_path) begin
@@ -1524,10 +1565,10 @@ package tmx_model_pkg;
         b_values = new[n * k];
         for (int unsigned row = 0; row < m; row++)
         for (int unsigned i = 0; i < k; i++)
-        a_values[row*k+i] = int'($signed(a_element(desc, batch_index, row, i) & 16'hFF));
+        a_values[row*k+i] = int'($signed(8'(a_element(desc, batch_index, row, i))));
         for (int unsigned col = 0; col < n; col++)
         for (int unsigned i = 0; i < k; i++)
-        b_values[col*k+i] = int'($signed(b_element(desc, batch_index, col, i) & 16'hFF));
+        b_values[col*k+i] = int'($signed(8'(b_element(desc, batch_index, col, i))));
       end else begin
         a_elems  = new[m * k];
         b_elems  = new[n * k];
@@ -1567,9 +1608,18 @@ package tmx_model_pkg;
         end
       end
 
+      tracing = fp_dump_fd != 0 && !(integer_path && (desc.fmt_d == OUT_INT32 ||
+                                                       desc.fmt_d == OUT_INT8)) &&
+          longint'(m) * n * (groups + 1) + longint'(m + n) * k <= fp_dump_limit;
+      if (tracing)
+        fp_dump_operands(desc, batch_index, integer_path ? 0 : groups, a_scales, b_scales, scale,
+                         mult, shift);
+
       // Accumulation in increasing K order
       accs = new[m * n];
       sums = new[m * n];
+      starts = new[m * n];
+      traces = new[tracing ? m * n : 0];
       for (int unsigned row = 0; row < m; row++) begin
         for (int unsigned col = 0; col < n; col++) begin
           bit [31:0] start;
@@ -1585,6 +1635,7 @@ package tmx_model_pkg;
             default: start = '0;
           endcase
           value = tmx_acc_start(desc.acc, desc.init, start);
+          starts[row*n+col] = value;
           if (integer_path) begin
             int total = 0;
             int a_base = int'(row * k);
@@ -1600,6 +1651,11 @@ package tmx_model_pkg;
                   a_elems, int'(row * k) + first, b_elems, int'(col * k) + first, count, window,
                   a_scales[row*groups+g], b_scales[col*groups+g]);
               value = tmx_acc_add(desc.acc, value, sum);
+              if (tracing)
+                traces[row*n+col] = {
+                  traces[row*n+col],
+                  $sformatf("g %0d %0d %0d %h\n", sum.spc, sum.mant, sum.exp, value)
+                };
             end
           end
           accs[row*n+col] = value;
@@ -1622,6 +1678,11 @@ package tmx_model_pkg;
             bit [31:0] bits = tmx_post_element(
                 desc.fmt_d, desc.acc, desc.act, accs[row*n+col], scale[col], mult[col], shift[col],
                 desc.clamp_lo, desc.clamp_hi, desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky);
+            if (tracing)
+              fp_dump_element(row, col, traces[row*n+col], starts[row*n+col], accs[row*n+col],
+                              tmx_post_activate(desc.acc, desc.act, accs[row*n+col], scale[col],
+                                                desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky),
+                              bits);
             for (int b = 0; b < desc.esize(); b++)
             store(row_address + addr_t'(longint'(col) * desc.esize() + b), bits[8*b+:8],
                   interrupted);
@@ -1637,6 +1698,12 @@ package tmx_model_pkg;
                 desc.acc, desc.act, accs[row*n+first+i], scale[first+i], desc.clamp_lo_f,
                 desc.clamp_hi_f, desc.leaky);
             tmx_post_mx_block(desc.fmt_d, y, scale_byte, elems);
+            if (tracing) begin
+              for (int i = 0; i < count; i++)
+              fp_dump_element(row, first + i, traces[row*n+first+i], starts[row*n+first+i],
+                              accs[row*n+first+i], y[i], 32'(elems[i]));
+              $fwrite(fp_dump_fd, "x %0d %0d %h\n", row, first / 32, scale_byte);
+            end
             store(sd_base + addr_t'(longint'(row) * desc.sd_stride + first / 32), scale_byte,
                   interrupted);
             if (desc.fmt_d == OUT_MXFP4) begin
@@ -1651,6 +1718,7 @@ package tmx_model_pkg;
           end
         end
       end
+      if (tracing) $fwrite(fp_dump_fd, "end\n");
     endfunction
 
     // One job into the expected image. With interrupted set, every output
