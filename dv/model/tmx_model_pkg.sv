@@ -1501,7 +1501,8 @@ package tmx_model_pkg;
     // Operands, scales and parameters of one traced job
     function void fp_dump_operands(tmx_desc desc, int unsigned batch_index, int groups,
                                    const ref bit [7:0] a_scales[], const ref bit [7:0] b_scales[],
-                                   const ref bit [31:0] scale[], const ref int mult[],
+                                   const ref bit [31:0] scale[], const ref bit [31:0] bias[],
+                                   const ref int mult[],
                                    const ref int shift[]);
       $fwrite(fp_dump_fd, "fjob %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h %h %0d %0d\n",
               desc.opcode, desc.fmt_a, desc.fmt_b, desc.fmt_d, desc.acc, desc.init, desc.act,
@@ -1521,7 +1522,8 @@ package tmx_model_pkg;
         $fwrite(fp_dump_fd, " %h", b_element(desc, batch_index, col, i));
         $fwrite(fp_dump_fd, "\nsb %0d", col);
         for (int g = 0; g < groups; g++) $fwrite(fp_dump_fd, " %h", b_scales[col*groups+g]);
-        $fwrite(fp_dump_fd, "\np %0d %h %0d %0d\n", col, scale[col], mult[col], shift[col]);
+        $fwrite(fp_dump_fd, "\np %0d %h %h %0d %0d\n", col, scale[col], bias[col], mult[col],
+                shift[col]);
       end
     endfunction
 
@@ -1613,7 +1615,7 @@ package tmx_model_pkg;
           longint'(m) * n * (groups + 1) + longint'(m + n) * k <= fp_dump_limit;
       if (tracing)
         fp_dump_operands(desc, batch_index, integer_path ? 0 : groups, a_scales, b_scales, scale,
-                         mult, shift);
+                         bias, mult, shift);
 
       // Accumulation in increasing K order
       accs = new[m * n];
