@@ -1,0 +1,24 @@
+# Reference model alone: the README's worked examples and random floating-point
+# and MX jobs, cross-checked by dv/py/xcheck_fp.py
+BUILD ?= build
+VERILATOR ?= verilator
+PYTHON ?= python3
+SEEDS ?= 1 2 3
+
+MODEL_DIR := $(BUILD)/model
+MODEL_SOURCES := dv/model/tmx_model_pkg.sv dv/model/tmx_model_vectors.sv
+
+.PHONY: run
+
+run: $(MODEL_DIR)/obj/Vtmx_model_vectors
+	@for seed in $(SEEDS); do \
+	  ( cd $(MODEL_DIR) && ./obj/Vtmx_model_vectors +SEED=$$seed +JOBS=40 \
+	      +FPVECTORS=model_$$seed.fpvec ) > $(MODEL_DIR)/model_$$seed.log 2>&1 || \
+	    { cat $(MODEL_DIR)/model_$$seed.log; exit 1; }; \
+	  $(PYTHON) dv/py/xcheck_fp.py $(MODEL_DIR)/model_$$seed.fpvec || exit 1; \
+	done
+
+$(MODEL_DIR)/obj/Vtmx_model_vectors: $(MODEL_SOURCES) dv/model/model.mk
+	@mkdir -p $(MODEL_DIR)
+	$(VERILATOR) --binary -j 2 -Wno-fatal --top-module tmx_model_vectors --Mdir $(MODEL_DIR)/obj \
+	  $(MODEL_SOURCES) > $(MODEL_DIR)/build.log 2>&1 || { tail -40 $(MODEL_DIR)/build.log; exit 1; }
