@@ -72,7 +72,7 @@ module tmx_acc_prior (
   wire last = (beat_reg == (c16_reg ? LAST16 : LAST32));
   wire accept = s_pc_valid && s_pc_ready;
 
-  assign s_pc_ready = rst_n && (!busy_reg || (go && last));
+  assign s_pc_ready = rst_n && !flush && (!busy_reg || (go && last));
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
