@@ -249,6 +249,8 @@ class tmx_fp_tests extends tmx_tests;
     job.b_values[2*job.k+3] = 16'h80;
     job.a_values[1*job.k+40] = 16'h7C;
     job.a_values[1*job.k+41] = 16'hFC;
+    job.b_values[0*job.k+40] = 16'h3C;
+    job.b_values[0*job.k+41] = 16'h3C;
     jobs.push_back(job);
     checked.push_back(job);
 
