@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top formal mutants synth synth-lane synth-units sta-unit pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top formal mutants synth synth-lane synth-units sta-unit pnr clean
 
 all: lint elab test
 
@@ -47,7 +47,11 @@ elab:
 	done
 
 # Tests
-test: test-unit test-top
+test: test-model test-unit test-top
+
+# Reference model alone, cross-checked in Python
+test-model:
+	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD) PYTHON=$(PYTHON) run
 
 test-unit:
 	$(MAKE) -f dv/unit/unit.mk BUILD=$(BUILD)
