@@ -6,6 +6,7 @@ had no part in it. They worked concrete cases through the plan, step by step,
 and reported only faults they could show with a failing case. Each finding
 below was fixed in the architecture before the RTL was written. A test marked
 "not built" needs a feature that is not in this release and cannot run yet.
+The results of each named test at this release are in the README.
 
 First review
 ------------
@@ -28,8 +29,8 @@ First review
      - Data corruption
      - Every step carries its own masks, formats, accumulation mode, entry,
        init and final marks and job number.
-     - ``int8_edge_block``, ``int8_back_to_back_formats`` (not built, needs a
-       second format)
+     - ``int8_edge_block``, ``fp_edge_block``, ``fp_back_to_back`` (format,
+       accumulation and output switch with no gap)
    * - 2
      - An FP4 step was one 64-term group with the scales folded into the
        product exponents. With A scales 2^0 and 2^20 on the two halves, the
@@ -38,7 +39,8 @@ First review
      - An FP4 step forms two 32-term groups, each with its own window and
        scales, joined to the accumulator lower K first with one rounding each.
        Each group skips zeros on its own.
-     - ``mxfp4_scale_gap`` (not built), formal FP4 lane proof
+     - ``mxfp4_scale_gap``, ``mxfp4_two_groups_2p20`` and ``fp4_two_groups``
+       (lane unit testbench), ``make formal`` (``tmx_lane.sby`` task ``fp4``)
    * - 3
      - An SLVERR on an early load of job n+1 also stopped the pending stores
        of job n, which then retired with part of D unwritten.
@@ -64,7 +66,8 @@ First review
      - Data corruption or target miss
      - The walk order is ``ti``, ``k``, half, ``tj``, which keeps updates of a
        sub-tile 16 steps apart. A 16-bit chunk takes 4,096 steps.
-     - ``fp16_bf16_gemm`` (not built)
+     - ``fp16_half_walk``, ``fp16_bf16_halves`` (lane unit testbench),
+       ``fp16_bf16_rate`` (512 MACs per cycle in steady state)
    * - 6
      - Zero skipping also skipped the init and final updates. A zero group on
        the first slice of a block kept the previous block's partial sums, and
@@ -81,7 +84,7 @@ First review
      - Target miss
      - A scale line holds one K slice for a group of eight rows, so one read
        serves a step.
-     - ``mx_utilization`` (not built)
+     - ``mx_scale_layout``, ``utilization_mxfp4_256``
    * - 8
      - A zero term kept its old operand value while held, and the INT8 path
        still summed its product. An old infinity flag could also meet a zero
@@ -89,7 +92,8 @@ First review
      - Data corruption
      - Per-term zero flags load on every step and force that term's product,
        exponent and special flags to zero.
-     - ``int8_sparse_zeros``
+     - ``int8_sparse_zeros``, ``zero_term_mask``, ``zero_term_after_inf``
+       (lane unit testbench)
    * - 9
      - Bias and post parameters had one buffer each while loads ran a chunk
        ahead. The parameters of block 1 either overwrote those of block 0 or
@@ -103,14 +107,16 @@ First review
        and by calculation MXFP4 became load-bound at about 88%.
      - Target miss
      - Rows at most 64 bytes apart are read as one covering span.
-     - ``mx_utilization`` (not built)
+     - ``utilization_mxfp4_256`` (A scales row-major), ``un_scale`` (DMA unit
+       testbench)
    * - 11
      - The store path kept up only because the plan assumed a 32-cycle write
        response, and MX output spent two bursts per row.
      - Target miss
      - The store path is sized for a 48-cycle write response, and the targets
        are measured at 48. MX scales go out as one burst per sub-tile row.
-     - ``mx_utilization`` (not built)
+     - ``utilization_mxfp4_mxout_256`` (counts the scale bursts per sub-tile
+       row), ``wr_rate_mx_span`` (DMA unit testbench)
    * - 12
      - The 16 KB scratchpad of the layout build in 32 banks gave banks of
        4,096 bits, which stay flops (about 385,000 cells by estimate).
@@ -156,8 +162,9 @@ were accepted.
        did not fit in a block row.
      - Build
      - The block edge is ``max(32, SPM_KB)``, which gives the layout build
-       32 × 32 blocks and 128-byte chunks. MX output itself is not built yet.
-     - Planned in the test plan (MX output not built)
+       32 × 32 blocks and 128-byte chunks.
+     - ``mx_output_blocks`` (layout build), ``mx`` (post-processor unit
+       testbench)
    * - 4
      - In MX convolution a 32-term group could hold channels of two kernel
        taps and so mix two block scales.

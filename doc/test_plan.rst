@@ -84,39 +84,86 @@ Top-level tests
    * - ``latency_64x64x64``, ``utilization_256x256x1024``
      - shipped
      - The latency and utilization targets
+   * - ``fp_random`` (four seeds, and ``fp_random_ship``)
+     - both
+     - Random jobs over every accepted format pair and MX variant, every
+       accumulation, start value, output format and activation, ragged
+       shapes, extreme and NaN scales and operands rich in specials
+   * - ``xcheck_fp``
+     - layout
+     - The model's values of random floating-point jobs against ml-dtypes,
+       exact rational group sums and the error bound, and softfloat roundings
+   * - ``fp_subnormal_groups``, ``fp_cancellation``, ``fp_specials``
+     - layout
+     - E4M3 and FP16 subnormals next to large operands, near-total
+       cancellation decided by truncated bits, E5M2 infinity times zero,
+       E4M3 NaN and an E8M0 NaN scale, with the README's worked values
+   * - ``fp16_acc_overflow``
+     - layout
+     - FP16 accumulator overflow against E4M3 and E5M2 output saturation
+   * - ``fp_back_to_back`` (and ``_ship``), ``fp_edge_block``
+     - both
+     - Jobs that switch format, accumulation and output with no gap, and a
+       full block followed by an edge block (finding 1)
+   * - ``prior_c_modes``
+     - layout
+     - Prior C with FP32, FP16 and INT32 accumulation beside zero and bias
+   * - ``mx_output_blocks``
+     - layout
+     - MX output rows with one small and one huge block, all-zero blocks and
+       slow writes (second review, case 3)
+   * - ``mxfp4_scale_gap`` (and ``_ship``)
+     - both
+     - Two MXFP4 blocks with 2^20 between their scales (finding 2)
+   * - ``fp16_half_walk``, ``fp16_bf16_rate``
+     - both
+     - The 16-bit walk over both slice halves and its 512 MACs per cycle
+       (finding 5)
+   * - ``mx_scale_layout``, ``zero_term_mask``
+     - layout
+     - The scale store layout (finding 7) and zero terms next to specials
+       (finding 8)
+   * - ``stall_counters``
+     - layout
+     - Bank and load stall counters against the testbench's own count
+   * - ``utilization_fp8_256``, ``utilization_mxfp4_256``,
+       ``utilization_mxfp4_mxout_256``
+     - shipped
+     - FP8 and MXFP4 utilization, and MXFP4 output with one scale burst per
+       sub-tile row (findings 7, 10 and 11)
+   * - ``toggle_zero_skip``, ``toggle_idle``, ``toggle_stall_hold``,
+       ``toggle_sram_sleep``
+     - shipped, with toggle coverage
+     - The zero-skip and idle energy targets, operands held on stalls, and
+       SRAM sleep and wake
 
 Unit tests
 ----------
 
 The lane testbench drives tmx_unpack and tmx_array, and single lanes of 32, 4
-and 2 multipliers, in INT8 and FP8 against an exact model, including
-``skip_isolation`` (a skipped lane's multiplier inputs do not toggle, second
-review case 5) and ``zero_skip_toggles``. The accumulator testbench drives
-tmx_acc and tmx_post with the step walk of tmx_seq and checks every drained
-value and output byte, including the bypass at exactly 8 steps. The DMA
-testbench has its own AXI memory with reordering between IDs, backpressure
-and injected errors, and checks every scratchpad line, report and memory byte
-for 4 KB boundaries, unaligned rows, span reads, row merging and error drains.
+and 2 multipliers, in every operand format against the reference model's
+group sums, including ``skip_isolation`` (a skipped lane's multiplier inputs
+do not toggle, second review case 5), ``bf16_held_slices`` and
+``zero_skip_toggles``. The accumulator testbench drives tmx_acc and tmx_post
+with the step walk of tmx_seq and checks every drained value against the
+model's accumulation functions, with the bypass at 8, 9 and 10 steps, every
+rounding edge, prior C and masked-lane toggles. The post-processor testbench
+checks every output format, MX block and activation against the model's post
+functions at 16 elements per cycle. The DMA testbench has its own AXI memory
+with reordering between IDs, backpressure and injected errors, and checks
+every scratchpad and scale line, prior C line, report and memory byte for 4
+KB boundaries, unaligned rows, span reads, row merging, MX scale stores and
+error drains. ``make test`` also runs the reference model alone through the
+Python cross-check.
 
 Planned cases
 -------------
 
 These cases wait for features that are not built:
 
-* Back-to-back jobs that switch format and accumulation mode with no gap
-  (finding 1).
-* MXFP4 with 2^20 between neighbouring block scales, and the formal FP4 lane
-  proof (finding 2).
-* FP16 and BF16 GEMMs with 512 MACs per cycle in steady state (finding 5).
-* MXFP8 and MXFP4 utilization with row-major A scales and MXFP4 output at a
-  48-cycle write response (findings 7, 10 and 11).
-* The layout build with N = 32 and MXFP8 output whose two 16-column halves
-  have maxima 1 and 1,000 (second review, case 3).
 * A 3×3 MXFP8 convolution with 48 input channels and different scales for
   channels 0 to 31 and 32 to 47, checked against a model that applies one
   scale per channel block of each tap (second review, case 4).
+* ConvInteger and transposed-B MatMulInteger cross-checks, attention batches
+  and SEM_SIGNAL.
 * ``make pnr`` on the layout build (finding 12).
-* The corner cases of the requirements: E4M3 and FP16 subnormals grouped with
-  large operands, near-total cancellation, E5M2 infinity times zero, E4M3
-  NaN, an E8M0 NaN scale, and FP16 accumulator overflow against FP8 output
-  saturation.

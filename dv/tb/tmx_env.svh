@@ -371,12 +371,15 @@ class tmx_env;
 
   longint irq_cycle;
 
+  string fp_vectors;
+
   function new(int lanes_value, int spm_kb_value, virtual tmx_axi_if axi_vif,
                virtual tmx_axil_if axil_vif, virtual tmx_ctl_if ctl_vif);
     lanes = lanes_value;
     spm_kb = spm_kb_value;
     ctl = ctl_vif;
     model = new(lanes, spm_kb);
+    if ($value$plusargs("FPVECTORS=%s", fp_vectors)) model.fp_dump_fd = $fopen(fp_vectors, "w");
     blk = model.blk;
     chunk_bytes = model.chunk_bytes;
     mem = new();
