@@ -47,14 +47,16 @@ elab:
 	done
 
 # Tests
-test: test-model test-unit test-top
+# The three parts build their own simulators, so they run side by side
+test:
+	$(MAKE) -j3 test-model test-unit test-top
 
 # Reference model alone, cross-checked in Python
 test-model:
 	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD) PYTHON=$(PYTHON) run
 
 test-unit:
-	$(MAKE) -f dv/unit/unit.mk BUILD=$(BUILD)
+	$(MAKE) -j4 -f dv/unit/unit.mk BUILD=$(BUILD)
 
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)

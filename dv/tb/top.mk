@@ -3,6 +3,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+VJOBS ?= 0
 TIMEOUT ?= 900
 
 TB_DIR := $(BUILD)/tb
@@ -24,7 +25,6 @@ RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/de
 VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
           -Wno-MULTITOP -j $(VJOBS) -CFLAGS -O1 $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
-VJOBS ?= 0
 
 # Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
@@ -42,7 +42,7 @@ BUILDS := $(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST)))
 .PHONY: all build run summary $(BUILDS)
 
 all:
-	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j2 build
+	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j3 build
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j$(JOBS) -k run || true
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) summary
 
