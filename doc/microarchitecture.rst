@@ -127,7 +127,10 @@ chunk and the row stride, with ``LF_PAIR`` set for FP4, whose K slices hold two
 ``LANES`` rows and writes scale store lines on the ``ssw`` port: half, operand,
 row group, slice and one ``SCL_LINE_W``-bit line laid out as
 ``rtl/include/tmx_defs.vh`` describes. Slices past the end of K are written
-as zeros without a read. When every line of one scale command is accepted the
+as zeros without a read. Scale rows are read as one covering span whenever
+the row stride is at most 64 bytes more than the row, which covers the
+row-major A scales and the packed B scales, and otherwise one read per row.
+The scale stream reserves up to 16 beats at issue. When every line of one scale command is accepted the
 DMA pulses ``m_ld_sdone`` with the half. For MX jobs the B side of a half is
 complete only after ``m_ld_bdone`` and two ``m_ld_sdone`` pulses, so every
 scale of a half is in before its first step.
@@ -152,8 +155,9 @@ most one such command outstanding and issues no step of the block before the
 DMA pulses ``m_ld_cdone``. tmx_acc holds ``s_pc_ready`` low while it writes a
 line, which takes one cycle in the shipped build and two (32-bit) or four
 (FP16) in the layout build, so the last write lands at most four cycles after
-the last handshake, long before the first step can arrive. The DMA sends whole
-256-bit lines of each C row on the ``pc`` port (row, line index, ``c16``), and
+the last handshake, long before the first step can arrive. The DMA reads C on the
+parameter stream and sends whole 256-bit lines of each C row on the ``pc``
+port (row, line index, ``c16``), and
 tmx_acc writes their values into the entries of the block through its RAM
 write ports, which no step uses during that time. The first update of each
 entry then carries ``T_INIT`` with ``T_INITSEL`` = ``INIT_PRIOR`` and starts
@@ -207,9 +211,12 @@ tmx_post sends one record on ``m_sout`` with the row's scale bytes (one per
 ``S_SCALE``, the address of the block's first scale byte and the scale row
 stride. tmx_dma accepts scale records into a buffer of its own and never
 makes the data stream wait for a scale record or the reverse, so the two
-streams cannot block each other. It writes the scales of a sub-tile row with
-one burst where their span allows and counts their write responses in the
-block's ``m_st_done``.
+streams cannot block each other. Scale rows whose beats touch or follow each other merge into one burst,
+closed at 16 beats, a 4 KB boundary, a gap or the block end, so a sub-tile
+row goes out in one burst when the scale row stride is at most 64 bytes.
+Data and scale bursts alternate on the write address channel, and
+``m_st_done`` waits for the last data and the last scale response of the
+block.
 
 Jobs, errors and flush
 ----------------------
