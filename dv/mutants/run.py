@@ -18,6 +18,12 @@ UNIT_BUILD = {
     "post": ["build"],
     "dma": ["{b}/unit/dma/wr/Vtb", "{b}/unit/dma/unit/Vtb", "{b}/unit/dma/layout/Vtb"],
 }
+# The lane bench runs the layout build alone for mutants: it holds the same
+# 32-multiplier lanes and single lanes of 32, 4 and 2 multipliers, and the
+# shipped array takes several times longer to compile.
+UNIT_ARGS = {
+    "lane": ["CONFIGS=layout"],
+}
 TIMEOUT = 1500
 
 
@@ -68,12 +74,13 @@ def check(archive, work_root, row):
     if kind == "unit":
         mk = f"dv/unit/{what}/run.mk"
         targets = [t.format(b=build) for t in UNIT_BUILD[what]]
-        rc = run(["make", "-f", mk, f"BUILD={build}"] + targets, src, log)
+        extra = UNIT_ARGS.get(what, [])
+        rc = run(["make", "-f", mk, f"BUILD={build}"] + extra + targets, src, log)
         if rc is None:
             return "timeout"
         if rc != 0:
             return "no-build"
-        rc = run(["make", "-f", mk, f"BUILD={build}", "run"], src, log)
+        rc = run(["make", "-f", mk, f"BUILD={build}"] + extra + ["run"], src, log)
         return "timeout" if rc is None else ("killed" if rc != 0 else "survived")
     rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
               f"{build}/tb/layout/obj/Vtmx_tb_top"], src, log)
