@@ -1107,7 +1107,13 @@ Counters
 --------
 
 ``CNT_BUSY`` counts cycles with ``BUSY`` set. Each stall counter counts a
-cycle once, however many requests waited in it. ``CNT_ZERO_SKIP`` adds, per
+cycle once, however many requests waited in it. ``CNT_STALL_BANK`` counts
+cycles in which a DMA line write, or a scale store write, waits because
+compute reads its bank. ``CNT_STALL_LOAD`` counts cycles in which compute
+holds a chunk whose tiles, scales, parameters or prior C are not all in for
+the next step, and cycles in which compute holds no chunk while a loaded job
+is still waiting for its first free half. Both load and drain stalls are
+counted two cycles after the cycle they describe. ``CNT_ZERO_SKIP`` adds, per
 cycle, the number of lane groups skipped because an operand group was all
 zero, counting only lanes inside the edge masks and both groups of an FP4
 step separately. ``CNT_JOBS`` counts every retired descriptor, FENCE and
