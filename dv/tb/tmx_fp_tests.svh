@@ -649,9 +649,11 @@ class tmx_fp_tests extends tmx_tests;
         scale_bursts++;
       tmx_report::info($sformatf("utilization %s: %0d scale bursts, %0d expected", label,
                                  scale_bursts, expected));
-      if (scale_bursts != expected)
+      // Scale rows that follow each other may share a burst across sub-tile
+      // rows, so the bound is one burst per sub-tile row at most.
+      if (scale_bursts == 0 || scale_bursts > expected)
         tmx_report::error($sformatf(
-                          "MX output scales took %0d bursts, expected one per sub-tile row (%0d)",
+                          "MX output scales took %0d bursts, expected at most one per sub-tile row (%0d)",
                           scale_bursts,
                           expected
                           ));
