@@ -42,6 +42,12 @@ module tmx_cmd #(
     m_job_valid,
     m_job_ready,
     m_job_data,
+    m_sem_valid,
+    m_sem_ready,
+    m_sem_job,
+    m_sem_addr,
+    m_sem_data,
+    s_sem_done_valid,
     s_done_valid,
     s_done_job,
     s_err_valid,
@@ -93,6 +99,13 @@ module tmx_cmd #(
   output wire m_job_valid;
   input wire m_job_ready;
   output wire [JOBD_W-1:0] m_job_data;
+
+  output wire m_sem_valid;
+  input wire m_sem_ready;
+  output wire [JOB_W-1:0] m_sem_job;
+  output wire [AXI_AW-1:0] m_sem_addr;
+  output wire [31:0] m_sem_data;
+  input wire s_sem_done_valid;
   input wire s_done_valid;
   input wire [JOB_W-1:0] s_done_job;
 
@@ -526,5 +539,12 @@ module tmx_cmd #(
   assign drain_job    = drain_job_reg;
   assign oldest_job   = oldest_reg;
   assign flush        = flush_reg;
+
+  // SEM_SIGNAL write, not built yet
+  assign m_sem_valid  = 1'b0;
+  assign m_sem_job    = {JOB_W{1'b0}};
+  assign m_sem_addr   = {AXI_AW{1'b0}};
+  assign m_sem_data   = 32'd0;
+  wire unused_sem = ^{m_sem_ready, s_sem_done_valid};
 
 endmodule

@@ -106,7 +106,7 @@ module tmx_cmd_decode #(
   assign job_data[J_INIT+:2] = init;
   assign job_data[J_ACT+:3] = act;
   assign job_data[J_BKN] = b_kn;
-  assign job_data[J_M+:DIM_W] = dim_m;
+  assign job_data[J_M+:MDIM_W] = {{(MDIM_W - DIM_W) {1'b0}}, dim_m};
   assign job_data[J_N+:DIM_W] = dim_n;
   assign job_data[J_K+:KDIM_W] = dim_k;
   assign job_data[J_A_ADDR+:AXI_AW] = {desc[D_A_HI+:8], desc[D_A_LO+:32]};

@@ -89,6 +89,12 @@ module tmx_dma #(
     s_st_cmd,
     m_st_done_valid,
     m_st_done_job,
+    s_sem_valid,
+    s_sem_ready,
+    s_sem_job,
+    s_sem_addr,
+    s_sem_data,
+    m_sem_done_valid,
     s_out_valid,
     s_out_ready,
     s_out_data,
@@ -156,6 +162,14 @@ module tmx_dma #(
   output wire m_dsc_valid;
   output wire [DESC_W-1:0] m_dsc_data;
   output wire [1:0] m_dsc_resp;
+
+  // SEM_SIGNAL writes
+  input wire s_sem_valid;
+  output wire s_sem_ready;
+  input wire [JOB_W-1:0] s_sem_job;
+  input wire [AXI_AW-1:0] s_sem_addr;
+  input wire [31:0] s_sem_data;
+  output wire m_sem_done_valid;
 
   // Loads
   input wire s_ld_valid;
@@ -420,5 +434,10 @@ module tmx_dma #(
 
   assign quiet = rd_quiet && wr_quiet;
 
+
+  // SEM_SIGNAL write, not built yet
+  assign s_sem_ready = 1'b0;
+  assign m_sem_done_valid = 1'b0;
+  wire unused_sem = ^{s_sem_valid, s_sem_job, s_sem_addr, s_sem_data};
 
 endmodule

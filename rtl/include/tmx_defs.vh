@@ -44,7 +44,10 @@ localparam [1:0] AXI_RESP_DECERR = 2'b11;
 
 // Jobs
 localparam integer JOB_W = 4;
-localparam integer DIM_W = 16;  // M and N
+localparam integer DIM_W = 16;  // N, GEMM M, and the dimensions of a convolution
+localparam integer MDIM_W = 24;  // rows of the job's GEMM: M, or batch * OH * OW
+localparam integer BATCH_W = 8;
+localparam integer GEO_W = 4;  // kernel size, stride, dilation and padding fields
 localparam integer KDIM_W = 24;
 localparam integer RING_W = 16;
 localparam integer DESC_W = 512;
@@ -132,6 +135,24 @@ localparam integer D_C_STRIDE = 448;
 localparam integer D_C_HI = 480;  // 8
 localparam integer D_CLAMP_LO = 488;  // 8, signed
 localparam integer D_CLAMP_HI = 496;  // 8, signed
+localparam integer D_OH = 32;  // CONV: 16
+localparam integer D_OW = 48;  // CONV: 16
+localparam integer D_IH = 64;  // CONV: 16
+localparam integer D_IW = 80;  // CONV: 16
+localparam integer D_CIN = 416;  // CONV: 16
+localparam integer D_COUT = 432;  // CONV: 16
+localparam integer D_KR = 448;  // CONV: 4 each for R, S, stride_y, stride_x, dil_y, dil_x, pad_top, pad_left
+localparam integer D_KS = 452;
+localparam integer D_SY = 456;
+localparam integer D_SX = 460;
+localparam integer D_DY = 464;
+localparam integer D_DX = 468;
+localparam integer D_PT = 472;
+localparam integer D_PL = 476;
+localparam integer D_CV_BATCH = 480;  // CONV: 8
+localparam integer D_A_BSTR = 352;  // ATTN: bytes between batch entries of A, B and D
+localparam integer D_B_BSTR = 384;
+localparam integer D_D_BSTR = 416;
 localparam integer D_SEM_VALUE = 32;  // SEM_WAIT and SEM_SIGNAL: 32-bit value
 localparam integer D_SEM_MASK = 64;  // SEM_WAIT: 32-bit mask
 
@@ -194,21 +215,53 @@ localparam [2:0] LD_PARAM = 3'd2;
 localparam [2:0] LD_PRIOR = 3'd3;
 localparam [2:0] LD_SCALE_A = 3'd4;
 localparam [2:0] LD_SCALE_B = 3'd5;
-localparam integer LROWS_W = 9;
+localparam integer LROWS_W = 10;
 localparam integer LBYTES_W = 12;
 localparam integer L_JOB = 0;
 localparam integer L_KIND = L_JOB + JOB_W;
 localparam integer L_HALF = L_KIND + LK_W;  // spm half, or block parity
 localparam integer L_ADDR = L_HALF + 1;
-localparam integer L_ROWS = L_ADDR + AXI_AW;  // rows in the transfer, 1..256
+localparam integer L_ROWS = L_ADDR + AXI_AW;  // rows in the transfer, 1..512
 localparam integer L_BYTES = L_ROWS + LROWS_W;  // bytes per row, 1..4095
 localparam integer L_STRIDE = L_BYTES + LBYTES_W;  // row stride in bytes
 localparam integer L_FLAGS = L_STRIDE + 32;  // LF_* bits
-localparam integer LFLAGS_W = 2;
-localparam integer LCMD_W = L_FLAGS + LFLAGS_W;
+localparam integer LFLAGS_W = 4;
 localparam integer LF_C16 = 0;  // LD_PRIOR: 16-bit C elements (FP16 accumulation)
 localparam integer LF_NIBBLE = 0;  // LD_A, LD_B: odd FP4 K, bits 7:4 of each row's last byte are zeroed
 localparam integer LF_PAIR = 1;  // LD_SCALE_*: two scale bytes per K slice (FP4)
+localparam integer LF_CONV = 2;  // LD_A, LD_SCALE_A: rows are output pixels, walked by im2col
+localparam integer LF_TRANS = 3;  // LD_B, LD_SCALE_B: source rows run along K and are transposed
+
+// Convolution fields of an LF_CONV load, zero on every other load. The rows
+// of the transfer are output pixels from (L_CV_B, L_CV_OY, L_CV_OX) on, in
+// m order, and each row holds L_BYTES destination bytes of K starting at byte
+// L_CV_C0 of tap (L_CV_R, L_CV_S). A tap gives L_CV_CBYTES bytes read from
+// the pixel and zeros up to L_CV_TBYTES. L_STRIDE is the byte distance of
+// input rows, L_CV_IMG of images and L_CV_PIX of pixels. Data and scale loads
+// use the same walk with their own byte counts.
+localparam integer CVB_W = 18;  // byte counts along a pixel
+localparam integer L_CV_B = L_FLAGS + LFLAGS_W;  // BATCH_W
+localparam integer L_CV_OY = L_CV_B + BATCH_W;  // DIM_W
+localparam integer L_CV_OX = L_CV_OY + DIM_W;  // DIM_W
+localparam integer L_CV_R = L_CV_OX + DIM_W;  // GEO_W
+localparam integer L_CV_S = L_CV_R + GEO_W;  // GEO_W
+localparam integer L_CV_C0 = L_CV_S + GEO_W;  // CVB_W
+localparam integer L_CV_OH = L_CV_C0 + CVB_W;  // DIM_W
+localparam integer L_CV_OW = L_CV_OH + DIM_W;  // DIM_W
+localparam integer L_CV_IH = L_CV_OW + DIM_W;  // DIM_W
+localparam integer L_CV_IW = L_CV_IH + DIM_W;  // DIM_W
+localparam integer L_CV_KS = L_CV_IW + DIM_W;  // GEO_W, kernel width S
+localparam integer L_CV_SY = L_CV_KS + GEO_W;  // GEO_W
+localparam integer L_CV_SX = L_CV_SY + GEO_W;
+localparam integer L_CV_DY = L_CV_SX + GEO_W;
+localparam integer L_CV_DX = L_CV_DY + GEO_W;
+localparam integer L_CV_PT = L_CV_DX + GEO_W;
+localparam integer L_CV_PL = L_CV_PT + GEO_W;
+localparam integer L_CV_PIX = L_CV_PL + GEO_W;  // CVB_W
+localparam integer L_CV_CBYTES = L_CV_PIX + CVB_W;  // CVB_W
+localparam integer L_CV_TBYTES = L_CV_CBYTES + CVB_W;  // CVB_W
+localparam integer L_CV_IMG = L_CV_TBYTES + CVB_W;  // AXI_AW
+localparam integer LCMD_W = L_CV_IMG + AXI_AW;
 
 // DMA store command, one per block
 localparam integer S_JOB = 0;
@@ -231,8 +284,8 @@ localparam integer J_ACC = J_FMT_D + FMT_W;
 localparam integer J_INIT = J_ACC + ACC_W;
 localparam integer J_ACT = J_INIT + 2;
 localparam integer J_BKN = J_ACT + 3;
-localparam integer J_M = J_BKN + 1;
-localparam integer J_N = J_M + DIM_W;
+localparam integer J_M = J_BKN + 1;  // MDIM_W
+localparam integer J_N = J_M + MDIM_W;
 localparam integer J_K = J_N + DIM_W;
 localparam integer J_A_ADDR = J_K + KDIM_W;
 localparam integer J_B_ADDR = J_A_ADDR + AXI_AW;
@@ -258,7 +311,29 @@ localparam integer J_SD_STRIDE = J_SB_CHKSTR + 32;
 localparam integer J_CLAMP_LO_F = J_SD_STRIDE + 32;
 localparam integer J_CLAMP_HI_F = J_CLAMP_LO_F + 32;
 localparam integer J_LEAKY = J_CLAMP_HI_F + 32;
-localparam integer JOBD_W = J_LEAKY + 32;
+localparam integer J_BATCH = J_LEAKY + 32;  // CONV and ATTN: 1..255, else 1
+localparam integer J_A_BSTR = J_BATCH + BATCH_W;  // ATTN batch strides
+localparam integer J_B_BSTR = J_A_BSTR + 32;
+localparam integer J_D_BSTR = J_B_BSTR + 32;
+localparam integer J_SA_BSTR = J_D_BSTR + 32;
+localparam integer J_SB_BSTR = J_SA_BSTR + 32;
+localparam integer J_SD_BSTR = J_SB_BSTR + 32;
+localparam integer J_CV_OH = J_SD_BSTR + 32;  // CONV geometry, DIM_W each
+localparam integer J_CV_OW = J_CV_OH + DIM_W;
+localparam integer J_CV_IH = J_CV_OW + DIM_W;
+localparam integer J_CV_IW = J_CV_IH + DIM_W;
+localparam integer J_CV_CIN = J_CV_IW + DIM_W;
+localparam integer J_CV_R = J_CV_CIN + DIM_W;  // GEO_W each
+localparam integer J_CV_S = J_CV_R + GEO_W;
+localparam integer J_CV_SY = J_CV_S + GEO_W;
+localparam integer J_CV_SX = J_CV_SY + GEO_W;
+localparam integer J_CV_DY = J_CV_SX + GEO_W;
+localparam integer J_CV_DX = J_CV_DY + GEO_W;
+localparam integer J_CV_PT = J_CV_DX + GEO_W;
+localparam integer J_CV_PL = J_CV_PT + GEO_W;
+localparam integer J_CV_IMG = J_CV_PL + GEO_W;  // IH * a_row_stride, AXI_AW
+localparam integer J_CV_SIMG = J_CV_IMG + AXI_AW;  // IH * sa_stride, AXI_AW
+localparam integer JOBD_W = J_CV_SIMG + AXI_AW;
 
 // Post-processing job state, tmx_seq to tmx_post with each block
 localparam integer PJ_FMT_D = 0;
