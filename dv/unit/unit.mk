@@ -1,6 +1,6 @@
-# Unit testbenches: lane, accumulator, DMA and post-processor
+# Unit testbenches: lane, accumulator, DMA, post-processor and load transposer
 BUILD ?= build
-UNITS := lane acc dma post
+UNITS := lane acc dma post xpose
 
 .PHONY: all $(UNITS)
 
