@@ -2,8 +2,8 @@
 """Apply each mutant of the table to a copy of the sources and run its test.
 
 A mutant is killed when its test fails, including by the testbench's cycle
-watchdog. A mutant that does not build, or whose line has changed, leaves the
-table. A wall-clock time-out is reported and counts as neither.
+watchdog. A mutant that does not build, or whose statement is no longer in its
+file, leaves the table. A wall-clock time-out is reported and counts as neither.
 """
 import argparse
 import concurrent.futures
@@ -44,6 +44,17 @@ def run(cmd, cwd, log):
             return None
 
 
+def locate(lines, hint, old):
+    """Line of the mutated statement: the table's line, or else the nearest
+    line holding exactly the same statement, since edits above it move it."""
+    def code(i):
+        return lines[i].split("//")[0].strip()
+    if 0 <= hint < len(lines) and code(hint) == old:
+        return hint
+    found = [i for i in range(len(lines)) if code(i) == old]
+    return min(found, key=lambda i: abs(i - hint)) if found else None
+
+
 def mutate(archive, work, row):
     src = work / "src"
     if src.exists():
@@ -52,9 +63,8 @@ def mutate(archive, work, row):
     subprocess.run(["tar", "-x", "-C", str(src)], input=archive, check=True)
     path = src / row["file"]
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    code = lines[index].split("//")[0].strip() if index < len(lines) else ""
-    if code != row["old"]:
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return None
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines))
