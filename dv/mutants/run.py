@@ -2,8 +2,9 @@
 """Apply each mutant of the table to a copy of the sources and run its test.
 
 A mutant is killed when its test fails, including by the testbench's cycle
-watchdog. A mutant that does not build, or whose statement is no longer in its
-file, leaves the table. A wall-clock time-out is reported and counts as neither.
+watchdog. A wall-clock time-out, a mutant that does not build and one whose
+statement is no longer in its file are no kill, so each fails the run until
+the table is brought up to date.
 """
 import argparse
 import concurrent.futures
@@ -145,14 +146,13 @@ def main():
         status = results[row["id"]]
         if status == "survived" and row["id"] in waived:
             status = "survived (waived: " + waived[row["id"]] + ")"
-        elif status in ("survived", "timeout"):
+        elif status in ("survived", "timeout", "no-build", "line-gone"):
             bad += 1
         report.append(f"{row['id']}\t{row['unit']}\t{status}")
         print(f"{row['id']} {row['unit']:7s} {status}")
     (work_root / "results.tsv").write_text("\n".join(report) + "\n")
     killed = sum(1 for s in results.values() if s == "killed")
-    print(f"mutants: {killed} killed, {bad} survived or timed out, "
-          f"{sum(1 for s in results.values() if s in ('no-build', 'line-gone'))} left the table")
+    print(f"mutants: {killed} killed, {bad} survived, timed out, did not build or lost their line")
     sys.exit(1 if bad else 0)
 
 
