@@ -69,12 +69,12 @@ module tmx_dma_rd_sva #(
   // Load command fields, as in the shared definitions
   localparam integer L_KIND = 4;
   localparam integer L_ROWS = L_KIND + 3 + 1 + 40;
-  localparam integer L_BYTES = L_ROWS + 9;
+  localparam integer L_BYTES = L_ROWS + 10;
   localparam integer L_STRIDE = L_BYTES + 12;
   localparam integer L_FLAGS = L_STRIDE + 32;
   wire [ 2:0] ld_kind = s_ld_cmd[L_KIND+:3];
-  wire [ 1:0] ld_flags = s_ld_cmd[L_FLAGS+:2];
-  wire [ 8:0] ld_rows = s_ld_cmd[L_ROWS+:9];
+  wire [ 3:0] ld_flags = s_ld_cmd[L_FLAGS+:4];
+  wire [ 9:0] ld_rows = s_ld_cmd[L_ROWS+:10];
   wire [11:0] ld_bytes = s_ld_cmd[L_BYTES+:12];
 
   default clocking cb @(posedge clk);
@@ -152,7 +152,7 @@ module tmx_dma_rd_sva #(
   // Tiles fit the scratchpad and parameters fit one block
   a_ld_tile :
   assert property (s_ld_valid && (ld_kind <= 3'd1) |->
-                   (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= CHUNK_BYTES))
   else $error("tile load larger than the scratchpad tile");
   a_ld_kind :
@@ -160,12 +160,12 @@ module tmx_dma_rd_sva #(
   else $error("unknown load kind");
   a_ld_scale :
   assert property (s_ld_valid && (ld_kind >= 3'd4) |->
-                   (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= (ld_flags[1] ? 2 * SLICES : SLICES)))
   else $error("scale load larger than the scale store of one tile");
   a_ld_prior :
   assert property (s_ld_valid && (ld_kind == 3'd3) |->
-                   (ld_rows >= 9'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= 4 * BLK))
   else $error("prior C load larger than one block");
 
@@ -212,7 +212,7 @@ module tmx_dma_rd_sva #(
   cover property (m_pc_valid && !m_pc_ready);
   a_ld_param :
   assert property (s_ld_valid && (ld_kind == 3'd2) |->
-                   (ld_rows == 9'd1) && (ld_bytes >= 12'd1) && (ld_bytes <= 16 * BLK))
+                   (ld_rows == 10'd1) && (ld_bytes >= 12'd1) && (ld_bytes <= 16 * BLK))
   else $error("parameter load larger than one block");
 
   // No new address for a stopped job

@@ -206,16 +206,16 @@ class dma_load;
     return 0;
   endfunction
 
-  function bit [255:0] command(ld_load load);
-    bit [255:0] value = 0;
+  function bit [511:0] command(ld_load load);
+    bit [511:0] value = 0;
     value[3:0] = load.job;
     value[4+:3] = 3'(load.kind);
     value[7] = load.half;
     value[8+:40] = load.address;
-    value[48+:9] = 9'(load.rows);
-    value[57+:12] = 12'(load.bytes);
-    value[69+:32] = load.stride;
-    value[101+:2] = load.flags;
+    value[48+:10] = 10'(load.rows);
+    value[58+:12] = 12'(load.bytes);
+    value[70+:32] = load.stride;
+    value[102+:4] = 4'(load.flags);
     return value;
   endfunction
 

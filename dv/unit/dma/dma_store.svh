@@ -134,12 +134,12 @@ class dma_store;
     bit [255:0] value = 0;
     value[3:0] = block.job;
     value[4+:40] = block.address;
-    value[44+:9] = 9'(block.rows);
-    value[53+:12] = 12'(block.bytes);
-    value[65+:32] = block.stride;
-    value[97] = block.has_scale;
-    value[98+:40] = block.scale_address;
-    value[138+:32] = block.scale_stride;
+    value[44+:10] = 10'(block.rows);
+    value[54+:12] = 12'(block.bytes);
+    value[66+:32] = block.stride;
+    value[98] = block.has_scale;
+    value[99+:40] = block.scale_address;
+    value[139+:32] = block.scale_stride;
     return value;
   endfunction
 

@@ -3,8 +3,8 @@
 interface tb_dma_if (
     input logic clk
 );
-  localparam integer SCMD_W = 170;
-  localparam integer LCMD_W = 103;
+  localparam integer SCMD_W = 171;
+  localparam integer LCMD_W = 358;
   localparam integer BLK_W = 7;
   localparam integer SLICE_W = 3;
   localparam integer PARAM_W = 128;
