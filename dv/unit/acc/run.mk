@@ -57,11 +57,8 @@ TESTS := \
 .PHONY: run build
 .NOTPARALLEL:
 
-# Known issues: run and reported, but they do not fail the target.
-# The queue tests ask for a row that completes in the cycle the row in front
-# leaves the drain queue. With the ten-cycle accumulator and the longer
-# tmx_post pipeline the bench lines this up only by chance.
-KNOWN := layout:queue:9:60:60 ship:queue:9:60:70
+# Known issues: run and reported, but they do not fail the target
+KNOWN :=
 
 run: build
 	@pass=0; fail=0; known=0; \

@@ -15,7 +15,8 @@ module tb_acc;
   localparam integer SEG = 2 * LANES;
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer MIN_DISTANCE = 8;
-  localparam integer IDLE_LIMIT = 20000;
+  localparam integer IDLE_LIMIT = 4000;  // cycles without any bench progress
+  localparam integer ERROR_LIMIT = 20;
   localparam integer ACC_STAGES = 10;  // read to write, in cycles
   localparam integer CDONE_DELAY = 6;  // last prior C line to the first step
 
@@ -48,6 +49,8 @@ module tb_acc;
   wire [SUB-1:0] drain_free;
   wire drn_valid;
   wire drn_ready;
+  wire post_drn_ready;
+  logic drn_gate;
   wire [SEG*32-1:0] drn_data;
   wire [BLK_W-1:0] drn_col;
   wire [COUNT_W-1:0] drn_count;
@@ -112,8 +115,8 @@ module tb_acc;
       .s_prm_par       (prm_par),
       .s_prm_col       (prm_col),
       .s_prm_data      (prm_data),
-      .s_drn_valid     (drn_valid),
-      .s_drn_ready     (drn_ready),
+      .s_drn_valid     (drn_valid && drn_gate),
+      .s_drn_ready     (post_drn_ready),
       .s_drn_data      (drn_data),
       .s_drn_col       (drn_col),
       .s_drn_count     (drn_count),
@@ -158,8 +161,11 @@ module tb_acc;
   int prior_lines[3];
   int toggle_checks;
   int seen[SEEN_KINDS];
+  longint last_rowend_cycle;
   int flush_on_release;
   int reset_on_release;
+  bit interrupting;
+  bit steps_done;
   longint last_step_cycle;
   bit pc_taken;
   logic [NLANE-1:0] active_hist[16];
@@ -223,6 +229,9 @@ module tb_acc;
         b.bubble_pct = 0;
       end
       "reset", "mixed_reset": begin
+        // Blocks before the reset and the flush end with a one-row sub-tile
+        // row, whose first segment releases a slot from an idle drain
+        if (index < 2 * (n_blocks / 3)) b.rows = LANES * $urandom_range(0, SUB - 1) + 1;
         // Blocks that need no parameters put a step in the first cycle after
         // each reset or flush
         if (index == n_blocks / 3 || index == 2 * (n_blocks / 3)) begin
@@ -419,6 +428,7 @@ module tb_acc;
     mode_steps[b.acc]++;
     if (b.two) two_steps[b.acc]++;
     last_was_final[entry] = final_;
+    if (tag[T_ROWEND]) last_rowend_cycle = cycle;
     if (final_) slot_busy[tj] = 1'b1;
     if (resume_pending) begin
       resume_pending = 1'b0;
@@ -528,7 +538,9 @@ module tb_acc;
   endtask
 
   task automatic drive_steps(int first, int last);
+    steps_done = 1'b0;
     for (int n = first; n <= last && !abort_traffic; n++) run_block(blocks[n]);
+    steps_done = 1'b1;
   endtask
 
   // Parameters and block information, one parity ahead at most
@@ -591,42 +603,59 @@ module tb_acc;
 
   // Stops traffic at a random cycle of the phase, then resets or flushes
   task automatic interrupt(longint at, bit use_flush);
+    int length = 1;
     while (cycle < at) @(negedge clk);
-    // Hit the cycle in which the drain releases a slot if one comes soon,
-    // because that release must be dropped. Steps stop in the same cycle,
-    // and a step offered in it is ignored by the reset or flush.
-    for (int n = 0; n < 5000 && u_acc.u_drain.free_next == '0; n++) @(negedge clk);
-    if (u_acc.u_drain.free_next != '0) begin
-      if (use_flush) flush_on_release++;
-      else reset_on_release++;
-    end
+    // Aim at a cycle in which the drain releases a slot, because that release
+    // must be dropped. tmx_post lowers its ready during a reset or flush, so
+    // only a release taken with the drain output register empty is still
+    // computed then. Steps stop in the same cycle, and a step offered in it
+    // is ignored by the reset or flush.
+    while (!release_unstalled() && !(steps_done && exp_seg.size() == 0)) @(negedge clk);
     abort_traffic = 1'b1;
+    interrupting = 1'b1;
     gs_valid  = 1'b0;
     prm_valid = 1'b0;
     blk_valid = 1'b0;
+    pc_valid  = 1'b0;
     if (use_flush) begin
       flush = 1'b1;
-      pc_valid = 1'b0;
       @(negedge clk);
       flush = 1'b0;
     end else begin
+      // A release computed in the first reset cycle could only leave a
+      // one-cycle reset, so half of the resets are that short
+      if ($urandom_range(0, 1) != 0) length = $urandom_range(2, 4);
       rst_n = 1'b0;
-      pc_valid = 1'b0;
-      repeat ($urandom_range(1, 4)) @(negedge clk);
+      repeat (length) @(negedge clk);
       rst_n = 1'b1;
     end
+    interrupting = 1'b0;
     forget_traffic();
     resume_pending = 1'b1;
     resume_cycle   = cycle;
-    $display("cycle %0d: %s in mid-traffic", cycle, use_flush ? "flush" : "reset");
+    $display("cycle %0d: %s of %0d cycles in mid-traffic", cycle, use_flush ? "flush" : "reset",
+             length);
   endtask
+
+  function automatic bit release_unstalled();
+    return u_acc.u_drain.free_next != '0 && !u_acc.u_drain.out_valid_reg;
+  endfunction
 
   // Monitors
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > max_cycles) begin
-      fail("cycle watchdog expired");
+    if (cycle > max_cycles || cycle - last_progress > IDLE_LIMIT) begin
+      fail($sformatf("cycle watchdog expired, last progress in cycle %0d", last_progress));
       finish_test();
+    end
+    if (errors >= ERROR_LIMIT) begin
+      $display("ERROR: stopped after %0d errors", errors);
+      finish_test();
+    end
+    // Releases that the reset or flush must drop
+    if (interrupting && u_acc.u_drain.free_next != '0) begin
+      if (flush) flush_on_release++;
+      if (!rst_n) reset_on_release++;
     end
     if (rst_n) begin
       // Every release frees a slot that holds a final sub-tile row
@@ -634,7 +663,11 @@ module tb_acc;
         fail($sformatf("drain slots %b released, holding %b", drain_free, slot_busy));
       slot_busy = slot_busy & ~drain_free;
       if (u_acc.hit_in) bypass_hits++;
-      if (pc_valid && pc_ready) pc_taken = 1'b1;
+      if (pc_valid && pc_ready) begin
+        pc_taken = 1'b1;
+        last_progress = cycle;
+      end
+      if (gs_valid || prm_valid) last_progress = cycle;
       active_hist[cycle%16] = '0;
       if (gs_valid) begin
         for (int i = 0; i < LANES; i++)
@@ -781,8 +814,26 @@ module tb_acc;
     end
   endtask
 
-  // Output backpressure. The queue test changes its rate every 64 cycles,
-  // so that the drain of a wide row meets the completion of a narrow one.
+  // Drain handshake throttle. The queue test holds the last segment of the
+  // head row while the next row's last final step is in the pipeline and
+  // lets it go in the cycle that row completes, so the pop and the push meet.
+  // The gate only closes after an accepted or empty cycle, so tmx_post never
+  // sees a segment withdrawn.
+  bit drn_offered;
+  assign drn_ready = post_drn_ready && drn_gate;
+
+  always @(posedge clk) drn_offered <= drn_valid && drn_gate && !post_drn_ready;
+
+  always @(negedge clk) begin
+    automatic bit pop_waits = u_acc.u_drain.head_valid_reg && u_acc.u_drain.out_valid_reg &&
+        u_acc.u_drain.row_last && u_acc.u_drain.seg_last;
+    automatic bit row_coming = cycle - last_rowend_cycle <= ACC_STAGES && !u_acc.u_drain.row_valid;
+    if (test_name == "queue" && pop_waits && row_coming && (!drn_gate || !drn_offered))
+      drn_gate = 1'b0;
+    else drn_gate = 1'b1;
+  end
+
+  // Output backpressure, at a new rate every 64 cycles in the queue test
   int ready_now = 100;
 
   always @(negedge clk) begin
@@ -862,6 +913,11 @@ module tb_acc;
     $display("%s: forwarding by mode and stage %p, group sums by kind %p, %0d toggle checks",
              test_name, hit_count, gen_count, toggle_checks);
     $display("%s: accumulator situations %p", test_name, seen);
+    $display("%s: %0d cycles, releases met by a flush %0d and by a reset %0d", test_name, cycle,
+             flush_on_release, reset_on_release);
+    if (errors > 0)
+      $display("%s: %0d segments, %0d beats and %0d releases still expected", test_name,
+               exp_seg.size(), exp_beat.size(), exp_free.size());
     $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
     $finish;
   endtask
@@ -872,7 +928,7 @@ module tb_acc;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("blocks=%d", n_blocks)) n_blocks = 6;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     float_test = test_name inside {"mixed", "mixed_narrow", "edges", "modes", "mixed_reset"};
 
     model = new[BLK * BLK];
@@ -899,6 +955,8 @@ module tb_acc;
     pc_c16 = 1'b0;
     pc_data = '0;
     last_step_cycle = 0;
+    last_rowend_cycle = -1000;
+    drn_gate = 1'b1;
     flush = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -923,18 +981,7 @@ module tb_acc;
     end
 
     // Drain what is still in flight
-    while (exp_seg.size() > 0 || exp_beat.size() > 0 || exp_free.size() > 0) begin
-      @(negedge clk);
-      if (cycle - last_progress > IDLE_LIMIT) begin
-        fail($sformatf(
-             "no progress with %0d segments, %0d beats, %0d releases outstanding",
-             exp_seg.size(),
-             exp_beat.size(),
-             exp_free.size()
-             ));
-        break;
-      end
-    end
+    while (exp_seg.size() > 0 || exp_beat.size() > 0 || exp_free.size() > 0) @(negedge clk);
     repeat (100) @(negedge clk);
     finish_test();
   end
