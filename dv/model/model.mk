@@ -1,5 +1,6 @@
-# Reference model alone: the README's worked examples and random floating-point
-# and MX jobs, cross-checked by dv/py/xcheck_fp.py
+# Reference model alone: the README's worked examples, random floating-point
+# and MX jobs cross-checked by dv/py/xcheck_fp.py, and INT8 convolutions,
+# transposed-B GEMMs and attention batches cross-checked by dv/py/xcheck_int8.py
 BUILD ?= build
 VERILATOR ?= verilator
 PYTHON ?= python3
@@ -13,9 +14,10 @@ MODEL_SOURCES := dv/model/tmx_model_pkg.sv dv/model/tmx_model_vectors.sv
 run: $(MODEL_DIR)/obj/Vtmx_model_vectors
 	@for seed in $(SEEDS); do \
 	  ( cd $(MODEL_DIR) && ./obj/Vtmx_model_vectors +SEED=$$seed +JOBS=40 \
-	      +FPVECTORS=model_$$seed.fpvec ) > $(MODEL_DIR)/model_$$seed.log 2>&1 || \
-	    { cat $(MODEL_DIR)/model_$$seed.log; exit 1; }; \
+	      +FPVECTORS=model_$$seed.fpvec +VECTORS=model_$$seed.vectors ) \
+	    > $(MODEL_DIR)/model_$$seed.log 2>&1 || { cat $(MODEL_DIR)/model_$$seed.log; exit 1; }; \
 	  $(PYTHON) dv/py/xcheck_fp.py $(MODEL_DIR)/model_$$seed.fpvec || exit 1; \
+	  $(PYTHON) dv/py/xcheck_int8.py $(MODEL_DIR)/model_$$seed.vectors || exit 1; \
 	done
 
 $(MODEL_DIR)/obj/Vtmx_model_vectors: $(MODEL_SOURCES) dv/model/model.mk

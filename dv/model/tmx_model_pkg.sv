@@ -84,6 +84,7 @@ package tmx_model_pkg;
   localparam int ACT_LEAKY = 3;
 
   localparam int DESC_BYTES = 64;
+  localparam longint unsigned CONV_ROWS_MAX = 64'hFF_FFFF;
   localparam int PARAM_BYTES = 16;
   localparam int EXT_BYTES = 64;
 
@@ -1064,6 +1065,23 @@ package tmx_model_pkg;
     longint unsigned sb_batch_stride;
     longint unsigned sd_batch_stride;
 
+    // Channels of one tap rounded up to whole 32-element blocks
+    function int unsigned padded_channels();
+      return 32 * ((c_in + 31) / 32);
+    endfunction
+
+    function longint unsigned conv_rows();
+      return longint'(batch) * oh * ow;
+    endfunction
+
+    // The GEMM that a convolution runs. M is cut to 32 bits here, and check()
+    // rejects every convolution whose M does not fit MDIM_W bits anyway.
+    function void conv_shape();
+      m = int'(conv_rows());
+      n = c_out;
+      k = kernel_h * kernel_w * padded_channels();
+    endfunction
+
     function bit computes();
       return opcode == OP_GEMM || opcode == OP_CONV || opcode == OP_ATTN_QK || opcode == OP_ATTN_PV;
     endfunction
@@ -1166,6 +1184,10 @@ package tmx_model_pkg;
     // case convolution, attention, fences and semaphores and b_kn pass too.
     bit full_acceptance;
 
+    // Addresses stored since the bench last cleared the set
+    bit track_stores;
+    bit stored[addr_t];
+
     // Last line read, because operand reads walk lines byte by byte
     line_index_t cached_index;
     line_t cached_line;
@@ -1183,6 +1205,7 @@ package tmx_model_pkg;
       fp_dump_fd = 0;
       fp_dump_limit = 64'd300_000;
       full_acceptance = 1'b0;
+      track_stores = 1'b0;
       cached_valid = 1'b0;
     endfunction
 
@@ -1232,7 +1255,6 @@ package tmx_model_pkg;
       desc.sem_address = {word[7][7:0], word[3]};
 
       if (desc.opcode == OP_CONV) begin
-        int unsigned padded;
         desc.oh = word[1][15:0];
         desc.ow = word[1][31:16];
         desc.ih = word[2][15:0];
@@ -1254,10 +1276,7 @@ package tmx_model_pkg;
         desc.batch = word[15][7:0];
         desc.c = '0;
         desc.c_stride = 0;
-        padded = 32 * ((desc.c_in + 31) / 32);
-        desc.m = desc.batch * desc.oh * desc.ow;
-        desc.n = desc.c_out;
-        desc.k = desc.kernel_h * desc.kernel_w * padded;
+        desc.conv_shape();
       end
 
       desc.has_ext = desc.needs_ext();
@@ -1322,15 +1341,19 @@ package tmx_model_pkg;
 
     function int check_full(tmx_desc desc);
       if (desc.opcode > OP_SEM_SIGNAL) return ERR_OPCODE;
+      if (desc.opcode == OP_FENCE) return ERR_NONE;
       if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
         return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
-      if (desc.opcode == OP_FENCE) return ERR_NONE;
       if (!formats_accepted(desc)) return ERR_FORMAT;
+
       if (desc.opcode == OP_CONV) begin
         if (desc.oh == 0 || desc.ow == 0 || desc.ih == 0 || desc.iw == 0 || desc.c_in == 0 ||
             desc.c_out == 0 || desc.kernel_h == 0 || desc.kernel_w == 0 || desc.stride_y == 0 ||
             desc.stride_x == 0 || desc.dil_y == 0 || desc.dil_x == 0 || desc.batch == 0)
           return ERR_SHAPE;
+        // An odd pixel of FP4 channels would start in the middle of a byte
+        if (element_width(desc.fmt_a) == 4 && desc.c_in[0]) return ERR_SHAPE;
+        if (desc.conv_rows() > CONV_ROWS_MAX) return ERR_SHAPE;
       end else begin
         if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
         if (desc.opcode != OP_GEMM && desc.batch == 0) return ERR_SHAPE;
@@ -1664,9 +1687,10 @@ package tmx_model_pkg;
         end
       end
 
-      if (integer_path && desc.opcode == OP_GEMM && !desc.b_kn &&
-          (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8))
-        dump(desc, a_values, b_values, sums, bias, mult, shift);
+      if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
+        if (desc.opcode == OP_CONV) dump_conv(desc, sums, bias, mult, shift);
+        else dump(desc, batch_index, a_values, b_values, sums, bias, mult, shift);
+      end
 
       // Post and store
       d_base = desc.d + addr_t'(longint'(batch_index) * desc.d_batch_stride *
@@ -1728,7 +1752,11 @@ package tmx_model_pkg;
     function void execute(tmx_desc desc, bit interrupted);
       cached_valid = 1'b0;
       case (desc.opcode)
-        OP_GEMM, OP_CONV: compute(desc, 0, interrupted);
+        OP_GEMM: compute(desc, 0, interrupted);
+        OP_CONV: begin
+          desc.conv_shape();
+          compute(desc, 0, interrupted);
+        end
         OP_ATTN_QK, OP_ATTN_PV:
         for (int unsigned entry = 0; entry < desc.batch; entry++) compute(desc, entry, interrupted);
         OP_SEM_SIGNAL:
@@ -1747,6 +1775,7 @@ package tmx_model_pkg;
         loose.delete(address);
       end
       image.write_byte(address, value);
+      if (track_stores) stored[address] = 1'b1;
       if (cached_valid && address[39:6] == cached_index) cached_valid = 1'b0;
     endfunction
 
@@ -1755,15 +1784,16 @@ package tmx_model_pkg;
       execute(desc, 1'b1);
     endfunction
 
-    function void dump(tmx_desc desc, const ref int a_values[], const ref int b_values[],
-                       const ref int sums[], const ref bit [31:0] bias[], const ref int mult[],
-                       const ref int shift[]);
+    function void dump(tmx_desc desc, int unsigned batch_index, const ref int a_values[],
+                       const ref int b_values[], const ref int sums[], const ref bit [31:0] bias[],
+                       const ref int mult[], const ref int shift[]);
       longint unsigned size;
       if (dump_fd == 0) return;
       size = longint'(desc.m) * desc.k + longint'(desc.k) * desc.n + longint'(desc.m) * desc.n;
       if (size > dump_limit) return;
-      $fwrite(dump_fd, "job %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.m, desc.n, desc.k, desc.fmt_d,
-              desc.init, desc.act, desc.clamp_lo, desc.clamp_hi);
+      $fwrite(dump_fd, "job %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.m, desc.n, desc.k,
+              desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi, desc.opcode,
+              desc.b_kn && desc.opcode == OP_GEMM, batch_index);
       for (int unsigned row = 0; row < desc.m; row++) begin
         for (int unsigned i = 0; i < desc.k; i++) $fwrite(dump_fd, "%0d ", a_values[row*desc.k+i]);
         $fwrite(dump_fd, "\n");
@@ -1774,6 +1804,12 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", b_values[col*desc.k+i]);
         $fwrite(dump_fd, "\n");
       end
+      dump_results(desc, sums, bias, mult, shift);
+    endfunction
+
+    // Parameters, then the exact sum and the stored value of every element
+    function void dump_results(tmx_desc desc, const ref int sums[], const ref bit [31:0] bias[],
+                               const ref int mult[], const ref int shift[]);
       for (int unsigned col = 0; col < desc.n; col++)
       $fwrite(dump_fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
       for (int unsigned row = 0; row < desc.m; row++) begin
@@ -1786,6 +1822,37 @@ package tmx_model_pkg;
         end
         $fwrite(dump_fd, "\n");
       end
+    endfunction
+
+    // An INT8 convolution goes out as its input tensor, read straight from
+    // the NHWC image, and its weights in (C_out, R, S, C_in) order, so that
+    // ConvInteger redoes the im2col walk on its own.
+    function void dump_conv(tmx_desc desc, const ref int sums[], const ref bit [31:0] bias[],
+                            const ref int mult[], const ref int shift[]);
+      longint unsigned size;
+      int unsigned padded = desc.padded_channels();
+      if (dump_fd == 0) return;
+      size = longint'(desc.batch) * desc.ih * desc.iw * desc.c_in +
+          longint'(desc.c_out) * desc.kernel_h * desc.kernel_w * desc.c_in +
+          longint'(desc.m) * desc.n;
+      if (size > dump_limit) return;
+      $fwrite(dump_fd, "conv %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+              desc.batch, desc.ih, desc.iw, desc.c_in, desc.c_out, desc.kernel_h, desc.kernel_w,
+              desc.stride_y, desc.stride_x, desc.dil_y, desc.dil_x, desc.pad_top, desc.pad_left,
+              desc.oh, desc.ow, desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi);
+      for (int unsigned image_row = 0; image_row < desc.batch * desc.ih; image_row++) begin
+        addr_t row_address = desc.a + addr_t'(longint'(image_row) * desc.a_stride);
+        for (int unsigned i = 0; i < desc.iw * desc.c_in; i++)
+        $fwrite(dump_fd, "%0d ", int'($signed(fetch_byte(row_address + addr_t'(i)))));
+        $fwrite(dump_fd, "\n");
+      end
+      for (int unsigned col = 0; col < desc.c_out; col++) begin
+        for (int unsigned tap = 0; tap < desc.kernel_h * desc.kernel_w; tap++)
+        for (int unsigned channel = 0; channel < desc.c_in; channel++)
+        $fwrite(dump_fd, "%0d ", int'($signed(8'(b_element(desc, 0, col, tap * padded + channel)))));
+        $fwrite(dump_fd, "\n");
+      end
+      dump_results(desc, sums, bias, mult, shift);
     endfunction
 
     // Walk the ring from head to tail. Jobs before a rejected descriptor
