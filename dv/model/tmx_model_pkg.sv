@@ -1309,6 +1309,8 @@ package tmx_model_pkg;
     endfunction
 
     function int check_release(tmx_desc desc);
+      if (desc.opcode == OP_FENCE) return ERR_NONE;
+      if (desc.opcode == OP_SEM_WAIT) return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
       if (desc.opcode != OP_GEMM) return ERR_OPCODE;
       if (!formats_accepted(desc) || desc.b_kn) return ERR_FORMAT;
       if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
@@ -1531,6 +1533,7 @@ package tmx_model_pkg;
               desc.opcode, desc.fmt_a, desc.fmt_b, desc.fmt_d, desc.acc, desc.init, desc.act,
               desc.m, desc.n, desc.k, groups, desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky,
               desc.clamp_lo, desc.clamp_hi);
+      if (desc.opcode == OP_CONV) fp_dump_input(desc);
       for (int unsigned row = 0; row < desc.m; row++) begin
         $fwrite(fp_dump_fd, "a %0d", row);
         for (int unsigned i = 0; i < desc.k; i++)
@@ -1547,6 +1550,30 @@ package tmx_model_pkg;
         for (int g = 0; g < groups; g++) $fwrite(fp_dump_fd, " %h", b_scales[col*groups+g]);
         $fwrite(fp_dump_fd, "\np %0d %h %h %0d %0d\n", col, scale[col], bias[col], mult[col],
                 shift[col]);
+      end
+    endfunction
+
+    // Convolution input straight from the NHWC image, with its pixel scales,
+    // so that the Python check redoes the im2col walk on its own
+    function void fp_dump_input(tmx_desc desc);
+      int unsigned blocks = desc.padded_channels() / 32;
+      $fwrite(fp_dump_fd, "cgeo %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+              desc.batch, desc.ih, desc.iw, desc.c_in, desc.kernel_h, desc.kernel_w, desc.stride_y,
+              desc.stride_x, desc.dil_y, desc.dil_x, desc.pad_top, desc.pad_left, desc.oh, desc.ow);
+      for (int unsigned image_row = 0; image_row < desc.batch * desc.ih; image_row++) begin
+        addr_t row_address = desc.a + addr_t'(longint'(image_row) * desc.a_stride);
+        $fwrite(fp_dump_fd, "xr %0d", image_row);
+        for (int unsigned i = 0; i < desc.iw * desc.c_in; i++)
+        $fwrite(fp_dump_fd, " %h", fetch_element(row_address + addr_t'(element_offset(desc.fmt_a, i)),
+                                                 desc.fmt_a, i));
+        $fwrite(fp_dump_fd, "\n");
+        if (mx_format(desc.fmt_a)) begin
+          addr_t scale_address = desc.sa + addr_t'(longint'(image_row) * desc.sa_stride);
+          $fwrite(fp_dump_fd, "xs %0d", image_row);
+          for (int unsigned i = 0; i < desc.iw * blocks; i++)
+          $fwrite(fp_dump_fd, " %h", fetch_byte(scale_address + addr_t'(i)));
+          $fwrite(fp_dump_fd, "\n");
+        end
       end
     endfunction
 
@@ -1583,6 +1610,7 @@ package tmx_model_pkg;
       bit [31:0] starts[];
       string traces[];
       bit tracing;
+      bit [31:0] activated[];
 
       // Operands
       if (integer_path) begin
@@ -1687,16 +1715,12 @@ package tmx_model_pkg;
         end
       end
 
-      if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
-        if (desc.opcode == OP_CONV) dump_conv(desc, sums, bias, mult, shift);
-        else dump(desc, batch_index, a_values, b_values, sums, bias, mult, shift);
-      end
-
       // Post and store
       d_base = desc.d + addr_t'(longint'(batch_index) * desc.d_batch_stride *
                                 (desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV));
       sd_base = desc.sd + addr_t'(longint'(batch_index) * desc.sd_batch_stride *
                                   (desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV));
+      activated = new[desc.mx_output() ? m * n : 0];
       for (int unsigned row = 0; row < m; row++) begin
         addr_t row_address = d_base + addr_t'(longint'(row) * desc.d_stride);
         if (!desc.mx_output()) begin
@@ -1704,11 +1728,6 @@ package tmx_model_pkg;
             bit [31:0] bits = tmx_post_element(
                 desc.fmt_d, desc.acc, desc.act, accs[row*n+col], scale[col], mult[col], shift[col],
                 desc.clamp_lo, desc.clamp_hi, desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky);
-            if (tracing)
-              fp_dump_element(row, col, traces[row*n+col], starts[row*n+col], accs[row*n+col],
-                              tmx_post_activate(desc.acc, desc.act, accs[row*n+col], scale[col],
-                                                desc.clamp_lo_f, desc.clamp_hi_f, desc.leaky),
-                              bits);
             for (int b = 0; b < desc.esize(); b++)
             store(row_address + addr_t'(longint'(col) * desc.esize() + b), bits[8*b+:8],
                   interrupted);
@@ -1719,17 +1738,13 @@ package tmx_model_pkg;
             bit [31:0] y[] = new[count];
             bit [7:0] scale_byte;
             bit [7:0] elems[];
-            for (int i = 0; i < count; i++)
-            y[i] = tmx_post_activate(
-                desc.acc, desc.act, accs[row*n+first+i], scale[first+i], desc.clamp_lo_f,
-                desc.clamp_hi_f, desc.leaky);
-            tmx_post_mx_block(desc.fmt_d, y, scale_byte, elems);
-            if (tracing) begin
-              for (int i = 0; i < count; i++)
-              fp_dump_element(row, first + i, traces[row*n+first+i], starts[row*n+first+i],
-                              accs[row*n+first+i], y[i], 32'(elems[i]));
-              $fwrite(fp_dump_fd, "x %0d %0d %h\n", row, first / 32, scale_byte);
+            for (int i = 0; i < count; i++) begin
+              y[i] = tmx_post_activate(
+                  desc.acc, desc.act, accs[row*n+first+i], scale[first+i], desc.clamp_lo_f,
+                  desc.clamp_hi_f, desc.leaky);
+              activated[row*n+first+i] = y[i];
             end
+            tmx_post_mx_block(desc.fmt_d, y, scale_byte, elems);
             store(sd_base + addr_t'(longint'(row) * desc.sd_stride + first / 32), scale_byte,
                   interrupted);
             if (desc.fmt_d == OUT_MXFP4) begin
@@ -1744,7 +1759,51 @@ package tmx_model_pkg;
           end
         end
       end
-      if (tracing) $fwrite(fp_dump_fd, "end\n");
+
+      // Both dumps take the stored values back out of the image, so the
+      // Python checks also see where each result landed.
+      if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
+        if (desc.opcode == OP_CONV) dump_conv(desc, sums, bias, mult, shift);
+        else dump(desc, batch_index, a_values, b_values, sums, bias, mult, shift);
+      end
+      if (tracing) begin
+        for (int unsigned row = 0; row < m; row++) begin
+          for (int unsigned col = 0; col < n; col++)
+          fp_dump_element(row, col, traces[row*n+col], starts[row*n+col], accs[row*n+col],
+                          desc.mx_output() ? activated[row*n+col] : tmx_post_activate(
+                              desc.acc, desc.act, accs[row*n+col], scale[col], desc.clamp_lo_f,
+                              desc.clamp_hi_f, desc.leaky),
+                          stored_element(desc, batch_index, row, col));
+          if (desc.mx_output())
+            for (int unsigned block = 0; block < (n + 31) / 32; block++)
+            $fwrite(fp_dump_fd, "x %0d %0d %h\n", row, block, stored_scale(desc, batch_index, row,
+                                                                              block));
+        end
+        $fwrite(fp_dump_fd, "end\n");
+      end
+    endfunction
+
+    // Output element and MX scale as the image holds them, by the memory layouts
+    function bit [31:0] stored_element(tmx_desc desc, int unsigned batch_index, int unsigned row,
+                                       int unsigned col);
+      bit [31:0] bits = '0;
+      bit attention = desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV;
+      addr_t address = desc.d + addr_t'(longint'(batch_index) * desc.d_batch_stride * attention +
+                                        longint'(row) * desc.d_stride);
+      if (desc.fmt_d == OUT_MXFP4) begin
+        byte unsigned pair = image.read_byte(address + addr_t'(col / 2));
+        return col[0] ? 32'(pair[7:4]) : 32'(pair[3:0]);
+      end
+      address += addr_t'(longint'(col) * desc.esize());
+      for (int b = 0; b < desc.esize(); b++) bits[8*b+:8] = image.read_byte(address + addr_t'(b));
+      return bits;
+    endfunction
+
+    function bit [7:0] stored_scale(tmx_desc desc, int unsigned batch_index, int unsigned row,
+                                    int unsigned block);
+      bit attention = desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV;
+      return image.read_byte(desc.sd + addr_t'(longint'(batch_index) * desc.sd_batch_stride *
+                                               attention + longint'(row) * desc.sd_stride + block));
     endfunction
 
     // One job into the expected image. With interrupted set, every output
@@ -1804,20 +1863,19 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", b_values[col*desc.k+i]);
         $fwrite(dump_fd, "\n");
       end
-      dump_results(desc, sums, bias, mult, shift);
+      dump_results(desc, batch_index, sums, bias, mult, shift);
     endfunction
 
     // Parameters, then the exact sum and the stored value of every element
-    function void dump_results(tmx_desc desc, const ref int sums[], const ref bit [31:0] bias[],
-                               const ref int mult[], const ref int shift[]);
+    function void dump_results(tmx_desc desc, int unsigned batch_index, const ref int sums[],
+                               const ref bit [31:0] bias[], const ref int mult[],
+                               const ref int shift[]);
       for (int unsigned col = 0; col < desc.n; col++)
       $fwrite(dump_fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
       for (int unsigned row = 0; row < desc.m; row++) begin
         for (int unsigned col = 0; col < desc.n; col++) begin
-          int value = sums[row*desc.n+col] + int'(bias[col]);
-          int y = value;
-          if (desc.fmt_d == OUT_INT8)
-            y = requantize(value, mult[col], shift[col], desc.act, desc.clamp_lo, desc.clamp_hi);
+          bit [31:0] bits = stored_element(desc, batch_index, row, col);
+          int y = (desc.fmt_d == OUT_INT8) ? int'($signed(bits[7:0])) : int'(bits);
           $fwrite(dump_fd, "%0d %0d ", sums[row*desc.n+col], y);
         end
         $fwrite(dump_fd, "\n");
@@ -1842,9 +1900,12 @@ package tmx_model_pkg;
               desc.oh, desc.ow, desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi);
       for (int unsigned image_row = 0; image_row < desc.batch * desc.ih; image_row++) begin
         addr_t row_address = desc.a + addr_t'(longint'(image_row) * desc.a_stride);
-        for (int unsigned i = 0; i < desc.iw * desc.c_in; i++)
-        $fwrite(dump_fd, "%0d ", int'($signed(fetch_byte(row_address + addr_t'(i)))));
-        $fwrite(dump_fd, "\n");
+        for (int unsigned ix = 0; ix < desc.iw; ix++) begin
+          addr_t pixel_address = row_address + addr_t'(longint'(ix) * desc.c_in);
+          for (int unsigned channel = 0; channel < desc.c_in; channel++)
+          $fwrite(dump_fd, "%0d ", int'($signed(fetch_byte(pixel_address + addr_t'(channel)))));
+          $fwrite(dump_fd, "\n");
+        end
       end
       for (int unsigned col = 0; col < desc.c_out; col++) begin
         for (int unsigned tap = 0; tap < desc.kernel_h * desc.kernel_w; tap++)
@@ -1852,7 +1913,7 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", int'($signed(8'(b_element(desc, 0, col, tap * padded + channel)))));
         $fwrite(dump_fd, "\n");
       end
-      dump_results(desc, sums, bias, mult, shift);
+      dump_results(desc, 0, sums, bias, mult, shift);
     endfunction
 
     // Walk the ring from head to tail. Jobs before a rejected descriptor

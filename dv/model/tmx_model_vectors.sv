@@ -327,16 +327,481 @@ module tmx_model_vectors;
     return run_job(model, desc, $sformatf("int8 matrix %0d", index));
   endfunction
 
+  function automatic void random_pair(tmx_desc desc);
+    int pair = $urandom_range(0, PAIRS - 1);
+    desc.fmt_a = PAIR_A[pair];
+    desc.fmt_b = PAIR_B[pair];
+    desc.acc = (desc.fmt_a == FMT_INT8) ? ACC_INT32 : $urandom_range(ACC_FP32, ACC_FP16);
+  endfunction
+
+  function automatic void random_ext(tmx_model model, tmx_desc desc, addr_t base);
+    desc.has_ext = 1'b1;
+    desc.sa = base + 40'h50_0000 + addr_t'($urandom_range(0, 63));
+    desc.sb = base + 40'h60_0000 + addr_t'($urandom_range(0, 63));
+    desc.sd = base + 40'h70_0000 + addr_t'($urandom_range(0, 63));
+    desc.sd_stride = (desc.n + 31) / 32 + $urandom_range(0, 5);
+  endfunction
+
+  // Floating-point and MX convolution, for the im2col and arithmetic checks
+  function automatic int fp_conv_job(tmx_model model, int index);
+    tmx_desc desc = new();
+    addr_t base = 40'h50_0000_0000 + addr_t'(index) * 40'h100_0000;
+    int unsigned blocks;
+    int unsigned chunk_elements;
+    desc.opcode = OP_CONV;
+    random_pair(desc);
+    random_post(model, desc, 1'b0);
+    desc.batch = $urandom_range(1, 2);
+    desc.c_in = $urandom_range(0, 2) == 0 ? $urandom_range(33, 50) : $urandom_range(1, 24);
+    if (tmx_model::operand_bits(desc.fmt_a) == 4) desc.c_in = 2 * ((desc.c_in + 1) / 2);
+    desc.c_out = $urandom_range(0, 3) == 0 ? $urandom_range(33, 40) : $urandom_range(1, 12);
+    desc.kernel_h = $urandom_range(1, 3);
+    desc.kernel_w = $urandom_range(1, 3);
+    desc.stride_y = $urandom_range(1, 2);
+    desc.stride_x = $urandom_range(1, 3);
+    desc.dil_y = $urandom_range(1, 2);
+    desc.dil_x = $urandom_range(1, 2);
+    desc.pad_top = $urandom_range(0, 2);
+    desc.pad_left = $urandom_range(0, 2);
+    desc.ih = $urandom_range(1, 7);
+    desc.iw = $urandom_range(1, 7);
+    desc.oh = $urandom_range(1, 4);
+    desc.ow = $urandom_range(1, 4);
+    desc.conv_shape();
+    blocks = desc.padded_channels() / 32;
+    chunk_elements = model.chunk_elements(desc.fmt_b);
+    desc.a = base + addr_t'($urandom_range(0, 63));
+    desc.a_stride = tmx_model::element_offset(desc.fmt_a, desc.iw * desc.c_in) + $urandom_range(0, 20);
+    desc.b = base + 40'h20_0000 + addr_t'($urandom_range(0, 63));
+    weight_layout(model, desc, tmx_model::element_offset(desc.fmt_b, desc.k));
+    desc.d = base + 40'h80_0000 + addr_t'($urandom_range(0, 63));
+    desc.d_stride = desc.row_bytes() + $urandom_range(0, 9);
+    desc.p = base + 40'hC0_0040;
+    random_ext(model, desc, base);
+    desc.sa_stride = desc.iw * blocks + $urandom_range(0, 7);
+    desc.sb_stride = (desc.k + 31) / 32 + $urandom_range(0, 7);
+    desc.sb_blk_stride = longint'(model.blk) * desc.sb_stride;
+    desc.sb_chunk_stride = chunk_elements / 32;
+
+    // Input pixels, weights with a zero channel tail, and scales
+    with_specials = $urandom_range(0, 3) == 0;
+    for (int unsigned image_row = 0; image_row < desc.batch * desc.ih; image_row++)
+    for (int unsigned i = 0; i < desc.iw * desc.c_in; i++)
+    put_element(model, desc.a + addr_t'(longint'(image_row) * desc.a_stride +
+                                        tmx_model::element_offset(desc.fmt_a, i)), desc.fmt_a, i,
+                random_element(desc.fmt_a));
+    for (int unsigned col = 0; col < desc.n; col++)
+    for (int unsigned i = 0; i < desc.k; i++)
+    put_element(model, model.b_address(desc, col, int'(tmx_model::element_offset(desc.fmt_b, i))),
+                desc.fmt_b, i, (i % desc.padded_channels() < desc.c_in) ?
+                random_element(desc.fmt_b) : 16'h0);
+    fill_scales(model, desc.sa, longint'(desc.batch) * desc.ih * desc.sa_stride);
+    fill_scales(model, desc.sb, 2 * longint'(desc.sb_blk_stride));
+    random_params(model, desc);
+    return run_job(model, desc, $sformatf("fp conv %0d", index));
+  endfunction
+
+  // Floating-point and MX attention batches and transposed-B GEMMs. Operands
+  // and scales are placed by the memory layouts and read back through the
+  // model's accessors, which checks the batch strides and transposed reads.
+  function automatic int fp_matrix_job(tmx_model model, int index);
+    tmx_desc desc = new();
+    addr_t base = 40'h60_0000_0000 + addr_t'(index) * 40'h100_0000;
+    int pick = $urandom_range(0, 2);
+    int entries;
+    int errors = 0;
+    bit b_rows_k;
+    bit [15:0] a_values[];
+    bit [15:0] b_values[];
+    bit [7:0] a_scales[];
+    bit [7:0] b_scales[];
+    int unsigned groups;
+    desc.opcode = (pick == 0) ? OP_GEMM : (pick == 1) ? OP_ATTN_QK : OP_ATTN_PV;
+    desc.b_kn = (desc.opcode == OP_GEMM);
+    b_rows_k = desc.opcode != OP_ATTN_QK;
+    random_pair(desc);
+    random_post(model, desc, 1'b0);
+    desc.batch = (desc.opcode == OP_GEMM) ? $urandom_range(0, 9) : $urandom_range(1, 3);
+    entries = (desc.opcode == OP_GEMM) ? 1 : desc.batch;
+    desc.m = $urandom_range(1, 12);
+    desc.n = $urandom_range(1, 40);
+    desc.k = $urandom_range(0, 2) == 0 ? $urandom_range(65, 200) : $urandom_range(1, 64);
+    groups = (desc.k + 31) / 32;
+    desc.a = base + addr_t'($urandom_range(0, 63));
+    desc.a_stride = tmx_model::element_offset(desc.fmt_a, desc.k + 1) + $urandom_range(0, 20);
+    desc.b = base + 40'h20_0000 + addr_t'($urandom_range(0, 63));
+    desc.b_stride = tmx_model::element_offset(desc.fmt_b, (b_rows_k ? desc.n : desc.k) + 1) +
+        $urandom_range(0, 20);
+    desc.d = base + 40'h80_0000 + addr_t'($urandom_range(0, 63));
+    desc.d_stride = desc.row_bytes() + $urandom_range(0, 9);
+    desc.p = base + 40'hC0_0040;
+    random_ext(model, desc, base);
+    desc.sa_stride = groups + $urandom_range(0, 7);
+    desc.sb_stride = b_rows_k ? desc.n + $urandom_range(0, 7) : groups + $urandom_range(0, 7);
+    desc.sb_blk_stride = longint'(model.blk) * desc.sb_stride;
+    desc.sb_chunk_stride = model.chunk_elements(desc.fmt_b) / 32;
+    if (desc.opcode != OP_GEMM) begin
+      desc.a_batch_stride = desc.m * desc.a_stride + $urandom_range(0, 100);
+      desc.b_batch_stride = desc.b_stride * (b_rows_k ? desc.k : desc.n) + $urandom_range(0, 100);
+      desc.d_batch_stride = desc.m * desc.d_stride + $urandom_range(0, 100);
+      desc.sa_batch_stride = desc.m * desc.sa_stride + $urandom_range(0, 50);
+      desc.sb_batch_stride = 2 * longint'(desc.sb_blk_stride) + $urandom_range(0, 50);
+      desc.sd_batch_stride = desc.m * desc.sd_stride + $urandom_range(0, 50);
+    end
+
+    // Place every element and scale at its address
+    with_specials = $urandom_range(0, 3) == 0;
+    a_values = new[entries * desc.m * desc.k];
+    b_values = new[entries * desc.n * desc.k];
+    a_scales = new[entries * desc.m * groups];
+    b_scales = new[entries * desc.n * groups];
+    for (int entry = 0; entry < entries; entry++) begin
+      for (int unsigned row = 0; row < desc.m; row++) begin
+        for (int unsigned i = 0; i < desc.k; i++) begin
+          int at = (entry * desc.m + row) * desc.k + i;
+          a_values[at] = random_element(desc.fmt_a);
+          put_element(model, desc.a + addr_t'(entry * desc.a_batch_stride + row * desc.a_stride +
+                                              tmx_model::element_offset(desc.fmt_a, i)),
+                      desc.fmt_a, i, a_values[at]);
+        end
+        for (int unsigned g = 0; g < groups; g++) begin
+          int at = (entry * desc.m + row) * groups + g;
+          a_scales[at] = 8'($urandom_range(110, 145));
+          model.image.write_byte(desc.sa + addr_t'(entry * desc.sa_batch_stride +
+                                                   row * desc.sa_stride + g), a_scales[at]);
+        end
+      end
+      for (int unsigned col = 0; col < desc.n; col++) begin
+        for (int unsigned i = 0; i < desc.k; i++) begin
+          int at = (entry * desc.n + col) * desc.k + i;
+          b_values[at] = random_element(desc.fmt_b);
+          if (b_rows_k)
+            put_element(model, desc.b + addr_t'(entry * desc.b_batch_stride + i * desc.b_stride +
+                                                tmx_model::element_offset(desc.fmt_b, col)),
+                        desc.fmt_b, col, b_values[at]);
+          else
+            put_element(model, desc.b + addr_t'(entry * desc.b_batch_stride + col * desc.b_stride +
+                                                tmx_model::element_offset(desc.fmt_b, i)),
+                        desc.fmt_b, i, b_values[at]);
+        end
+        for (int unsigned g = 0; g < groups; g++) begin
+          int at = (entry * desc.n + col) * groups + g;
+          int unsigned k = 32 * g;
+          int unsigned chunk = model.chunk_elements(desc.fmt_b);
+          b_scales[at] = 8'($urandom_range(110, 145));
+          if (b_rows_k)
+            model.image.write_byte(desc.sb + addr_t'(entry * desc.sb_batch_stride +
+                                                     g * desc.sb_stride + col), b_scales[at]);
+          else
+            model.image.write_byte(desc.sb + addr_t'(entry * desc.sb_batch_stride +
+                                                     (col % model.blk) * desc.sb_stride +
+                                                     (col / model.blk) * desc.sb_blk_stride +
+                                                     (k / chunk) * desc.sb_chunk_stride +
+                                                     (k % chunk) / 32), b_scales[at]);
+        end
+      end
+    end
+
+    // Read back through the model
+    for (int entry = 0; entry < entries && errors == 0; entry++) begin
+      for (int unsigned row = 0; row < desc.m; row++)
+      for (int unsigned i = 0; i < desc.k; i++) begin
+        bit [15:0] got = model.a_element(desc, entry, row, i);
+        bit [7:0] scale_got = model.a_scale(desc, entry, row, i);
+        bit [7:0] scale_want = tmx_model::mx_format(desc.fmt_a) ?
+            a_scales[(entry*desc.m+row)*groups+i/32] : 8'd127;
+        if (got != a_values[(entry*desc.m+row)*desc.k+i] || scale_got != scale_want) begin
+          if (errors++ == 0)
+            $display("fp matrix %0d: A[%0d][%0d][%0d] reads %h scale %h, placed %h scale %h", index,
+                     entry, row, i, got, scale_got, a_values[(entry*desc.m+row)*desc.k+i],
+                     scale_want);
+        end
+      end
+      for (int unsigned col = 0; col < desc.n; col++)
+      for (int unsigned i = 0; i < desc.k; i++) begin
+        bit [15:0] got = model.b_element(desc, entry, col, i);
+        bit [7:0] scale_got = model.b_scale(desc, entry, col, i);
+        bit [7:0] scale_want = tmx_model::mx_format(desc.fmt_b) ?
+            b_scales[(entry*desc.n+col)*groups+i/32] : 8'd127;
+        if (got != b_values[(entry*desc.n+col)*desc.k+i] || scale_got != scale_want) begin
+          if (errors++ == 0)
+            $display("fp matrix %0d: B[%0d][k %0d][n %0d] reads %h scale %h, placed %h scale %h",
+                     index, entry, i, col, got, scale_got, b_values[(entry*desc.n+col)*desc.k+i],
+                     scale_want);
+        end
+      end
+    end
+    random_params(model, desc);
+    return errors + run_job(model, desc, $sformatf("fp matrix %0d", index));
+  endfunction
+
+  // Hand-worked MXE4M3 convolution: a 3x3 image of ones over 48 channels,
+  // A scales 2^1 on channels 0 to 31 and 2^3 on 32 to 47, unit weights and
+  // one zero-padded pixel on every side. A tap inside the image adds
+  // 32*2 + 16*8 = 192, so the corner, edge and centre outputs are 4, 6 and 9
+  // taps of it.
+  function automatic int conv_worked_example(tmx_model model);
+    tmx_desc desc = new();
+    addr_t base = 40'h70_0000_0000;
+    int errors = 0;
+    desc.opcode = OP_CONV;
+    desc.fmt_a = FMT_MXE4M3;
+    desc.fmt_b = FMT_MXE4M3;
+    desc.fmt_d = OUT_FP32;
+    desc.acc = ACC_FP32;
+    desc.init = INIT_ZERO;
+    desc.act = ACT_NONE;
+    desc.batch = 1;
+    desc.ih = 3;
+    desc.iw = 3;
+    desc.oh = 3;
+    desc.ow = 3;
+    desc.c_in = 48;
+    desc.c_out = 1;
+    desc.kernel_h = 3;
+    desc.kernel_w = 3;
+    desc.stride_y = 1;
+    desc.stride_x = 1;
+    desc.dil_y = 1;
+    desc.dil_x = 1;
+    desc.pad_top = 1;
+    desc.pad_left = 1;
+    desc.conv_shape();
+    desc.a = base;
+    desc.a_stride = 3 * 48;
+    desc.b = base + 40'h1_0000;
+    desc.b_stride = 640;
+    desc.b_blk_stride = 640 * model.blk;
+    desc.b_chunk_stride = model.chunk_bytes;
+    desc.d = base + 40'h2_0000;
+    desc.d_stride = 4;
+    desc.p = base + 40'h3_0040;
+    desc.has_ext = 1'b1;
+    desc.sa = base + 40'h4_0000;
+    desc.sa_stride = 6;
+    desc.sb = base + 40'h5_0000;
+    desc.sb_stride = 18;
+    desc.sb_blk_stride = 18 * model.blk;
+    desc.sb_chunk_stride = model.chunk_bytes / 32;
+    desc.sd = base + 40'h6_0000;
+    desc.sd_stride = 1;
+    if (desc.k != 576) errors++;
+
+    for (int i = 0; i < 9 * 48; i++) model.image.write_byte(desc.a + addr_t'(i), 8'h38);
+    for (int pixel = 0; pixel < 9; pixel++) begin
+      model.image.write_byte(desc.sa + addr_t'(2 * pixel), 8'd128);
+      model.image.write_byte(desc.sa + addr_t'(2 * pixel + 1), 8'd130);
+    end
+    for (int k = 0; k < 576; k++)
+    model.image.write_byte(model.b_address(desc, 0, k), (k % 64 < 48) ? 8'h38 : 8'h00);
+    for (int i = 0; i < 18; i++) model.image.write_byte(desc.sb + addr_t'(i), 8'd127);
+    model.image.write_word(desc.p + 40'd4, 32'h3F80_0000);
+
+    errors += run_job(model, desc, "conv worked example");
+    for (int row = 0; row < 9; row++) begin
+      int taps = ((row / 3 == 1) ? 3 : 2) * ((row % 3 == 1) ? 3 : 2);
+      bit [31:0] want = (taps == 4) ? 32'h4440_0000 : (taps == 6) ? 32'h4490_0000 :
+          32'h44D8_0000;
+      bit [31:0] got = model.image.read_word(desc.d + addr_t'(4 * row));
+      if (got != want) begin
+        $display("conv worked example: D[%0d] %h, worked value %h", row, got, want);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
+  // Reject codes of malformed descriptors, from the interface specification
+  function automatic int expect_code(tmx_model model, tmx_desc desc, int want, string what);
+    int got = model.check(desc);
+    if (got == want) return 0;
+    $display("reject table: %s gives code %0d, expected %0d", what, got, want);
+    return 1;
+  endfunction
+
+  function automatic tmx_desc good_conv();
+    tmx_desc desc = new();
+    desc.opcode = OP_CONV;
+    desc.fmt_a = FMT_INT8;
+    desc.fmt_b = FMT_INT8;
+    desc.fmt_d = OUT_INT32;
+    desc.acc = ACC_INT32;
+    desc.batch = 1;
+    desc.ih = 4;
+    desc.iw = 4;
+    desc.oh = 4;
+    desc.ow = 4;
+    desc.c_in = 3;
+    desc.c_out = 8;
+    desc.kernel_h = 3;
+    desc.kernel_w = 3;
+    desc.stride_y = 1;
+    desc.stride_x = 1;
+    desc.dil_y = 1;
+    desc.dil_x = 1;
+    desc.d_stride = 32;
+    desc.conv_shape();
+    return desc;
+  endfunction
+
+  function automatic tmx_desc good_attention(int opcode);
+    tmx_desc desc = new();
+    desc.opcode = opcode;
+    desc.fmt_a = FMT_E4M3;
+    desc.fmt_b = FMT_E5M2;
+    desc.fmt_d = OUT_FP16;
+    desc.acc = ACC_FP32;
+    desc.m = 5;
+    desc.n = 7;
+    desc.k = 9;
+    desc.batch = 2;
+    desc.d_stride = 14;
+    return desc;
+  endfunction
+
+  function automatic int reject_table(tmx_model model);
+    tmx_desc desc;
+    int errors = 0;
+    model.full_acceptance = 1'b1;
+
+    desc = good_conv();
+    errors += expect_code(model, desc, ERR_NONE, "conv");
+    desc.opcode = 7;
+    errors += expect_code(model, desc, ERR_OPCODE, "opcode 7");
+    desc = good_conv();
+    desc.init = INIT_PRIOR;
+    errors += expect_code(model, desc, ERR_FORMAT, "conv with prior C");
+    desc.stride_x = 0;
+    errors += expect_code(model, desc, ERR_FORMAT, "conv with prior C and zero stride");
+    for (int field = 0; field < 13; field++) begin
+      desc = good_conv();
+      case (field)
+        0: desc.oh = 0;
+        1: desc.ow = 0;
+        2: desc.ih = 0;
+        3: desc.iw = 0;
+        4: desc.c_in = 0;
+        5: desc.c_out = 0;
+        6: desc.kernel_h = 0;
+        7: desc.kernel_w = 0;
+        8: desc.stride_y = 0;
+        9: desc.stride_x = 0;
+        10: desc.dil_y = 0;
+        11: desc.dil_x = 0;
+        default: desc.batch = 0;
+      endcase
+      desc.conv_shape();
+      errors += expect_code(model, desc, ERR_SHAPE, $sformatf("conv with zero field %0d", field));
+    end
+    desc = good_conv();
+    desc.d_stride = 31;
+    errors += expect_code(model, desc, ERR_SHAPE, "conv with d_stride below C_out*esize");
+    desc = good_conv();
+    desc.fmt_a = FMT_FP4;
+    desc.fmt_b = FMT_FP4;
+    desc.acc = ACC_FP32;
+    desc.fmt_d = OUT_FP32;
+    errors += expect_code(model, desc, ERR_SHAPE, "FP4 conv with C_in 3");
+    desc.c_in = 4;
+    errors += expect_code(model, desc, ERR_NONE, "FP4 conv with C_in 4");
+    desc.fmt_a = FMT_MXFP4;
+    desc.fmt_b = FMT_MXFP4;
+    desc.c_in = 33;
+    errors += expect_code(model, desc, ERR_SHAPE, "MXFP4 conv with C_in 33");
+    desc = good_conv();
+    desc.batch = 255;
+    desc.oh = 273;
+    desc.ow = 241;
+    desc.d_stride = 64;
+    errors += expect_code(model, desc, ERR_NONE, "conv with batch*OH*OW = 2^24-1");
+    desc.ow = 242;
+    errors += expect_code(model, desc, ERR_SHAPE, "conv with batch*OH*OW = 2^24+254");
+    desc.oh = 65535;
+    desc.ow = 65535;
+    errors += expect_code(model, desc, ERR_SHAPE, "conv with batch*OH*OW above 2^32");
+
+    for (int opcode = OP_ATTN_QK; opcode <= OP_ATTN_PV; opcode++) begin
+      desc = good_attention(opcode);
+      errors += expect_code(model, desc, ERR_NONE, "attention");
+      desc.b_kn = 1'b1;
+      errors += expect_code(model, desc, ERR_NONE, "attention with b_kn");
+      desc.batch = 0;
+      errors += expect_code(model, desc, ERR_SHAPE, "attention with zero batch");
+      desc = good_attention(opcode);
+      desc.init = INIT_PRIOR;
+      errors += expect_code(model, desc, ERR_FORMAT, "attention with prior C");
+      desc = good_attention(opcode);
+      desc.acc = ACC_INT32;
+      errors += expect_code(model, desc, ERR_FORMAT, "FP8 attention with INT32 accumulation");
+      desc = good_attention(opcode);
+      desc.d_stride = 13;
+      errors += expect_code(model, desc, ERR_SHAPE, "attention with short d_stride");
+      desc = good_attention(opcode);
+      desc.k = 0;
+      errors += expect_code(model, desc, ERR_SHAPE, "attention with zero K");
+    end
+
+    desc = good_attention(OP_GEMM);
+    desc.b_kn = 1'b1;
+    errors += expect_code(model, desc, ERR_NONE, "GEMM with b_kn");
+    for (int opcode = OP_SEM_WAIT; opcode <= OP_SEM_SIGNAL; opcode++) begin
+      desc = new();
+      desc.opcode = opcode;
+      desc.fmt_a = 15;
+      desc.acc = 3;
+      desc.sem_address = 40'h12_3456_7804;
+      errors += expect_code(model, desc, ERR_NONE, "semaphore with bad format fields");
+      desc.sem_address = 40'h12_3456_7806;
+      errors += expect_code(model, desc, ERR_SHAPE, "semaphore at a misaligned address");
+    end
+
+    // This release
+    model.full_acceptance = 1'b0;
+    desc = good_conv();
+    errors += expect_code(model, desc, ERR_OPCODE, "conv in this release");
+    desc = good_attention(OP_GEMM);
+    desc.b_kn = 1'b1;
+    errors += expect_code(model, desc, ERR_FORMAT, "GEMM with b_kn in this release");
+    desc = new();
+    desc.opcode = OP_SEM_SIGNAL;
+    errors += expect_code(model, desc, ERR_OPCODE, "SEM_SIGNAL in this release");
+    desc.opcode = OP_FENCE;
+    errors += expect_code(model, desc, ERR_NONE, "FENCE in this release");
+    desc.opcode = OP_SEM_WAIT;
+    desc.sem_address = 40'h1;
+    errors += expect_code(model, desc, ERR_SHAPE, "misaligned SEM_WAIT in this release");
+    model.full_acceptance = 1'b1;
+    return errors;
+  endfunction
+
+  // SEM_SIGNAL writes its four bytes and nothing else
+  function automatic int sem_signal_write(tmx_model model);
+    tmx_desc desc = new();
+    int errors = 0;
+    desc.opcode = OP_SEM_SIGNAL;
+    desc.sem_value = 32'hA5C3_0F71;
+    desc.sem_address = 40'h71_0000_0104;
+    model.stored.delete();
+    model.execute(desc, 1'b0);
+    if (model.image.read_word(desc.sem_address) != desc.sem_value || model.stored.size() != 4)
+      errors++;
+    for (int b = 0; b < 4; b++) if (!model.stored.exists(desc.sem_address + addr_t'(b))) errors++;
+    if (errors != 0) $display("SEM_SIGNAL: write set or value wrong");
+    return errors;
+  endfunction
+
   initial begin
     tmx_model model = new(2, 16);
     int jobs = 40;
     int int8_jobs = 20;
+    int conv_jobs = 8;
     int seed = 1;
     int errors = 0;
     string path = "model.fpvec";
     string int8_path = "model.vectors";
     void'($value$plusargs("JOBS=%d", jobs));
     void'($value$plusargs("INT8JOBS=%d", int8_jobs));
+    void'($value$plusargs("CONVJOBS=%d", conv_jobs));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("FPVECTORS=%s", path));
     void'($value$plusargs("VECTORS=%s", int8_path));
@@ -345,11 +810,20 @@ module tmx_model_vectors;
     model.full_acceptance = 1'b1;
     model.track_stores = 1'b1;
 
+    errors += reject_table(model);
+    errors += sem_signal_write(model);
+    errors += conv_worked_example(model);
+
     model.fp_dump_fd = $fopen(path, "w");
     for (int job = 0; job < jobs; job++) one_job(model, job);
+    for (int job = 0; job < conv_jobs; job++) begin
+      errors += fp_conv_job(model, job);
+      errors += fp_matrix_job(model, job);
+    end
     $fclose(model.fp_dump_fd);
     model.fp_dump_fd = 0;
-    $display("%0d floating-point jobs written to %s", jobs, path);
+    $display("%0d GEMMs, %0d convolutions and %0d matrix jobs written to %s", jobs, conv_jobs,
+             conv_jobs, path);
 
     model.dump_fd = $fopen(int8_path, "w");
     for (int job = 0; job < int8_jobs; job++) begin

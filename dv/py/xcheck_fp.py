@@ -311,6 +311,10 @@ def read_jobs(path):
                 trace = []
             elif tag == "x":
                 job["x"][(int(words[1]), int(words[2]))] = int(words[3], 16)
+            elif tag == "cgeo" and len(words) == 15:
+                job["cgeo"] = [int(x) for x in words[1:]]
+            elif tag in ("xr", "xs"):
+                job.setdefault(tag, {})[int(words[1])] = [int(x, 16) for x in words[2:]]
             else:
                 raise ValueError(f"{path}:{position}: unparsed line {' '.join(words)!r}")
         yield job
@@ -383,6 +387,52 @@ def check_element(job, row, col, start, acc, trace, counts):
         counts["bounds"] += 1
 
 
+def check_im2col(job, counts):
+    """The convolution's A rows and A scales, rebuilt from the raw input tensor."""
+    header = job["header"]
+    batch, ih, iw, c_in, r, s, sy, sx, dy, dx, pt, pl, oh, ow = job["cgeo"]
+    fmt_a = header["fmt_a"]
+    padded = 32 * -(-c_in // 32)
+    mx = fmt_a in (4, 5, 6)
+    terms = 8 if fmt_a in (7, 8) else 32
+    if header["m"] != batch * oh * ow or header["k"] != r * s * padded:
+        raise Mismatch(f"convolution GEMM {header['m']}x{header['k']}, geometry gives "
+                       f"{batch * oh * ow}x{r * s * padded}")
+    pixels = job["xr"]
+    scales = job.get("xs", {})
+    for row in range(header["m"]):
+        image, rest = divmod(row, oh * ow)
+        oy, ox = divmod(rest, ow)
+
+        def pixel(k):
+            tap, channel = divmod(k, padded)
+            iy = oy * sy + (tap // s) * dy - pt
+            ix = ox * sx + (tap % s) * dx - pl
+            inside = 0 <= iy < ih and 0 <= ix < iw
+            return inside, image * ih + iy, ix, channel
+
+        expected = []
+        for k in range(header["k"]):
+            inside, image_row, ix, channel = pixel(k)
+            expected.append(pixels[image_row][ix * c_in + channel] if inside and channel < c_in else 0)
+        if expected != job["a"][row]:
+            k = next(i for i, (x, y) in enumerate(zip(expected, job["a"][row])) if x != y)
+            raise Mismatch(f"A[{row}][{k}] {job['a'][row][k]:x}, im2col of the input gives {expected[k]:x}")
+        for g, got in enumerate(job["sa"][row]):
+            inside, image_row, ix, channel = pixel(g * terms)
+            if not mx:
+                want = 127
+            elif inside:
+                want = scales[image_row][ix * (padded // 32) + channel // 32]
+            elif got == 0xFF:
+                raise Mismatch(f"A scale of row {row} group {g} (padding) is NaN")
+            else:
+                continue
+            if got != want:
+                raise Mismatch(f"A scale of row {row} group {g} {got:02x}, input scale {want:02x}")
+    counts["im2col"] += 1
+
+
 def check_start(header, row, col, start, bias):
     if header["init"] == 0:
         expected = 0
@@ -400,6 +450,10 @@ def check_job(job, counts):
     header = job["header"]
     fmt_d = header["fmt_d"]
     blocks = {}
+    if header["opcode"] == 1:
+        if "cgeo" not in job:
+            raise Mismatch("convolution without its input tensor")
+        check_im2col(job, counts)
     for row, col, start, acc, y, out, trace in job["e"]:
         check_element(job, row, col, start, acc, trace, counts)
         scale, bias, _, _ = job["p"][col]
@@ -451,7 +505,7 @@ def main():
         print("usage: xcheck_fp.py VECTORS")
         return 2
     self_test()
-    counts = {"jobs": 0, "outputs": 0, "groups": 0, "roundings": 0, "bounds": 0}
+    counts = {"jobs": 0, "outputs": 0, "groups": 0, "roundings": 0, "bounds": 0, "im2col": 0}
     failures = 0
     for job in read_jobs(sys.argv[1]):
         counts["jobs"] += 1
@@ -466,7 +520,8 @@ def main():
         print("no floating-point jobs in the vector file")
         return 1
     print(f"xcheck_fp: {counts['jobs']} jobs, {counts['outputs']} outputs, {counts['groups']} group sums, "
-          f"{counts['roundings']} accumulator roundings, {counts['bounds']} error bounds, {failures} mismatched")
+          f"{counts['roundings']} accumulator roundings, {counts['bounds']} error bounds, "
+          f"{counts['im2col']} convolution inputs, {failures} mismatched")
     return 1 if failures else 0
 
 

@@ -124,7 +124,7 @@ def read_jobs(path):
             conv = [int(x) for x in header[1:16]]
             fmt_d, init, act, clamp_lo, clamp_hi = (int(x) for x in header[16:21])
             batch, ih, iw, c_in, c_out, r, s, sy, sx, dy, dx, pt, pl, oh, ow = conv
-            x = rows(batch * ih, iw * c_in).reshape(batch, ih, iw, c_in)
+            x = rows(batch * ih * iw, c_in).reshape(batch, ih, iw, c_in)
             w = rows(c_out, r * s * c_in).reshape(c_out, r, s, c_in)
             m = batch * oh * ow
             post = (m, c_out, fmt_d, init, act, clamp_lo, clamp_hi)
