@@ -1499,7 +1499,9 @@ package tmx_model_pkg;
         int unsigned padded = 32 * ((desc.c_in + 31) / 32);
         int unsigned image_row;
         int unsigned ix;
-        if (!conv_pixel(desc, m, k / padded, image_row, ix)) return 8'd127;
+        // The DMA inserts a zero scale byte for a padded pixel. The A terms
+        // are zero there, so only a NaN scale could change the group.
+        if (!conv_pixel(desc, m, k / padded, image_row, ix)) return 8'h00;
         return fetch_byte(desc.sa + addr_t'(longint'(image_row) * desc.sa_stride +
                                             longint'(ix) * (padded / 32) + (k % padded) / 32));
       end

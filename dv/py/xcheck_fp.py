@@ -424,10 +424,8 @@ def check_im2col(job, counts):
                 want = 127
             elif inside:
                 want = scales[image_row][ix * (padded // 32) + channel // 32]
-            elif got == 0xFF:
-                raise Mismatch(f"A scale of row {row} group {g} (padding) is NaN")
             else:
-                continue
+                want = 0
             if got != want:
                 raise Mismatch(f"A scale of row {row} group {g} {got:02x}, input scale {want:02x}")
     counts["im2col"] += 1
