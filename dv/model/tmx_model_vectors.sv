@@ -221,16 +221,23 @@ module tmx_model_vectors;
     bit expected[addr_t];
     int entries = (desc.opcode == OP_ATTN_QK || desc.opcode == OP_ATTN_PV) ? desc.batch : 1;
     longint unsigned scale_bytes = (desc.n + 31) / 32;
+    longint unsigned row_bytes;
+    bit mx_output = desc.fmt_d == OUT_MXE4M3 || desc.fmt_d == OUT_MXE5M2 || desc.fmt_d == OUT_MXFP4;
     int errors = 0;
+    case (desc.fmt_d)
+      OUT_INT32, OUT_FP32: row_bytes = 4 * longint'(desc.n);
+      OUT_FP16, OUT_BF16: row_bytes = 2 * longint'(desc.n);
+      OUT_MXFP4: row_bytes = (longint'(desc.n) + 1) / 2;
+      default: row_bytes = desc.n;
+    endcase
     for (int entry = 0; entry < entries; entry++) begin
       for (longint unsigned row = 0; row < desc.m; row++) begin
         addr_t row_address = desc.d + addr_t'(longint'(entry) * desc.d_batch_stride +
                                               row * desc.d_stride);
         addr_t scale_address = desc.sd + addr_t'(longint'(entry) * desc.sd_batch_stride +
                                                   row * desc.sd_stride);
-        for (longint unsigned b = 0; b < desc.row_bytes(); b++)
-        expected[row_address+addr_t'(b)] = 1'b1;
-        if (desc.mx_output())
+        for (longint unsigned b = 0; b < row_bytes; b++) expected[row_address+addr_t'(b)] = 1'b1;
+        if (mx_output)
           for (longint unsigned b = 0; b < scale_bytes; b++)
           expected[scale_address+addr_t'(b)] = 1'b1;
       end
