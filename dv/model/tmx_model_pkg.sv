@@ -1181,7 +1181,7 @@ package tmx_model_pkg;
     longint unsigned fp_dump_limit;
 
     // check() follows this release's reject list unless this is set, in which
-    // case convolution, attention, fences and semaphores and b_kn pass too.
+    // case convolution, attention, SEM_SIGNAL and b_kn pass too.
     bit full_acceptance;
 
     // Addresses stored since the bench last cleared the set
