@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-lane synth-units sta-unit pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-lane synth-units sta-unit pnr clean
 
 all: lint elab test
 
@@ -80,9 +80,49 @@ mutants:
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(JOBS)
 
+# Whole-build synthesis, block by block, because the flat shipped build of
+# about 5 million cells is too large for one Yosys run. One lane and one
+# accumulator lane are synthesized once for all of their instances, every
+# other unit and the top level alone with those left as blackboxes, and
+# OpenSTA times the stitched netlists. The shipped build's lanes are timed
+# as a Liberty model of the lane netlist, and the lane's own paths on that
+# netlist. Pick the layout build with SYN_LANES=2 SYN_SPM_KB=16.
+SYN_LANES ?= 8
+SYN_SPM_KB ?= 128
+SYN_LANE_VIEW ?= $(if $(filter 8,$(SYN_LANES)),model,netlist)
+SYN_BUILD = l$(SYN_LANES)_s$(SYN_SPM_KB)
+SYN_UNITS_TOP := csr cmd seq dma spm unpack array acc post pmu
+SYN_BLOCKS := lane acc_lane top array csr cmd seq pmu spm unpack acc dma post
+SYN_NETLIST = $(BUILD)/flow/results/asap7/tmx_$(1)_$(SYN_BUILD)/base/1_2_yosys.v
+SYN_REPORT = $(BUILD)/flow/synth_$(SYN_BUILD)
+SYN_STA_NETLISTS = $(foreach b,$(if $(filter model,$(SYN_LANE_VIEW)),,lane) acc_lane $(SYN_UNITS_TOP) top,$(call SYN_NETLIST,$(b)))
+SYN_STA_MODELS = $(if $(filter model,$(SYN_LANE_VIEW)),$(SYN_REPORT)/tmx_lane.lib)
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) $(FLOW_ARGS) LANES=8 SPM_KB=128 synth
+	@rm -rf $(SYN_REPORT) && mkdir -p $(SYN_REPORT) && date +%s > $(SYN_REPORT)/start
+	@for b in $(SYN_BLOCKS); do \
+	  $(MAKE) synth-block SYN_BLOCK=$$b || exit 1; \
+	done
+	NETLIST=$(call SYN_NETLIST,lane) TOP=tmx_lane \
+	  sta -no_splash -exit syn/sta_unit.tcl > $(SYN_REPORT)/lane_sta.log
+	NETLIST=$(call SYN_NETLIST,acc_lane) TOP=tmx_acc_lane \
+	  sta -no_splash -exit syn/sta_unit.tcl > $(SYN_REPORT)/acc_lane_sta.log
+	$(if $(SYN_STA_MODELS),NETLIST=$(call SYN_NETLIST,lane) MODEL=$(SYN_STA_MODELS) \
+	  sta -no_splash -exit syn/lane_model.tcl > $(SYN_REPORT)/lane_model.log)
+	NETLISTS="$(SYN_STA_NETLISTS)" MODELS="$(SYN_STA_MODELS)" \
+	  sta -no_splash -exit syn/sta_top.tcl > $(SYN_REPORT)/sta.log
+	$(PYTHON) syn/summary.py --lanes $(SYN_LANES) --spm-kb $(SYN_SPM_KB) \
+	  --view $(SYN_LANE_VIEW) --logs $(BUILD)/flow/logs/asap7 --blocks $(SYN_BLOCKS) $(SYN_REPORT)
+
+# One block of the whole-build synthesis. Only the netlist is made, because
+# the flow's database step cannot link a top level of blackboxes.
+synth-block:
+	$(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_$(SYN_BLOCK) DESIGN_NICKNAME=tmx_$(SYN_BLOCK)_$(SYN_BUILD) \
+	  VERILOG_TOP_PARAMS="LANES $(SYN_LANES) SPM_KB $(SYN_SPM_KB)" \
+	  SYNTH_BLACKBOXES="$(if $(filter top,$(SYN_BLOCK)),$(SYN_UNITS_TOP:%=tmx_%),$(if $(filter array,$(SYN_BLOCK)),tmx_lane,$(if $(filter acc,$(SYN_BLOCK)),tmx_acc_lane)))" \
+	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox.tcl \
+	  $(CURDIR)/$(call SYN_NETLIST,$(SYN_BLOCK))
 
 # One shipped-build lane alone, then its slow-corner timing
 synth-lane:
@@ -110,9 +150,22 @@ sta-unit:
 	  || { echo "tmx_$(UNIT): timing not met, see $(BUILD)/flow/tmx_$(UNIT)_sta.log"; exit 1; }
 	@echo "tmx_$(UNIT): $$(grep -m1 '^worst slack' $(BUILD)/flow/tmx_$(UNIT)_sta.log)"
 
+# Layout of the layout build, or of one of its blocks with PNR_BLOCK (a unit
+# name, lane or acc_lane). The flow takes about 18 GB per 60,000 cells, so a
+# block whose size from make synth SYN_LANES=2 SYN_SPM_KB=16 is above
+# PNR_MAX_CELLS (default for a 12 GB budget) is refused before the flow
+# starts.
+PNR_BLOCK ?= top
+PNR_MAX_CELLS ?= 40000
+PNR_CELLS = $(BUILD)/flow/synth_l2_s16/cells.txt
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) $(FLOW_ARGS) LANES=2 SPM_KB=16
+	@cells=$$(awk '$$1 == "$(PNR_BLOCK)" { print $$2 }' $(PNR_CELLS) 2>/dev/null); \
+	test -n "$$cells" || { echo "no size of $(PNR_BLOCK) in $(PNR_CELLS), run make synth SYN_LANES=2 SYN_SPM_KB=16 first"; exit 1; }; \
+	test $$cells -le $(PNR_MAX_CELLS) || { echo "tmx_$(PNR_BLOCK) has $$cells cells, above PNR_MAX_CELLS=$(PNR_MAX_CELLS)"; exit 1; }
+	$(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=tmx_$(PNR_BLOCK)_layout \
+	  VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16"
 
 clean:
 	rm -rf $(BUILD)

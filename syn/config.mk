@@ -8,7 +8,7 @@ export PLATFORM = asap7
 export DESIGN_NAME = tmx_top
 export DESIGN_NICKNAME = tmx_l$(LANES)_s$(SPM_KB)
 
-export VERILOG_FILES = $(shell python3 $(PROJECT_DIR)/syn/flist.py $(PROJECT_DIR)/rtl/tmx.f)
+export VERILOG_FILES := $(shell python3 $(PROJECT_DIR)/syn/flist.py $(PROJECT_DIR)/rtl/tmx.f)
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
 export VERILOG_DEFINES = -D TMX_MACROS
 export VERILOG_TOP_PARAMS = LANES $(LANES) SPM_KB $(SPM_KB)

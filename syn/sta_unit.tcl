@@ -1,16 +1,6 @@
-# Slow-corner timing (RVT, SS) of one synthesized unit or lane, out of
-# context. Inputs get 30% of the cycle for the wires outside, outputs too.
-set lib $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach group {AO INVBUF OA SIMPLE SEQ} {
-  foreach file [glob $lib/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] {
-    read_liberty $file
-  }
-}
-foreach macro {fakeram7_64x256 fakeregfile_128x64 fakeram7_128x64 fakeram_256x128} {
-  if {[file exists $lib/$macro.lib]} {
-    read_liberty $lib/$macro.lib
-  }
-}
+# Slow-corner timing of one synthesized unit or lane, out of context. Inputs
+# get 30% of the cycle for the wires outside, outputs too.
+source syn/liberty.tcl
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 
@@ -25,3 +15,6 @@ set_load 2 [all_outputs]
 report_checks -path_delay max -group_path_count 3 -format full
 report_worst_slack -max
 report_tns
+
+source syn/cells.tcl
+report_leaf_cells
