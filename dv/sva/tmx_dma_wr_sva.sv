@@ -23,6 +23,7 @@ module tmx_dma_wr_sva #(
     m_axi_bvalid,
     m_axi_bready,
     m_axi_bid,
+    m_axi_bresp,
     s_st_valid,
     s_st_ready,
     s_st_cmd,
@@ -34,6 +35,19 @@ module tmx_dma_wr_sva #(
     s_sout_ready,
     s_sout_count,
     m_st_done_valid,
+    s_sem_valid,
+    s_sem_ready,
+    s_sem_job,
+    s_sem_addr,
+    s_sem_data,
+    m_sem_done_valid,
+    m_err_valid,
+    m_err_code,
+    m_err_job,
+    m_err_addr,
+    drain_active,
+    drain_job,
+    oldest_job,
     data_ends_reg,
     scale_ends_reg,
     quiet
@@ -61,6 +75,7 @@ module tmx_dma_wr_sva #(
   input wire m_axi_bvalid;
   input wire m_axi_bready;
   input wire [3:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
   input wire s_st_valid;
   input wire s_st_ready;
   input wire [SCMD_W-1:0] s_st_cmd;
@@ -72,6 +87,19 @@ module tmx_dma_wr_sva #(
   input wire s_sout_ready;
   input wire [SOUT_CNT_W-1:0] s_sout_count;
   input wire m_st_done_valid;
+  input wire s_sem_valid;
+  input wire s_sem_ready;
+  input wire [JOB_W-1:0] s_sem_job;
+  input wire [AXI_AW-1:0] s_sem_addr;
+  input wire [31:0] s_sem_data;
+  input wire m_sem_done_valid;
+  input wire m_err_valid;
+  input wire [ERR_W-1:0] m_err_code;
+  input wire [JOB_W-1:0] m_err_job;
+  input wire [AXI_AW-1:0] m_err_addr;
+  input wire drain_active;
+  input wire [JOB_W-1:0] drain_job;
+  input wire [JOB_W-1:0] oldest_job;
   input wire [3:0] data_ends_reg;
   input wire [3:0] scale_ends_reg;
   input wire quiet;
@@ -80,7 +108,10 @@ module tmx_dma_wr_sva #(
 
   wire aw_take = m_axi_awvalid && m_axi_awready;
   wire w_take = m_axi_wvalid && m_axi_wready;
-  wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE);
+  wire b_store = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE);
+  wire b_sem = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_SEM);
+  wire b_take = b_store || b_sem;
+  wire sem_take = s_sem_valid && s_sem_ready;
   wire cmd_take = s_st_valid && s_st_ready;
   wire out_take = s_out_valid && s_out_ready;
 
@@ -90,6 +121,13 @@ module tmx_dma_wr_sva #(
   int unsigned w_bursts;
   int unsigned w_beat;
   bit [7:0] len_fifo[0:15];
+  bit sem_fifo[0:15];
+
+  // Semaphore write as accepted, and its bursts between address and response
+  bit [JOB_W-1:0] sem_job_q;
+  bit [AXI_AW-1:0] sem_addr_q;
+  bit [31:0] sem_data_q;
+  int unsigned sem_out;
 
   // Store commands and the bytes of the row being received
   bit [LBYTES_W-1:0] cmd_bytes[$];
@@ -103,13 +141,21 @@ module tmx_dma_wr_sva #(
       w_bursts <= 0;
       w_beat <= 0;
       row_bytes <= 0;
+      sem_out <= 0;
       cmd_bytes.delete();
       cmd_rows.delete();
     end else begin
       if (aw_take) begin
         len_fifo[aw_count[3:0]] <= m_axi_awlen;
+        sem_fifo[aw_count[3:0]] <= (m_axi_awid == AXI_ID_SEM);
         aw_count <= aw_count + 1;
       end
+      if (sem_take) begin
+        sem_job_q  <= s_sem_job;
+        sem_addr_q <= s_sem_addr;
+        sem_data_q <= s_sem_data;
+      end
+      sem_out <= sem_out + ((aw_take && m_axi_awid == AXI_ID_SEM) ? 1 : 0) - (b_sem ? 1 : 0);
       if (b_take) begin
         b_count <= b_count + 1;
       end
@@ -155,7 +201,8 @@ module tmx_dma_wr_sva #(
 
   a_aw_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> m_axi_awid == AXI_ID_STORE && m_axi_awsize == 3'd6 &&
+    m_axi_awvalid |-> (m_axi_awid == AXI_ID_STORE || m_axi_awid == AXI_ID_SEM) &&
+      m_axi_awsize == 3'd6 &&
       m_axi_awburst == 2'b01 && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 &&
       m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen <= 8'd15);
 
@@ -188,11 +235,72 @@ module tmx_dma_wr_sva #(
 
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    quiet |-> !m_axi_awvalid && !m_axi_wvalid && aw_count == b_count);
+    quiet |-> !m_axi_awvalid && !m_axi_wvalid && aw_count == b_count && sem_out == 0);
+
+  // Semaphore write: one single-beat burst at the beat of its word, one at a
+  // time, with exactly the word's strobes or none in a drain
+  wire [JOB_W-1:0] sem_age = sem_job_q - oldest_job;
+  wire [JOB_W-1:0] drain_age = drain_job - oldest_job;
+  wire sem_stopped = drain_active && (sem_age >= drain_age);
+  wire w_sem = sem_fifo[w_bursts[3:0]];
+  wire [63:0] sem_strb = 64'hf << {sem_addr_q[5:2], 2'b00};
+  bit aw_held;
+  always @(posedge clk) aw_held <= m_axi_awvalid && !m_axi_awready;
+  wire new_aw = m_axi_awvalid && !aw_held;
+
+  a_sem_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_axi_awvalid && m_axi_awid == AXI_ID_SEM |->
+      m_axi_awlen == 8'd0 && m_axi_awaddr == {sem_addr_q[AXI_AW-1:6], 6'd0});
+
+  a_sem_one :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) sem_out <= 1);
+
+  a_sem_take_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) sem_take |-> sem_out == 0);
+
+  a_sem_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    m_axi_wvalid && w_sem |-> m_axi_wlast && (m_axi_wstrb == 64'd0 ||
+      (m_axi_wstrb == sem_strb && m_axi_wdata[{sem_addr_q[5:2], 5'd0}+:32] == sem_data_q)));
+
+  a_sem_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) b_sem |-> sem_out != 0);
+
+  // Done only on OKAY, and an error of a running write is reported with the
+  // beat address
+  a_sem_done :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) m_sem_done_valid |-> $past(
+      b_sem && !m_axi_bresp[1]
+  ));
+
+  a_sem_error :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    b_sem && m_axi_bresp[1] && !sem_stopped |=> m_err_valid &&
+      m_err_code == ($past(
+      m_axi_bresp
+  ) == AXI_RESP_DECERR ? ERR_WR_DECERR : ERR_WR_SLVERR) && m_err_job == sem_job_q &&
+      m_err_addr == {sem_addr_q[AXI_AW-1:6], 6'd0});
+
+  // A stopped write gets no new address and no done
+  a_sem_stopped_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    new_aw && m_axi_awid == AXI_ID_SEM |-> !$past(
+      sem_stopped
+  ));
+
+  a_sem_stopped_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) m_sem_done_valid |-> !$past(
+      sem_stopped
+  ));
+
+  c_sem_between_stores :
+  cover property (@(posedge clk) m_axi_wvalid && w_sem && aw_count > w_bursts + 1);
 
   // Ports closed in reset
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !s_st_ready && !s_out_ready && !s_sout_ready);
+  assert property (@(posedge clk)
+    !rst_n |-> !s_st_ready && !s_out_ready && !s_sout_ready && !s_sem_ready);
 
   // Scale records as tmx_post promises them, and unmatched block ends that
   // never outnumber the blocks that can be queued

@@ -387,57 +387,63 @@ module tmx_dma #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .s_st_valid     (s_st_valid),
-      .s_st_ready     (s_st_ready),
-      .s_st_cmd       (s_st_cmd),
-      .m_st_done_valid(m_st_done_valid),
-      .m_st_done_job  (m_st_done_job),
-      .s_out_valid    (s_out_valid),
-      .s_out_ready    (s_out_ready),
-      .s_out_data     (s_out_data),
-      .s_out_bytes    (s_out_bytes),
-      .s_out_last     (s_out_last),
-      .s_sout_valid   (s_sout_valid),
-      .s_sout_ready   (s_sout_ready),
-      .s_sout_data    (s_sout_data),
-      .s_sout_count   (s_sout_count),
-      .m_err_valid    (wr_err_valid),
-      .m_err_code     (wr_err_code),
-      .m_err_job      (wr_err_job),
-      .m_err_addr     (wr_err_addr),
-      .drain_active   (drain_active),
-      .drain_job      (drain_job),
-      .oldest_job     (oldest_job),
-      .quiet          (wr_quiet)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .s_st_valid      (s_st_valid),
+      .s_st_ready      (s_st_ready),
+      .s_st_cmd        (s_st_cmd),
+      .m_st_done_valid (m_st_done_valid),
+      .m_st_done_job   (m_st_done_job),
+      .s_out_valid     (s_out_valid),
+      .s_out_ready     (s_out_ready),
+      .s_out_data      (s_out_data),
+      .s_out_bytes     (s_out_bytes),
+      .s_out_last      (s_out_last),
+      .s_sout_valid    (s_sout_valid),
+      .s_sout_ready    (s_sout_ready),
+      .s_sout_data     (s_sout_data),
+      .s_sout_count    (s_sout_count),
+      .s_sem_valid     (s_sem_valid),
+      .s_sem_ready     (s_sem_ready),
+      .s_sem_job       (s_sem_job),
+      .s_sem_addr      (s_sem_addr),
+      .s_sem_data      (s_sem_data),
+      .m_sem_done_valid(m_sem_done_valid),
+      .m_err_valid     (wr_err_valid),
+      .m_err_code      (wr_err_code),
+      .m_err_job       (wr_err_job),
+      .m_err_addr      (wr_err_addr),
+      .drain_active    (drain_active),
+      .drain_job       (drain_job),
+      .oldest_job      (oldest_job),
+      .quiet           (wr_quiet)
   );
 
-  assign quiet = rd_quiet && wr_quiet;
+  // The read path acts on the drain one cycle late, so quiet waits until it
+  // has seen it. Otherwise a drain could end, and its flush forget a read
+  // issued in that cycle on the old view.
+  wire drain_seen = (drain_active_reg == drain_active) &&
+      (!drain_active || (drain_job_reg == drain_job));
 
-
-  // SEM_SIGNAL write, not built yet
-  assign s_sem_ready = 1'b0;
-  assign m_sem_done_valid = 1'b0;
-  wire unused_sem = ^{s_sem_valid, s_sem_job, s_sem_addr, s_sem_data};
+  assign quiet = rd_quiet && wr_quiet && drain_seen;
 
 endmodule

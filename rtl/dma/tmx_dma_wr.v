@@ -5,7 +5,9 @@
 // sit in its beat buffer, so W never waits on tmx_post. At most four bursts are
 // in flight and their write responses come back in order on the store ID. A
 // block is done when the responses to its last data burst and its last scale
-// burst are both back.
+// burst are both back. A SEM_SIGNAL word goes out as a single-beat burst on
+// its own ID, slotted into the address order, and its beat is sent when the
+// data channel reaches it.
 module tmx_dma_wr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -45,6 +47,12 @@ module tmx_dma_wr #(
     s_sout_ready,
     s_sout_data,
     s_sout_count,
+    s_sem_valid,
+    s_sem_ready,
+    s_sem_job,
+    s_sem_addr,
+    s_sem_data,
+    m_sem_done_valid,
     m_err_valid,
     m_err_code,
     m_err_job,
@@ -112,6 +120,13 @@ module tmx_dma_wr #(
   input wire [SOUT_W-1:0] s_sout_data;
   input wire [SOUT_CNT_W-1:0] s_sout_count;
 
+  input wire s_sem_valid;
+  output wire s_sem_ready;
+  input wire [JOB_W-1:0] s_sem_job;
+  input wire [AXI_AW-1:0] s_sem_addr;
+  input wire [31:0] s_sem_data;
+  output wire m_sem_done_valid;
+
   output wire m_err_valid;
   output wire [ERR_W-1:0] m_err_code;
   output wire [JOB_W-1:0] m_err_job;
@@ -148,6 +163,26 @@ module tmx_dma_wr #(
   wire stop_any = drain_active || stop_valid_reg;
   wire [JOB_W-1:0] first_job = (drain_active && (!stop_valid_reg || (drain_age <= stop_age))) ?
       drain_job : stop_job_reg;
+
+  // The packers see the stop one cycle late, which keeps the job comparison
+  // off their ready outputs. A row they take in that cycle only adds beats
+  // and bursts of a stopped job to the queues, and address issue, strobes
+  // and done use the stop above without delay.
+  reg pack_stop_reg;
+  reg [JOB_W-1:0] pack_first_reg;
+  reg [JOB_W-1:0] pack_oldest_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pack_stop_reg   <= 1'b0;
+      pack_first_reg  <= {JOB_W{1'b0}};
+      pack_oldest_reg <= {JOB_W{1'b0}};
+    end else begin
+      pack_stop_reg   <= stop_any;
+      pack_first_reg  <= first_job;
+      pack_oldest_reg <= oldest_job;
+    end
+  end
 
   // Store command queue
   wire cmd_in_ready;
@@ -268,9 +303,9 @@ module tmx_dma_wr #(
       .m_burst_valid(burst_in_valid),
       .m_burst_ready(burst_in_ready),
       .m_burst      (burst_in),
-      .drain_active (stop_any),
-      .drain_job    (first_job),
-      .oldest_job   (oldest_job)
+      .drain_active (pack_stop_reg),
+      .drain_job    (pack_first_reg),
+      .oldest_job   (pack_oldest_reg)
   );
 
   // Beat buffer
@@ -351,9 +386,9 @@ module tmx_dma_wr #(
       .m_burst_valid(sburst_in_valid),
       .m_burst_ready(sburst_in_ready),
       .m_burst      (sburst_in),
-      .drain_active (stop_any),
-      .drain_job    (first_job),
-      .oldest_job   (oldest_job)
+      .drain_active (pack_stop_reg),
+      .drain_job    (pack_first_reg),
+      .oldest_job   (pack_oldest_reg)
   );
 
   wire                        sbeat_valid;
@@ -398,14 +433,33 @@ module tmx_dma_wr #(
       .count  (unused_sburst_count)
   );
 
-  // Address source. Data and scale bursts take turns when both are ready,
-  // and a stopped job's burst is never picked.
+  // Semaphore write: queued until its address goes out, then out until
+  // its response. A queued write of a stopped job is dropped unsent.
+  reg sem_queued_reg;
+  reg sem_out_reg;
+  reg sem_beat_reg;
+  reg [SLOT_W:0] sem_place_reg;
+  reg [JOB_W-1:0] sem_job_reg;
+  reg [AXI_AW-1:2] sem_addr_reg;
+  reg [31:0] sem_data_reg;
+  reg sem_done_reg;
+
+  wire sem_drop = is_dropped(stop_any, sem_job_reg, first_job, oldest_job);
+  wire sem_ok = sem_queued_reg && !sem_drop;
+
+  assign s_sem_ready = rst_n && !flush && !sem_queued_reg && !sem_out_reg;
+  wire sem_take = s_sem_valid && s_sem_ready;
+  wire unused_sem_align = ^s_sem_addr[1:0];
+
+  // Address source. The semaphore write goes first, data and scale bursts
+  // take turns when both are ready, and a stopped job's burst is never picked.
   wire data_drop = is_dropped(stop_any, burst_head[B_JOB+:JOB_W], first_job, oldest_job);
   wire scale_drop = is_dropped(stop_any, sburst_head[B_JOB+:JOB_W], first_job, oldest_job);
   wire data_ok = burst_valid && !data_drop;
   wire scale_ok = sburst_valid && !scale_drop;
   reg last_scale_reg;
-  wire pick_scale = scale_ok && (!data_ok || !last_scale_reg);
+  wire pick_sem = sem_ok;
+  wire pick_scale = !pick_sem && scale_ok && (!data_ok || !last_scale_reg);
   wire [BURST_W-1:0] pick_burst = pick_scale ? sburst_head : burst_head;
 
   // Bursts in flight, from address issue to write response
@@ -423,6 +477,7 @@ module tmx_dma_wr #(
 
   // Address channel
   reg aw_valid_reg;
+  reg aw_sem_reg;
   reg [BEAT_AW-1:0] aw_addr_reg;
   reg [3:0] aw_len_reg;
   reg [JOB_W-1:0] aw_job_reg;
@@ -430,18 +485,21 @@ module tmx_dma_wr #(
   reg aw_src_reg;
 
   wire aw_take = aw_valid_reg && m_axi_awready;
-  wire [SLOT_W:0] committed = in_flight + {{SLOT_W{1'b0}}, aw_valid_reg};
+  wire aw_store_take = aw_take && !aw_sem_reg;
+  wire [SLOT_W:0] committed = in_flight + {{SLOT_W{1'b0}}, aw_valid_reg} +
+      {{SLOT_W{1'b0}}, sem_out_reg};
   wire aw_room = (committed < MAX_WRITES[SLOT_W:0]);
-  wire aw_load = (data_ok || scale_ok) && (!aw_valid_reg || m_axi_awready) && aw_room;
+  wire aw_load = (sem_ok || data_ok || scale_ok) && (!aw_valid_reg || m_axi_awready) && aw_room;
 
   // A burst of a stopped job that never got its address is not sent. It and
   // its beats wait for the flush, and every burst behind it is stopped too.
-  assign burst_pop  = aw_load && !pick_scale;
+  assign burst_pop  = aw_load && !pick_sem && !pick_scale;
   assign sburst_pop = aw_load && pick_scale;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       aw_valid_reg   <= 1'b0;
+      aw_sem_reg     <= 1'b0;
       aw_addr_reg    <= {BEAT_AW{1'b0}};
       aw_len_reg     <= 4'd0;
       aw_job_reg     <= {JOB_W{1'b0}};
@@ -449,8 +507,17 @@ module tmx_dma_wr #(
       aw_src_reg     <= 1'b0;
       last_scale_reg <= 1'b0;
     end else begin
-      if (aw_load) begin
+      if (aw_load && pick_sem) begin
+        aw_valid_reg <= 1'b1;
+        aw_sem_reg   <= 1'b1;
+        aw_addr_reg  <= sem_addr_reg[AXI_AW-1:6];
+        aw_len_reg   <= 4'd0;
+        aw_job_reg   <= sem_job_reg;
+        aw_last_reg  <= 1'b0;
+        aw_src_reg   <= 1'b0;
+      end else if (aw_load) begin
         aw_valid_reg   <= 1'b1;
+        aw_sem_reg     <= 1'b0;
         aw_addr_reg    <= pick_burst[B_ADDR+:BEAT_AW];
         aw_len_reg     <= pick_burst[B_LEN+:4];
         aw_job_reg     <= pick_burst[B_JOB+:JOB_W];
@@ -464,7 +531,7 @@ module tmx_dma_wr #(
   end
 
   assign m_axi_awvalid = aw_valid_reg;
-  assign m_axi_awid    = AXI_ID_STORE;
+  assign m_axi_awid    = aw_sem_reg ? AXI_ID_SEM : AXI_ID_STORE;
   assign m_axi_awaddr  = {aw_addr_reg, 6'd0};
   assign m_axi_awlen   = {4'd0, aw_len_reg};
   assign m_axi_awsize  = 3'd6;
@@ -472,12 +539,14 @@ module tmx_dma_wr #(
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot  = 3'b000;
 
-  // Write data channel
+  // Write data channel. The semaphore beat goes out once every store burst
+  // issued ahead of it has sent its beats, which keeps W in address order.
   wire [SLOT_W-1:0] data_slot = data_ptr_reg[SLOT_W-1:0];
   wire slot_drop = is_dropped(stop_any, slot_job_reg[data_slot], first_job, oldest_job);
   wire slot_scale = slot_src_reg[data_slot];
   wire beat_valid_any = slot_scale ? sbeat_valid : beat_valid;
   wire [AXI_DW+AXI_SW-1:0] beat_pick = slot_scale ? sbeat_head : beat_head;
+  wire sem_turn = sem_beat_reg && (data_ptr_reg == sem_place_reg);
 
   reg w_valid_reg;
   reg [AXI_DW-1:0] w_data_reg;
@@ -485,7 +554,9 @@ module tmx_dma_wr #(
   reg w_last_reg;
   reg [3:0] w_beat_reg;
 
-  wire w_load = data_owed && beat_valid_any && (!w_valid_reg || m_axi_wready);
+  wire w_free = !w_valid_reg || m_axi_wready;
+  wire w_load_sem = sem_turn && w_free;
+  wire w_load = !sem_turn && data_owed && beat_valid_any && w_free;
   wire w_load_last = (w_beat_reg == slot_len_reg[data_slot]);
 
   assign beat_pop  = w_load && !slot_scale;
@@ -498,7 +569,10 @@ module tmx_dma_wr #(
       w_beat_reg   <= 4'd0;
       data_ptr_reg <= {(SLOT_W + 1) {1'b0}};
     end else begin
-      if (w_load) begin
+      if (w_load_sem) begin
+        w_valid_reg <= 1'b1;
+        w_last_reg  <= 1'b1;
+      end else if (w_load) begin
         w_valid_reg <= 1'b1;
         w_last_reg  <= w_load_last;
         if (w_load_last) begin
@@ -514,9 +588,15 @@ module tmx_dma_wr #(
   end
 
   // Strobes of a dropped job's beats are cleared as each beat is loaded, so
-  // the payload stays stable while the beat waits for wready.
+  // the payload stays stable while the beat waits for wready. The semaphore
+  // value is repeated in every word and strobed in its own.
+  wire [AXI_SW-1:0] sem_strb = {{(AXI_SW - 4) {1'b0}}, 4'hf} << {sem_addr_reg[5:2], 2'b00};
+
   always @(posedge clk) begin
-    if (w_load) begin
+    if (w_load_sem) begin
+      w_data_reg <= {(AXI_DW / 32) {sem_data_reg}};
+      w_strb_reg <= sem_drop ? {AXI_SW{1'b0}} : sem_strb;
+    end else if (w_load) begin
       w_data_reg <= beat_pick[AXI_DW-1:0];
       w_strb_reg <= slot_drop ? {AXI_SW{1'b0}} : beat_pick[AXI_DW+:AXI_SW];
     end
@@ -532,18 +612,60 @@ module tmx_dma_wr #(
   wire [SLOT_W-1:0] resp_slot = resp_ptr_reg[SLOT_W-1:0];
 
   always @(posedge clk) begin
-    if (aw_take) begin
+    if (aw_store_take) begin
       slot_addr_reg[issue_slot] <= aw_addr_reg;
       slot_len_reg[issue_slot]  <= aw_len_reg;
       slot_job_reg[issue_slot]  <= aw_job_reg;
     end
   end
 
-  // Write responses
+  // Write responses. Store bursts answer in order on their ID, and the
+  // semaphore write on its own.
   wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE) && (in_flight != 0);
+  wire sem_resp = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_SEM) && sem_out_reg &&
+      !sem_beat_reg;
   wire [JOB_W-1:0] resp_job = slot_job_reg[resp_slot];
   wire resp_drop = is_dropped(stop_any, resp_job, first_job, oldest_job);
   wire resp_error = m_axi_bresp[1];
+  wire store_fail = b_take && resp_error && !resp_drop;
+  wire sem_fail = sem_resp && resp_error && !sem_drop;
+
+  wire local_stop = store_fail || sem_fail;
+  wire [JOB_W-1:0] local_job = sem_resp ? sem_job_reg : resp_job;
+
+  // Semaphore state
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sem_queued_reg <= 1'b0;
+      sem_out_reg    <= 1'b0;
+      sem_beat_reg   <= 1'b0;
+      sem_place_reg  <= {(SLOT_W + 1) {1'b0}};
+      sem_job_reg    <= {JOB_W{1'b0}};
+      sem_addr_reg   <= {(AXI_AW - 2) {1'b0}};
+      sem_data_reg   <= 32'd0;
+    end else begin
+      if (sem_take) begin
+        sem_queued_reg <= 1'b1;
+        sem_job_reg    <= s_sem_job;
+        sem_addr_reg   <= s_sem_addr[AXI_AW-1:2];
+        sem_data_reg   <= s_sem_data;
+      end else if ((aw_load && pick_sem) || (sem_queued_reg && sem_drop)) begin
+        sem_queued_reg <= 1'b0;
+      end
+      if (aw_take && aw_sem_reg) begin
+        sem_out_reg   <= 1'b1;
+        sem_beat_reg  <= 1'b1;
+        sem_place_reg <= issue_ptr_reg;
+      end else begin
+        if (w_load_sem) begin
+          sem_beat_reg <= 1'b0;
+        end
+        if (sem_resp) begin
+          sem_out_reg <= 1'b0;
+        end
+      end
+    end
+  end
 
   reg err_valid_reg;
   reg [ERR_W-1:0] err_code_reg;
@@ -583,6 +705,7 @@ module tmx_dma_wr #(
       err_addr_reg   <= {AXI_AW{1'b0}};
       done_valid_reg <= 1'b0;
       done_job_reg   <= {JOB_W{1'b0}};
+      sem_done_reg   <= 1'b0;
       slot_src_reg   <= {MAX_WRITES{1'b0}};
       data_ends_reg  <= 4'd0;
       scale_ends_reg <= 4'd0;
@@ -590,36 +713,41 @@ module tmx_dma_wr #(
       err_valid_reg  <= 1'b0;
       done_valid_reg <= block_pop;
       done_job_reg   <= block_job;
+      sem_done_reg   <= sem_resp && !resp_error && !sem_drop;
       data_ends_reg  <= data_ends_reg + {3'd0, data_end} - {3'd0, block_pop};
       scale_ends_reg <= scale_ends_reg + {3'd0, scale_end} - {3'd0, block_pop && block_scale};
-      if (aw_take) begin
+      if (aw_store_take) begin
         issue_ptr_reg <= issue_ptr_reg + 1'b1;
         slot_last_reg[issue_slot] <= aw_last_reg;
         slot_src_reg[issue_slot] <= aw_src_reg;
       end
       if (b_take) begin
         resp_ptr_reg <= resp_ptr_reg + 1'b1;
+      end
 
-        // Only the first error of a job still running is reported
-        if (resp_error && !resp_drop) begin
-          err_valid_reg  <= 1'b1;
-          err_code_reg   <= (m_axi_bresp == AXI_RESP_DECERR) ? ERR_WR_DECERR : ERR_WR_SLVERR;
-          err_job_reg    <= resp_job;
-          err_addr_reg   <= {slot_addr_reg[resp_slot], 6'd0};
-          stop_valid_reg <= 1'b1;
-          stop_job_reg   <= resp_job;
-        end
+      // Only the first error of a job still running is reported
+      if (local_stop) begin
+        stop_valid_reg <= 1'b1;
+        stop_job_reg <= local_job;
+        err_valid_reg <= 1'b1;
+        err_code_reg <= (m_axi_bresp == AXI_RESP_DECERR) ? ERR_WR_DECERR : ERR_WR_SLVERR;
+        err_job_reg <= local_job;
+        err_addr_reg  <= sem_resp ? {sem_addr_reg[AXI_AW-1:6], 6'd0} :
+            {slot_addr_reg[resp_slot], 6'd0};
       end
     end
   end
 
-  assign m_err_valid     = err_valid_reg;
-  assign m_err_code      = err_code_reg;
-  assign m_err_job       = err_job_reg;
-  assign m_err_addr      = err_addr_reg;
+  assign m_err_valid = err_valid_reg;
+  assign m_err_code = err_code_reg;
+  assign m_err_job = err_job_reg;
+  assign m_err_addr = err_addr_reg;
   assign m_st_done_valid = done_valid_reg;
-  assign m_st_done_job   = done_job_reg;
+  assign m_st_done_job = done_job_reg;
+  assign m_sem_done_valid = sem_done_reg;
 
-  assign quiet           = !aw_valid_reg && !w_valid_reg && (in_flight == 0);
+  // A semaphore write counts until its done pulse has gone out
+  assign quiet = !aw_valid_reg && !w_valid_reg && (in_flight == 0) && !sem_queued_reg &&
+      !sem_out_reg && !sem_done_reg;
 
 endmodule
