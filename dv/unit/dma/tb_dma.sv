@@ -3,6 +3,7 @@
 `include "dma_store.svh"
 `include "dma_load.svh"
 `include "dma_tests.svh"
+`include "dma_sem.svh"
 `include "dma_unit_tests.svh"
 
 module tb_dma #(
@@ -111,12 +112,12 @@ module tb_dma #(
       .s_sout_ready    (bus.sout_ready),
       .s_sout_data     (bus.sout_data[SOUT_W-1:0]),
       .s_sout_count    (bus.sout_count[SOUT_CNT_W-1:0]),
-      .s_sem_valid     (1'b0),
-      .s_sem_ready     (),
-      .s_sem_job       ('0),
-      .s_sem_addr      ('0),
-      .s_sem_data      ('0),
-      .m_sem_done_valid(),
+      .s_sem_valid     (bus.sem_valid),
+      .s_sem_ready     (bus.sem_ready),
+      .s_sem_job       (bus.sem_job),
+      .s_sem_addr      (bus.sem_addr),
+      .s_sem_data      (bus.sem_data),
+      .m_sem_done_valid(bus.sem_done_valid),
       .m_err_valid     (bus.err_valid),
       .m_err_code      (bus.err_code),
       .m_err_job       (bus.err_job),
@@ -129,6 +130,7 @@ module tb_dma #(
 
   dma_mem mem;
   dma_store store;
+  sem_tests sem;
   dma_load load;
   unit_tests tests;
 
@@ -151,8 +153,14 @@ module tb_dma #(
       store.run();
       load.run();
     join_none
+    sem = new(bus, mem, store);
+    sem.drive_idle();
     tests.reset_dut(5);
     case (name)
+      "sem_basic": sem.test_basic(3);
+      "sem_slverr": sem.test_error(2'b10);
+      "sem_decerr": sem.test_error(2'b11);
+      "sem_abort": sem.test_abort();
       "wr_directed": tests.test_directed();
       "wr_random": tests.test_random(12);
       "wr_tiles": tests.test_tiles();

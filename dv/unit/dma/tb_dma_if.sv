@@ -114,6 +114,14 @@ interface tb_dma_if (
   logic [SOUT_W-1:0] sout_data;
   logic [SOUT_CNT_W-1:0] sout_count;
 
+  // Semaphore writes
+  logic sem_valid;
+  logic sem_ready;
+  logic [3:0] sem_job;
+  logic [39:0] sem_addr;
+  logic [31:0] sem_data;
+  logic sem_done_valid;
+
   // Errors and drain
   logic err_valid;
   logic [3:0] err_code;

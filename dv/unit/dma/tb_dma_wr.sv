@@ -3,6 +3,7 @@
 `include "dma_store.svh"
 `include "dma_load.svh"
 `include "dma_tests.svh"
+`include "dma_sem.svh"
 
 module tb_dma_wr;
   localparam integer LANES = 8;
@@ -18,49 +19,55 @@ module tb_dma_wr;
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) dut (
-      .clk            (clk),
-      .rst_n          (bus.rst_n),
-      .flush          (bus.flush),
-      .m_axi_awvalid  (bus.awvalid),
-      .m_axi_awready  (bus.awready),
-      .m_axi_awid     (bus.awid),
-      .m_axi_awaddr   (bus.awaddr),
-      .m_axi_awlen    (bus.awlen),
-      .m_axi_awsize   (bus.awsize),
-      .m_axi_awburst  (bus.awburst),
-      .m_axi_awcache  (bus.awcache),
-      .m_axi_awprot   (bus.awprot),
-      .m_axi_wvalid   (bus.wvalid),
-      .m_axi_wready   (bus.wready),
-      .m_axi_wdata    (bus.wdata),
-      .m_axi_wstrb    (bus.wstrb),
-      .m_axi_wlast    (bus.wlast),
-      .m_axi_bvalid   (bus.bvalid),
-      .m_axi_bready   (bus.bready),
-      .m_axi_bid      (bus.bid),
-      .m_axi_bresp    (bus.bresp),
-      .s_st_valid     (bus.st_valid),
-      .s_st_ready     (bus.st_ready),
-      .s_st_cmd       (bus.st_cmd),
-      .m_st_done_valid(bus.st_done_valid),
-      .m_st_done_job  (bus.st_done_job),
-      .s_out_valid    (bus.out_valid),
-      .s_out_ready    (bus.out_ready),
-      .s_out_data     (bus.out_data),
-      .s_out_bytes    (bus.out_bytes),
-      .s_out_last     (bus.out_last),
-      .s_sout_valid   (bus.sout_valid),
-      .s_sout_ready   (bus.sout_ready),
-      .s_sout_data    (bus.sout_data[SOUT_W-1:0]),
-      .s_sout_count   (bus.sout_count[SOUT_CNT_W-1:0]),
-      .m_err_valid    (bus.err_valid),
-      .m_err_code     (bus.err_code),
-      .m_err_job      (bus.err_job),
-      .m_err_addr     (bus.err_addr),
-      .drain_active   (bus.drain_active),
-      .drain_job      (bus.drain_job),
-      .oldest_job     (bus.oldest_job),
-      .quiet          (bus.quiet)
+      .clk             (clk),
+      .rst_n           (bus.rst_n),
+      .flush           (bus.flush),
+      .m_axi_awvalid   (bus.awvalid),
+      .m_axi_awready   (bus.awready),
+      .m_axi_awid      (bus.awid),
+      .m_axi_awaddr    (bus.awaddr),
+      .m_axi_awlen     (bus.awlen),
+      .m_axi_awsize    (bus.awsize),
+      .m_axi_awburst   (bus.awburst),
+      .m_axi_awcache   (bus.awcache),
+      .m_axi_awprot    (bus.awprot),
+      .m_axi_wvalid    (bus.wvalid),
+      .m_axi_wready    (bus.wready),
+      .m_axi_wdata     (bus.wdata),
+      .m_axi_wstrb     (bus.wstrb),
+      .m_axi_wlast     (bus.wlast),
+      .m_axi_bvalid    (bus.bvalid),
+      .m_axi_bready    (bus.bready),
+      .m_axi_bid       (bus.bid),
+      .m_axi_bresp     (bus.bresp),
+      .s_st_valid      (bus.st_valid),
+      .s_st_ready      (bus.st_ready),
+      .s_st_cmd        (bus.st_cmd),
+      .m_st_done_valid (bus.st_done_valid),
+      .m_st_done_job   (bus.st_done_job),
+      .s_out_valid     (bus.out_valid),
+      .s_out_ready     (bus.out_ready),
+      .s_out_data      (bus.out_data),
+      .s_out_bytes     (bus.out_bytes),
+      .s_out_last      (bus.out_last),
+      .s_sout_valid    (bus.sout_valid),
+      .s_sout_ready    (bus.sout_ready),
+      .s_sout_data     (bus.sout_data[SOUT_W-1:0]),
+      .s_sout_count    (bus.sout_count[SOUT_CNT_W-1:0]),
+      .s_sem_valid     (bus.sem_valid),
+      .s_sem_ready     (bus.sem_ready),
+      .s_sem_job       (bus.sem_job),
+      .s_sem_addr      (bus.sem_addr),
+      .s_sem_data      (bus.sem_data),
+      .m_sem_done_valid(bus.sem_done_valid),
+      .m_err_valid     (bus.err_valid),
+      .m_err_code      (bus.err_code),
+      .m_err_job       (bus.err_job),
+      .m_err_addr      (bus.err_addr),
+      .drain_active    (bus.drain_active),
+      .drain_job       (bus.drain_job),
+      .oldest_job      (bus.oldest_job),
+      .quiet           (bus.quiet)
   );
 
   // No read traffic on this bench
@@ -69,6 +76,7 @@ module tb_dma_wr;
 
   dma_mem mem;
   dma_store store;
+  sem_tests sem;
   store_tests tests;
 
   initial begin
@@ -83,8 +91,14 @@ module tb_dma_wr;
       mem.run();
       store.run();
     join_none
+    sem = new(bus, mem, store);
+    sem.drive_idle();
     tests.reset_dut(5);
     case (name)
+      "sem_basic": sem.test_basic(3);
+      "sem_slverr": sem.test_error(2'b10);
+      "sem_decerr": sem.test_error(2'b11);
+      "sem_abort": sem.test_abort();
       "wr_directed": tests.test_directed();
       "wr_random": tests.test_random(12);
       "wr_tiles": tests.test_tiles();
