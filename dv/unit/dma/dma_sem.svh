@@ -178,8 +178,10 @@ class sem_tests extends store_tests;
     foreach (store.blocks[i]) begin
       if (store.blocks[i].seq < 2 && !store.blocks[i].done)
         store.fail($sformatf("older job %0d block not stored", store.blocks[i].seq));
-      if (store.blocks[i].seq > 2 && store.blocks[i].done)
-        store.fail($sformatf("later job %0d reported done", store.blocks[i].seq));
+      // A later block may finish before the error, never after it
+      if (store.blocks[i].seq > 2 && store.blocks[i].done &&
+          store.blocks[i].done_cycle > store.drain_cycle)
+        store.fail($sformatf("later job %0d reported done after the error", store.blocks[i].seq));
     end
     check_sem(failing, 0);
 
