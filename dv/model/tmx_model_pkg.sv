@@ -1120,7 +1120,7 @@ package tmx_model_pkg;
     endfunction
 
     function string describe();
-      return $sformatf(
+      string text = $sformatf(
           "idx %0d op %0d fmt %0d/%0d/%0d acc %0d init %0d act %0d irq %0b M %0d N %0d K %0d A %h/%0d B %h/%0d/%0d/%0d D %h/%0d P %h clamp %0d..%0d",
           index,
           opcode,
@@ -1146,6 +1146,28 @@ package tmx_model_pkg;
           clamp_lo,
           clamp_hi
       );
+      case (opcode)
+        OP_GEMM: if (b_kn) text = {text, " b_kn"};
+        OP_CONV:
+        text = {
+          text,
+          $sformatf(
+              " batch %0d in %0dx%0dx%0d out %0dx%0dx%0d kernel %0dx%0d stride %0d,%0d dil %0d,%0d pad %0d,%0d",
+              batch, ih, iw, c_in, oh, ow, c_out, kernel_h, kernel_w, stride_y, stride_x, dil_y,
+              dil_x, pad_top, pad_left)
+        };
+        OP_ATTN_QK, OP_ATTN_PV:
+        text = {
+          text,
+          $sformatf(
+              " batch %0d strides %0d/%0d/%0d scales %0d/%0d/%0d", batch, a_batch_stride,
+              b_batch_stride, d_batch_stride, sa_batch_stride, sb_batch_stride, sd_batch_stride)
+        };
+        OP_SEM_WAIT, OP_SEM_SIGNAL:
+        text = {text, $sformatf(" sem %h value %h mask %h", sem_address, sem_value, sem_mask)};
+        default: ;
+      endcase
+      return text;
     endfunction
   endclass
 

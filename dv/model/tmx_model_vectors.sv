@@ -781,6 +781,65 @@ module tmx_model_vectors;
     return errors;
   endfunction
 
+  // Descriptor words of the interface specification through decode()
+  function automatic int decode_table(tmx_model model);
+    addr_t at = 40'h72_0000_0000;
+    addr_t params = 40'h72_0001_0040;
+    bit [31:0] words[16];
+    tmx_desc desc;
+    int errors = 0;
+
+    // CONV, with an MX operand so that the extension record is read
+    words = '{32'h0000_4401, 32'h0007_0005, 32'h000B_0009, 32'h1000_0001, 32'h2000_0002,
+              32'h3000_0003, params[31:0], 32'h7204_0302, 32'd300, 32'd64, 32'd80, 32'd2048,
+              32'd4096, 32'h0018_0028, 32'h2143_2132, 32'h007F_8003};
+    for (int w = 0; w < 16; w++) model.image.write_word(at + addr_t'(4 * w), words[w]);
+    for (int w = 0; w < 16; w++)
+    model.image.write_word(params - 40'd64 + addr_t'(4 * w), 32'h100 + 32'(w));
+    desc = model.decode(at, 3);
+    if (desc.opcode != OP_CONV || desc.fmt_a != FMT_MXE4M3 || desc.fmt_b != FMT_MXE4M3 ||
+        desc.oh != 5 || desc.ow != 7 || desc.ih != 9 || desc.iw != 11 || desc.c_in != 40 ||
+        desc.c_out != 24 || desc.kernel_h != 2 || desc.kernel_w != 3 || desc.stride_y != 1 ||
+        desc.stride_x != 2 || desc.dil_y != 3 || desc.dil_x != 4 || desc.pad_top != 1 ||
+        desc.pad_left != 2 || desc.batch != 3 || desc.clamp_lo != -128 || desc.clamp_hi != 127 ||
+        desc.a != 40'h02_1000_0001 || desc.b != 40'h03_2000_0002 || desc.d != 40'h04_3000_0003 ||
+        desc.p != params || desc.a_stride != 300 || desc.b_stride != 64 || desc.d_stride != 80 ||
+        desc.b_blk_stride != 2048 || desc.b_chunk_stride != 4096 || desc.m != 105 ||
+        desc.n != 24 || desc.k != 384 || desc.sa != 40'h03_0000_0100 || desc.sa_stride != 32'h104)
+    begin
+      $display("decode table: CONV decodes as %s", desc.describe());
+      errors++;
+    end
+
+    // ATTN_PV with the attention batch strides
+    words = '{32'h0012_1103, 32'h0021_0013, 32'h0400_0045, 32'h1000_0001, 32'h2000_0002,
+              32'h3000_0003, params[31:0], 32'h7204_0302, 32'd100, 32'd200, 32'd300, 32'd5000,
+              32'd6000, 32'd7000, 32'h0, 32'h0040_F000};
+    for (int w = 0; w < 16; w++) model.image.write_word(at + addr_t'(4 * w), words[w]);
+    desc = model.decode(at, 4);
+    if (desc.opcode != OP_ATTN_PV || desc.m != 19 || desc.n != 33 || desc.k != 69 ||
+        desc.batch != 4 || desc.a_stride != 100 || desc.b_stride != 200 || desc.d_stride != 300 ||
+        desc.a_batch_stride != 5000 || desc.b_batch_stride != 6000 ||
+        desc.d_batch_stride != 7000 || desc.sa_batch_stride != 32'h10C ||
+        desc.sb_batch_stride != 32'h10D || desc.sd_batch_stride != 32'h10E ||
+        desc.clamp_lo != -16 || desc.clamp_hi != 64) begin
+      $display("decode table: ATTN_PV decodes as %s", desc.describe());
+      errors++;
+    end
+
+    // SEM_SIGNAL
+    words = '{32'h0000_0006, 32'hCAFE_F00D, 32'h0, 32'h1234_5678, 32'h0, 32'h0, 32'h0, 32'h0000_009A,
+              32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0};
+    for (int w = 0; w < 16; w++) model.image.write_word(at + addr_t'(4 * w), words[w]);
+    desc = model.decode(at, 5);
+    if (desc.opcode != OP_SEM_SIGNAL || desc.sem_value != 32'hCAFE_F00D ||
+        desc.sem_address != 40'h9A_1234_5678) begin
+      $display("decode table: SEM_SIGNAL decodes as %s", desc.describe());
+      errors++;
+    end
+    return errors;
+  endfunction
+
   // SEM_SIGNAL writes its four bytes and nothing else
   function automatic int sem_signal_write(tmx_model model);
     tmx_desc desc = new();
@@ -819,6 +878,7 @@ module tmx_model_vectors;
 
     errors += reject_table(model);
     errors += sem_signal_write(model);
+    errors += decode_table(model);
     errors += conv_worked_example(model);
 
     model.fp_dump_fd = $fopen(path, "w");
