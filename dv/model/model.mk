@@ -5,6 +5,8 @@ BUILD ?= build
 VERILATOR ?= verilator
 PYTHON ?= python3
 SEEDS ?= 1 2 3
+# Seeds that run the model at the shipped build's block and chunk sizes
+SHIP_SEEDS ?= 3
 
 MODEL_DIR := $(BUILD)/model
 MODEL_SOURCES := dv/model/tmx_model_pkg.sv dv/model/tmx_model_vectors.sv
@@ -13,7 +15,9 @@ MODEL_SOURCES := dv/model/tmx_model_pkg.sv dv/model/tmx_model_vectors.sv
 
 run: $(MODEL_DIR)/obj/Vtmx_model_vectors
 	@for seed in $(SEEDS); do \
-	  ( cd $(MODEL_DIR) && ./obj/Vtmx_model_vectors +SEED=$$seed +JOBS=40 \
+	  size="+LANES=2 +SPM_KB=16"; \
+	  case " $(SHIP_SEEDS) " in *" $$seed "*) size="+LANES=8 +SPM_KB=128";; esac; \
+	  ( cd $(MODEL_DIR) && ./obj/Vtmx_model_vectors +SEED=$$seed +JOBS=40 $$size \
 	      +FPVECTORS=model_$$seed.fpvec +VECTORS=model_$$seed.vectors ) \
 	    > $(MODEL_DIR)/model_$$seed.log 2>&1 || { cat $(MODEL_DIR)/model_$$seed.log; exit 1; }; \
 	  $(PYTHON) dv/py/xcheck_fp.py $(MODEL_DIR)/model_$$seed.fpvec || exit 1; \

@@ -857,7 +857,9 @@ module tmx_model_vectors;
   endfunction
 
   initial begin
-    tmx_model model = new(2, 16);
+    tmx_model model;
+    int lanes = 2;
+    int spm_kb = 16;
     int jobs = 40;
     int int8_jobs = 20;
     int conv_jobs = 8;
@@ -871,7 +873,12 @@ module tmx_model_vectors;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("FPVECTORS=%s", path));
     void'($value$plusargs("VECTORS=%s", int8_path));
+    void'($value$plusargs("LANES=%d", lanes));
+    void'($value$plusargs("SPM_KB=%d", spm_kb));
     void'($urandom(seed));
+    model = new(lanes, spm_kb);
+    $display("model of the %0d-lane build with %0d KB, block %0d, chunk %0d bytes", lanes, spm_kb,
+             model.blk, model.chunk_bytes);
     if (tmx_model_selfcheck() != 0) $fatal(1, "model self-check failed");
     model.full_acceptance = 1'b1;
     model.track_stores = 1'b1;
@@ -880,6 +887,7 @@ module tmx_model_vectors;
     errors += sem_signal_write(model);
     errors += decode_table(model);
     errors += conv_worked_example(model);
+    $display("reject table, SEM_SIGNAL, decode table and worked convolution: %0d errors", errors);
 
     model.fp_dump_fd = $fopen(path, "w");
     for (int job = 0; job < jobs; job++) one_job(model, job);
