@@ -163,6 +163,29 @@ write ports, which no step uses during that time. The first update of each
 entry then carries ``T_INIT`` with ``T_INITSEL`` = ``INIT_PRIOR`` and starts
 from the stored value.
 
+Transposed loads
+----------------
+
+Loads whose source rows do not run along K (B stored K×N with ``b_kn``, and V
+in ATTN_PV) pass through a transposer, ``tmx_dma_rd_xpose``, on their way to
+the scratchpad. It works on square blocks of E lines of E elements, where E is
+64, 32 or 16 for 4-, 8- and 16-bit elements, so a block never exceeds 64 × 256
+bits. Input line i is K row i of the block, and output line j holds element j
+of every input line, which is one line of Bᵀ. The element width is taken with
+the first line of each block.
+
+The transposer keeps one 64 × 256-bit buffer and alternates the write
+direction from block to block. A block written by rows is read by columns,
+and meanwhile the next block is written into the columns that have already
+been read, so it is read back by rows. For example, with 8-bit elements,
+reading output line 5 of a row-written block takes byte 5 of rows 0 to 31,
+which frees exactly the bytes that input line 5 of the next block needs in
+column order. Blocks of one width therefore stream at one line per cycle each
+way with half the flops of a double buffer. A block is read only once it is
+complete, so its first output line leaves two cycles after its last input
+line. When the element width changes between blocks, the new block waits for
+the cells it needs, which costs throughput only at that change.
+
 Accumulator and drain
 ---------------------
 
@@ -218,6 +241,18 @@ Data and scale bursts alternate on the write address channel, and
 ``m_st_done`` waits for the last data and the last scale response of the
 block.
 
+A SEM_SIGNAL job reaches the DMA on ``s_sem`` once every earlier job has
+retired, and the write path holds one such write at a time. It goes out as a
+single-beat burst on AXI ID 9, ahead of any store burst waiting for an
+address, and counts against the four outstanding writes. The beat repeats the
+value in every 32-bit word and strobes only the four bytes of the semaphore
+word. Because W beats follow address order, the beat is sent once every store
+burst issued before it has sent its beats, and store bursts issued after it
+wait for it. Its response is matched on its own ID, since AXI does not order
+responses of different IDs. An OKAY or EXOKAY response raises
+``m_sem_done_valid``, and SLVERR or DECERR is reported like a store error of
+that job, with the 64-byte beat address.
+
 Jobs, errors and flush
 ----------------------
 
@@ -232,6 +267,18 @@ serving older jobs. Once every older job has retired and the DMA reports
 ``quiet`` (nothing outstanding on AXI), tmx_cmd pulses ``flush``, sets the
 syndrome, halts the ring with its head at the failing job and raises the
 interrupt.
+
+A drain that stops a semaphore job before its address is issued drops the
+write, so the word is untouched. If the address is already out, the beat goes
+with all strobes low unless it was loaded before the stop was seen, and no
+done or error is reported for it. ``quiet`` stays low while a semaphore write
+is queued or outstanding and until its done pulse has been sent. The write
+path applies the stop to address issue, strobes, responses and done in the
+cycle it arrives. Only its two packers, whose ready outputs go to tmx_post,
+see the stop one cycle later through a register, so they may add beats and
+bursts of a stopped job to the queues but never to the bus. The read path
+sees the whole drain one cycle late, so tmx_dma also holds ``quiet`` low in
+the first cycle after ``drain_active`` rises or ``drain_job`` changes.
 
 Power
 -----
