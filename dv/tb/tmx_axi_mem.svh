@@ -1,6 +1,15 @@
 // AXI4 memory slave on m_axi
 
+class tmx_read_record;
+  bit [3:0] id;
+  addr_t address;
+  int len;
+  longint cycle;
+  longint done_cycle = -1;
+endclass
+
 class tmx_read_burst;
+  tmx_read_record record;
   bit [3:0] id;
   addr_t address;
   int len;
@@ -15,6 +24,9 @@ class tmx_write_burst;
   int len;
   int beat;
   bit [1:0] resp;
+  line_index_t held_lines[$];
+  line_t held_data[$];
+  bit [63:0] held_strobes[$];
 endclass
 
 class tmx_write_beat;
@@ -27,7 +39,12 @@ class tmx_write_resp;
   bit [3:0] id;
   bit [1:0] resp;
   longint ready_cycle;
+  // Beats held back until the response, when writes commit late
+  line_index_t lines[$];
+  line_t data[$];
+  bit [63:0] strobes[$];
 endclass
+
 
 class tmx_axi_mem;
   virtual tmx_axi_if vif;
@@ -76,6 +93,19 @@ class tmx_axi_mem;
 
   // Write burst addresses, for tests that count bursts
   addr_t aw_log[$];
+
+  // Read bursts with their address cycle, kept only while logging is on
+  bit log_reads = 1'b0;
+  tmx_read_record ar_log[$];
+
+  // Write data reaches memory only with its write response, so a read that
+  // overtakes the response sees the old bytes
+  bit commit_at_response = 1'b0;
+
+  // Per-ID read activity: first address, last data beat, beats
+  longint id_first_ar[16];
+  longint id_last_r[16];
+  longint id_beats[16];
 
   // Statistics
   int reads_seen;
@@ -140,6 +170,11 @@ class tmx_axi_mem;
     first_ar_cycle = -1;
     last_b_cycle = -1;
     empty_beats = 0;
+    for (int i = 0; i < 16; i++) begin
+      id_first_ar[i] = -1;
+      id_last_r[i] = -1;
+      id_beats[i] = 0;
+    end
   endfunction
 
   // Drop every burst in flight, as a reset of the fabric does
@@ -318,8 +353,11 @@ class tmx_axi_mem;
     end
     if (vif.rvalid && vif.rready) begin
       read_beats++;
+      id_beats[vif.rid]++;
+      id_last_r[vif.rid] = now;
       current_read.beat++;
       if (current_read.beat > current_read.len) begin
+        if (current_read.record != null) current_read.record.done_cycle = now;
         foreach (reads[i]) begin
           if (reads[i] == current_read) begin
             reads.delete(i);
@@ -369,6 +407,9 @@ class tmx_axi_mem;
     // Write response
     if (vif.bvalid && vif.bready) begin
       outstanding_writes--;
+      if (current_resp != null)
+        foreach (current_resp.lines[i])
+        mem.write_line(current_resp.lines[i], current_resp.data[i], current_resp.strobes[i]);
       current_resp = null;
       next_bvalid  = 1'b0;
       last_b_cycle = now;
@@ -400,6 +441,16 @@ class tmx_axi_mem;
     reads.push_back(burst);
     reads_seen++;
     if (first_ar_cycle < 0) first_ar_cycle = now;
+    if (id_first_ar[burst.id] < 0) id_first_ar[burst.id] = now;
+    if (log_reads) begin
+      tmx_read_record record = new();
+      record.id = burst.id;
+      record.address = burst.address;
+      record.len = burst.len;
+      record.cycle = now;
+      ar_log.push_back(record);
+      burst.record = record;
+    end
     if (reads.size() > peak_reads) peak_reads = reads.size();
     if (reads.size() > max_reads)
       fail($sformatf("%0d reads outstanding, limit %0d", reads.size(), max_reads));
@@ -465,6 +516,10 @@ class tmx_axi_mem;
       end
       if (write_errors.exists(beat_address[39:6])) begin
         burst.resp = write_errors[beat_address[39:6]];
+      end else if (commit_at_response) begin
+        burst.held_lines.push_back(beat_address[39:6]);
+        burst.held_data.push_back(beat.data);
+        burst.held_strobes.push_back(beat.strobe);
       end else begin
         mem.write_line(beat_address[39:6], beat.data, beat.strobe);
       end
@@ -472,6 +527,9 @@ class tmx_axi_mem;
       if (is_last) begin
         tmx_write_resp resp = new();
         void'(write_queue.pop_front());
+        resp.lines = burst.held_lines;
+        resp.data = burst.held_data;
+        resp.strobes = burst.held_strobes;
         resp.id = burst.id;
         resp.resp = burst.resp;
         resp.ready_cycle = now + pick_write_latency();

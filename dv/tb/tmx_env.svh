@@ -474,6 +474,13 @@ class tmx_env;
   // Operands, parameters and a dirty output area in memory
   function void place(tmx_gemm_job job);
     tmx_fp_job fp_job;
+    tmx_nn_job nn_job;
+    tmx_sem_job sem_job;
+    if ($cast(sem_job, job)) return;
+    if ($cast(nn_job, job)) begin
+      place_nn(nn_job);
+      return;
+    end
     if ($cast(fp_job, job)) begin
       place_fp(fp_job);
       return;
@@ -625,38 +632,16 @@ class tmx_env;
     end
   endfunction
 
-  // Operands, scales, extension record, prior C, parameters and dirty outputs
-  function void place_fp(tmx_fp_job job);
+  // B transposed, plain, packed or chunk-major
+  function void place_bt(tmx_fp_job job);
     byte unsigned region[];
     longint unsigned bytes;
-    int bits_a = tmx_fp::operand_bits(job.fmt_a);
     int bits_b = tmx_fp::operand_bits(job.fmt_b);
-    longint unsigned a_row = tmx_fp::row_bytes(bits_a, job.k);
     longint unsigned b_row = tmx_fp::row_bytes(bits_b, job.k);
-    int unsigned groups = (job.k + 31) / 32;
     int unsigned chunk_elems = chunk_bytes * 8 / bits_b;
     int unsigned chunks = (b_row + chunk_bytes - 1) / chunk_bytes;
     int unsigned b_tiles = (job.n + blk - 1) / blk;
     int unsigned tile_cols = (job.n < blk) ? job.n : blk;
-    int unsigned scale_chunk = chunk_elems / 32;
-    int csize = (job.acc == ACC_FP16) ? 2 : 4;
-    bit mx_in = tmx_fp::is_mx(job.fmt_a);
-
-    if (!job.values_fixed) make_values(job);
-
-    // A, row-major
-    job.a_stride = a_row + job.a_pad;
-    bytes = longint'(job.m - 1) * job.a_stride + a_row;
-    job.a_address = allocate(bytes, job.a_offset);
-    job.a_bytes = bytes;
-    region = new[bytes];
-    foreach (region[i]) region[i] = $urandom_range(255);
-    for (int unsigned row = 0; row < job.m; row++)
-    for (int unsigned i = 0; i < job.k; i++)
-    put_element(region, longint'(row) * job.a_stride, bits_a, i, job.a_values[row*job.k+i]);
-    poke(job.a_address, region);
-
-    // B transposed, plain, packed or chunk-major
     case (job.b_layout)
       B_PLAIN: begin
         job.b_stride = b_row + job.b_pad;
@@ -690,6 +675,115 @@ class tmx_env;
                   job.b_values[col*job.k+i]);
     end
     poke(job.b_address, region);
+  endfunction
+
+  // B scales in the layout of B
+  function void place_bt_scales(tmx_fp_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    int bits_b = tmx_fp::operand_bits(job.fmt_b);
+    longint unsigned b_row = tmx_fp::row_bytes(bits_b, job.k);
+    int unsigned groups = (job.k + 31) / 32;
+    int unsigned chunk_elems = chunk_bytes * 8 / bits_b;
+    int unsigned chunks = (b_row + chunk_bytes - 1) / chunk_bytes;
+    int unsigned b_tiles = (job.n + blk - 1) / blk;
+    int unsigned tile_cols = (job.n < blk) ? job.n : blk;
+    int unsigned scale_chunk = chunk_elems / 32;
+    if (job.b_layout == B_PLAIN) begin
+      job.sb_stride = groups + job.sb_pad;
+      job.sb_blk_stride = longint'(blk) * job.sb_stride;
+      job.sb_chunk_stride = scale_chunk;
+      bytes = longint'(job.n - 1) * job.sb_stride + groups;
+    end else begin
+      job.sb_stride = scale_chunk + job.sb_pad;
+      job.sb_chunk_stride = longint'(tile_cols) * job.sb_stride + job.sb_pad;
+      job.sb_blk_stride = longint'(chunks) * job.sb_chunk_stride + job.sb_pad;
+      bytes = longint'(b_tiles) * job.sb_blk_stride;
+    end
+    job.sb_address = allocate(bytes, $urandom_range(63));
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned col = 0; col < job.n; col++)
+    for (int unsigned g = 0; g < groups; g++) begin
+      longint unsigned at = longint'(col % blk) * job.sb_stride +
+          longint'(col / blk) * job.sb_blk_stride + longint'(g / scale_chunk) * job.sb_chunk_stride +
+          (g % scale_chunk);
+      region[at] = job.b_scales[col*groups+g];
+    end
+    poke(job.sb_address, region);
+  endfunction
+
+  // Extension record just below the parameter records
+  function void place_params(tmx_fp_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    tmx_nn_job nn_job;
+    bytes = EXT_BYTES + longint'(job.n) * PARAM_BYTES;
+    job.p_address = allocate(bytes, job.p_offset * 4) + EXT_BYTES;
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    if (job.needs_ext() || job.force_ext) begin
+      bit [511:0] record = {
+        {3{$urandom()}},
+        job.leaky,
+        job.clamp_hi_f,
+        job.clamp_lo_f,
+        32'(job.sd_stride),
+        32'(job.sb_chunk_stride),
+        32'(job.sb_blk_stride),
+        32'(job.sb_stride),
+        32'(job.sa_stride),
+        8'($urandom_range(255)),
+        job.sd_address[39:32],
+        job.sb_address[39:32],
+        job.sa_address[39:32],
+        job.sd_address[31:0],
+        job.sb_address[31:0],
+        job.sa_address[31:0]
+      };
+      record[511:480] = $urandom();
+      if ($cast(nn_job, job)) begin
+        record[415:384] = 32'(nn_job.sa_batch_stride);
+        record[447:416] = 32'(nn_job.sb_batch_stride);
+        record[479:448] = 32'(nn_job.sd_batch_stride);
+      end
+      for (int b = 0; b < EXT_BYTES; b++) region[b] = record[8*b+:8];
+    end
+    for (int unsigned col = 0; col < job.n; col++) begin
+      bit [31:0] shift_word = {
+        $urandom_range(3) == 0 ? 26'($urandom()) : 26'h0, 6'(job.shift[col])
+      };
+      bit [127:0] record = {shift_word, job.mult[col], job.scale_f[col], job.bias_f[col]};
+      for (int b = 0; b < PARAM_BYTES; b++) region[EXT_BYTES+col*PARAM_BYTES+b] = record[8*b+:8];
+    end
+    poke(job.p_address - EXT_BYTES, region);
+  endfunction
+
+  // Operands, scales, extension record, prior C, parameters and dirty outputs
+  function void place_fp(tmx_fp_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    int bits_a = tmx_fp::operand_bits(job.fmt_a);
+    longint unsigned a_row = tmx_fp::row_bytes(bits_a, job.k);
+    int unsigned groups = (job.k + 31) / 32;
+    int csize = (job.acc == ACC_FP16) ? 2 : 4;
+    bit mx_in = tmx_fp::is_mx(job.fmt_a);
+
+    if (!job.values_fixed) make_values(job);
+
+    // A, row-major
+    job.a_stride = a_row + job.a_pad;
+    bytes = longint'(job.m - 1) * job.a_stride + a_row;
+    job.a_address = allocate(bytes, job.a_offset);
+    job.a_bytes = bytes;
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned row = 0; row < job.m; row++)
+    for (int unsigned i = 0; i < job.k; i++)
+    put_element(region, longint'(row) * job.a_stride, bits_a, i, job.a_values[row*job.k+i]);
+    poke(job.a_address, region);
+
+    place_bt(job);
 
     // MX scales of A row-major, of B in the layout of B
     job.sa_address = addr_t'({$urandom(), $urandom()});
@@ -705,28 +799,7 @@ class tmx_env;
         for (int unsigned g = 0; g < groups; g++) region[row_base+g] = job.a_scales[row*groups+g];
       end
       poke(job.sa_address, region);
-      if (job.b_layout == B_PLAIN) begin
-        job.sb_stride = groups + job.sb_pad;
-        job.sb_blk_stride = longint'(blk) * job.sb_stride;
-        job.sb_chunk_stride = scale_chunk;
-        bytes = longint'(job.n - 1) * job.sb_stride + groups;
-      end else begin
-        job.sb_stride = scale_chunk + job.sb_pad;
-        job.sb_chunk_stride = longint'(tile_cols) * job.sb_stride + job.sb_pad;
-        job.sb_blk_stride = longint'(chunks) * job.sb_chunk_stride + job.sb_pad;
-        bytes = longint'(b_tiles) * job.sb_blk_stride;
-      end
-      job.sb_address = allocate(bytes, $urandom_range(63));
-      region = new[bytes];
-      foreach (region[i]) region[i] = $urandom_range(255);
-      for (int unsigned col = 0; col < job.n; col++)
-      for (int unsigned g = 0; g < groups; g++) begin
-        longint unsigned at = longint'(col % blk) * job.sb_stride +
-            longint'(col / blk) * job.sb_blk_stride + longint'(g / scale_chunk) * job.sb_chunk_stride +
-            (g % scale_chunk);
-        region[at] = job.b_scales[col*groups+g];
-      end
-      poke(job.sb_address, region);
+      place_bt_scales(job);
     end
 
     // Prior C
@@ -765,41 +838,245 @@ class tmx_env;
       poke(job.sd_address, region);
     end
 
-    // Extension record just below the parameter records
-    bytes = EXT_BYTES + longint'(job.n) * PARAM_BYTES;
-    job.p_address = allocate(bytes, job.p_offset * 4) + EXT_BYTES;
-    region = new[bytes];
+    place_params(job);
+  endfunction
+
+  // One element drawn from a profile, with a rare infinity or NaN
+  static function bit [15:0] draw_element(int fmt, tmx_profile_e profile);
+    if (profile == PROF_SPECIAL && $urandom_range(199) == 0)
+      return $urandom_range(1) ? tmx_fp::make(fmt, CLS_INF, 1'b0) : tmx_fp::make(fmt, CLS_NAN, 1'b0);
+    return tmx_fp::draw(fmt, profile);
+  endfunction
+
+  function void fill_dirty(addr_t address, longint unsigned bytes);
+    byte unsigned region[] = new[bytes];
     foreach (region[i]) region[i] = $urandom_range(255);
-    if (job.needs_ext() || job.force_ext) begin
-      bit [511:0] record = {
-        {3{$urandom()}},
-        job.leaky,
-        job.clamp_hi_f,
-        job.clamp_lo_f,
-        32'(job.sd_stride),
-        32'(job.sb_chunk_stride),
-        32'(job.sb_blk_stride),
-        32'(job.sb_stride),
-        32'(job.sa_stride),
-        8'($urandom_range(255)),
-        job.sd_address[39:32],
-        job.sb_address[39:32],
-        job.sa_address[39:32],
-        job.sd_address[31:0],
-        job.sb_address[31:0],
-        job.sa_address[31:0]
-      };
-      record[511:480] = $urandom();
-      for (int b = 0; b < EXT_BYTES; b++) region[b] = record[8*b+:8];
+    poke(address, region);
+  endfunction
+
+  // Convolution input, attention matrices or a K x N B, then scales, output and parameters
+  function void place_nn(tmx_nn_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    longint unsigned row;
+    longint unsigned matrix;
+    int bits_a = tmx_fp::operand_bits(job.fmt_a);
+    int bits_b = tmx_fp::operand_bits(job.fmt_b);
+    int unsigned groups = (job.k + 31) / 32;
+    int unsigned entries = (job.opcode == OP_ATTN_QK || job.opcode == OP_ATTN_PV) ? job.batch : 1;
+    bit mx_in = tmx_fp::is_mx(job.fmt_a);
+    bit batched = entries > 1;
+
+    job.a_batch_stride = 0;
+    job.b_batch_stride = 0;
+    job.d_batch_stride = 0;
+    job.sa_batch_stride = 0;
+    job.sb_batch_stride = 0;
+    job.sd_batch_stride = 0;
+
+    // A: NHWC images for a convolution, else one row-major matrix per entry
+    if (job.opcode == OP_CONV) begin
+      int unsigned image_rows = job.batch * job.ih;
+      int unsigned blocks = job.padded_channels() / 32;
+      row = tmx_fp::row_bytes(bits_a, longint'(job.iw) * job.c_in);
+      job.a_stride = row + job.a_pad;
+      bytes = longint'(image_rows - 1) * job.a_stride + row;
+      job.a_address = allocate(bytes, job.a_offset);
+      job.a_bytes = bytes;
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned y = 0; y < image_rows; y++)
+      for (int unsigned i = 0; i < job.iw * job.c_in; i++)
+      put_element(region, longint'(y) * job.a_stride, bits_a, i,
+                  draw_element(job.fmt_a, job.a_profile));
+      poke(job.a_address, region);
+      job.sa_address = addr_t'({$urandom(), $urandom()});
+      if (mx_in) begin
+        job.sa_stride = longint'(job.iw) * blocks + job.sa_pad;
+        bytes = longint'(image_rows - 1) * job.sa_stride + longint'(job.iw) * blocks;
+        job.sa_address = allocate(bytes, job.s_offset);
+        region = new[bytes];
+        foreach (region[i]) region[i] = $urandom_range(255);
+        for (int unsigned y = 0; y < image_rows; y++)
+        for (int unsigned x = 0; x < job.iw; x++)
+        for (int unsigned cb = 0; cb < blocks; cb++) begin
+          bit [7:0] value = tmx_fp::scale(job.sa_kind, cb);
+          longint unsigned at = longint'(y) * job.sa_stride + x * blocks + cb;
+          if (job.pixel_scales) value = 8'd112 + 8'($urandom_range(30));
+          region[at] = value;
+        end
+        poke(job.sa_address, region);
+      end
+    end else begin
+      row = tmx_fp::row_bytes(bits_a, job.k);
+      job.a_stride = row + job.a_pad;
+      matrix = longint'(job.m - 1) * job.a_stride + row;
+      if (batched) job.a_batch_stride = matrix + job.batch_pad;
+      bytes = longint'(entries - 1) * job.a_batch_stride + matrix;
+      job.a_address = allocate(bytes, job.a_offset);
+      job.a_bytes = bytes;
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned e = 0; e < entries; e++)
+      for (int unsigned r = 0; r < job.m; r++)
+      for (int unsigned i = 0; i < job.k; i++)
+      put_element(region, longint'(e) * job.a_batch_stride + longint'(r) * job.a_stride, bits_a, i,
+                  draw_element(job.fmt_a, job.a_profile));
+      poke(job.a_address, region);
+      job.sa_address = addr_t'({$urandom(), $urandom()});
+      if (mx_in) begin
+        job.sa_stride = groups + job.sa_pad;
+        matrix = longint'(job.m - 1) * job.sa_stride + groups;
+        if (batched) job.sa_batch_stride = matrix + job.batch_pad;
+        bytes = longint'(entries - 1) * job.sa_batch_stride + matrix;
+        job.sa_address = allocate(bytes, job.s_offset);
+        region = new[bytes];
+        foreach (region[i]) region[i] = $urandom_range(255);
+        for (int unsigned e = 0; e < entries; e++)
+        for (int unsigned r = 0; r < job.m; r++)
+        for (int unsigned g = 0; g < groups; g++) begin
+          longint unsigned at = longint'(e) * job.sa_batch_stride + longint'(r) * job.sa_stride + g;
+          region[at] = tmx_fp::scale(job.sa_kind, g);
+        end
+        poke(job.sa_address, region);
+      end
     end
-    for (int unsigned col = 0; col < job.n; col++) begin
-      bit [31:0] shift_word = {
-        $urandom_range(3) == 0 ? 26'($urandom()) : 26'h0, 6'(job.shift[col])
-      };
-      bit [127:0] record = {shift_word, job.mult[col], job.scale_f[col], job.bias_f[col]};
-      for (int b = 0; b < PARAM_BYTES; b++) region[EXT_BYTES+col*PARAM_BYTES+b] = record[8*b+:8];
+
+    // B: packed weights with zero channel tails, keys as rows, or K x N
+    job.sb_address = addr_t'({$urandom(), $urandom()});
+    if (job.opcode == OP_CONV) begin
+      int unsigned padded = job.padded_channels();
+      job.b_values = new[job.n * job.k];
+      foreach (job.b_values[i])
+      job.b_values[i] = ((i % job.k) % padded < job.c_in) ? draw_element(job.fmt_b, job.b_profile) : 16'h0;
+      place_bt(job);
+      if (mx_in) begin
+        job.b_scales = new[job.n * groups];
+        foreach (job.b_scales[i]) job.b_scales[i] = tmx_fp::scale(job.sb_kind, i % groups);
+        place_bt_scales(job);
+      end
+    end else if (job.opcode == OP_ATTN_QK) begin
+      row = tmx_fp::row_bytes(bits_b, job.k);
+      job.b_stride = row + job.b_pad;
+      matrix = longint'(job.n - 1) * job.b_stride + row;
+      if (batched) job.b_batch_stride = matrix + job.batch_pad;
+      bytes = longint'(entries - 1) * job.b_batch_stride + matrix;
+      job.b_address = allocate(bytes, job.b_offset);
+      job.b_bytes = bytes;
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned e = 0; e < entries; e++)
+      for (int unsigned c = 0; c < job.n; c++)
+      for (int unsigned i = 0; i < job.k; i++)
+      put_element(region, longint'(e) * job.b_batch_stride + longint'(c) * job.b_stride, bits_b, i,
+                  draw_element(job.fmt_b, job.b_profile));
+      poke(job.b_address, region);
+      if (mx_in) begin
+        // Row-major key scales, written so that the blocked Bᵀ formula gives the same bytes
+        job.sb_stride = groups + job.sb_pad;
+        job.sb_blk_stride = longint'(blk) * job.sb_stride;
+        job.sb_chunk_stride = (chunk_bytes * 8 / bits_b) / 32;
+        matrix = longint'(job.n - 1) * job.sb_stride + groups;
+        if (batched) job.sb_batch_stride = matrix + job.batch_pad;
+        bytes = longint'(entries - 1) * job.sb_batch_stride + matrix;
+        job.sb_address = allocate(bytes, $urandom_range(63));
+        region = new[bytes];
+        foreach (region[i]) region[i] = $urandom_range(255);
+        for (int unsigned e = 0; e < entries; e++)
+        for (int unsigned c = 0; c < job.n; c++)
+        for (int unsigned g = 0; g < groups; g++) begin
+          longint unsigned at = longint'(e) * job.sb_batch_stride + longint'(c) * job.sb_stride + g;
+          region[at] = tmx_fp::scale(job.sb_kind, g);
+        end
+        poke(job.sb_address, region);
+      end
+    end else begin
+      row = tmx_fp::row_bytes(bits_b, job.n);
+      job.b_stride = row + job.b_pad;
+      job.b_blk_stride = $urandom();
+      job.b_chunk_stride = $urandom();
+      matrix = longint'(job.k - 1) * job.b_stride + row;
+      if (batched) job.b_batch_stride = matrix + job.batch_pad;
+      bytes = longint'(entries - 1) * job.b_batch_stride + matrix;
+      job.b_address = allocate(bytes, job.b_offset);
+      job.b_bytes = bytes;
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned e = 0; e < entries; e++)
+      for (int unsigned i = 0; i < job.k; i++)
+      for (int unsigned c = 0; c < job.n; c++)
+      put_element(region, longint'(e) * job.b_batch_stride + longint'(i) * job.b_stride, bits_b, c,
+                  draw_element(job.fmt_b, job.b_profile));
+      poke(job.b_address, region);
+      if (mx_in) begin
+        job.sb_stride = job.n + job.sb_pad;
+        job.sb_blk_stride = $urandom();
+        job.sb_chunk_stride = $urandom();
+        matrix = longint'(groups - 1) * job.sb_stride + job.n;
+        if (batched) job.sb_batch_stride = matrix + job.batch_pad;
+        bytes = longint'(entries - 1) * job.sb_batch_stride + matrix;
+        job.sb_address = allocate(bytes, $urandom_range(63));
+        region = new[bytes];
+        foreach (region[i]) region[i] = $urandom_range(255);
+        for (int unsigned e = 0; e < entries; e++)
+        for (int unsigned g = 0; g < groups; g++)
+        for (int unsigned c = 0; c < job.n; c++) begin
+          longint unsigned at = longint'(e) * job.sb_batch_stride + longint'(g) * job.sb_stride + c;
+          region[at] = tmx_fp::scale(job.sb_kind, g);
+        end
+        poke(job.sb_address, region);
+      end
     end
-    poke(job.p_address - EXT_BYTES, region);
+
+    // Output and its scales start dirty
+    row = job.d_row_bytes();
+    job.d_stride = row + job.d_pad;
+    matrix = longint'(job.m - 1) * job.d_stride + row;
+    if (batched) job.d_batch_stride = matrix + job.batch_pad;
+    bytes = longint'(entries - 1) * job.d_batch_stride + matrix;
+    job.d_address = allocate(bytes, job.d_offset);
+    fill_dirty(job.d_address, bytes);
+    job.sd_address = addr_t'({$urandom(), $urandom()});
+    job.sd_stride = (job.n + 31) / 32 + job.sd_pad;
+    job.sd_bytes = 0;
+    if (tmx_fp::output_is_mx(job.fmt_d)) begin
+      matrix = longint'(job.m - 1) * job.sd_stride + (job.n + 31) / 32;
+      if (batched) job.sd_batch_stride = matrix + job.batch_pad;
+      job.sd_bytes = longint'(entries - 1) * job.sd_batch_stride + matrix;
+      job.sd_address = allocate(job.sd_bytes, $urandom_range(63));
+      fill_dirty(job.sd_address, job.sd_bytes);
+    end
+
+    place_params(job);
+  endfunction
+
+  // Words that convolution and attention descriptors use differently
+  function void nn_words(tmx_nn_job job, ref bit [31:0] word[16]);
+    case (job.opcode)
+      OP_CONV: begin
+        word[1]  = {16'(job.ow), 16'(job.oh)};
+        word[2]  = {16'(job.iw), 16'(job.ih)};
+        word[13] = {16'(job.n), 16'(job.c_in)};
+        word[14] = {
+          4'(job.pad_left),
+          4'(job.pad_top),
+          4'(job.dil_x),
+          4'(job.dil_y),
+          4'(job.stride_x),
+          4'(job.stride_y),
+          4'(job.kernel_w),
+          4'(job.kernel_h)
+        };
+        word[15] = {8'h00, 8'(job.clamp_hi), 8'(job.clamp_lo), 8'(job.batch)};
+      end
+      OP_ATTN_QK, OP_ATTN_PV: begin
+        word[2]  = {8'(job.batch), 24'(job.k)};
+        word[11] = 32'(job.a_batch_stride);
+        word[12] = 32'(job.b_batch_stride);
+        word[13] = 32'(job.d_batch_stride);
+      end
+      default: ;
+    endcase
   endfunction
 
   function void write_descriptor(tmx_gemm_job job, int unsigned index);
@@ -842,6 +1119,17 @@ class tmx_env;
         word[13] = fp_job.c_address[31:0];
         word[14] = 32'(fp_job.c_stride);
         word[15][7:0] = fp_job.c_address[39:32];
+      end
+    end
+    begin
+      tmx_nn_job  nn_job;
+      tmx_sem_job sem_job;
+      if ($cast(nn_job, job)) nn_words(nn_job, word);
+      if ($cast(sem_job, job)) begin
+        word[1] = sem_job.value;
+        word[2] = sem_job.mask;
+        word[3] = sem_job.address[31:0];
+        word[7][7:0] = sem_job.address[39:32];
       end
     end
     bytes = new[DESC_BYTES];

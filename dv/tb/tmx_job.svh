@@ -607,3 +607,107 @@ class tmx_fp_job extends tmx_gemm_job;
     );
   endfunction
 endclass
+
+// Convolution, attention and K x N GEMM jobs. The generator draws operands
+// straight into memory, and the model reads them back from there.
+class tmx_nn_job extends tmx_fp_job;
+  // Images for CONV, products for ATTN_QK and ATTN_PV
+  int unsigned batch = 1;
+
+  // Convolution geometry
+  int unsigned oh;
+  int unsigned ow;
+  int unsigned ih;
+  int unsigned iw;
+  int unsigned c_in;
+  int unsigned kernel_h;
+  int unsigned kernel_w;
+  int unsigned stride_y;
+  int unsigned stride_x;
+  int unsigned dil_y;
+  int unsigned dil_x;
+  int unsigned pad_top;
+  int unsigned pad_left;
+
+  // Attention batch strides, filled in by the environment
+  longint unsigned a_batch_stride;
+  longint unsigned b_batch_stride;
+  longint unsigned d_batch_stride;
+  longint unsigned sa_batch_stride;
+  longint unsigned sb_batch_stride;
+  longint unsigned sd_batch_stride;
+  int unsigned batch_pad;
+
+  // Activation scales of a convolution are drawn per pixel and channel block
+  bit pixel_scales = 1'b0;
+
+  function int unsigned padded_channels();
+    return 32 * ((c_in + 31) / 32);
+  endfunction
+
+  // GEMM view of a convolution
+  function void set_conv_shape();
+    m = batch * oh * ow;
+    k = kernel_h * kernel_w * padded_channels();
+  endfunction
+
+  // Output size that just covers the padded input
+  static function int unsigned natural_size(int unsigned input_size, int unsigned kernel,
+                                            int unsigned stride, int unsigned dilation,
+                                            int unsigned pad);
+    int span = int'(input_size + 2 * pad) - int'(dilation * (kernel - 1)) - 1;
+    if (span < 0) return 1;
+    return unsigned'(span) / stride + 1;
+  endfunction
+
+  virtual function string describe();
+    string names[4] = '{"gemm_kn", "conv", "attn_qk", "attn_pv"};
+    string shape;
+    if (opcode == OP_CONV)
+      shape = $sformatf(
+          "batch %0d in %0dx%0dx%0d out %0dx%0dx%0d kernel %0dx%0d stride %0d/%0d dil %0d/%0d pad %0d/%0d",
+          batch,
+          ih,
+          iw,
+          c_in,
+          oh,
+          ow,
+          n,
+          kernel_h,
+          kernel_w,
+          stride_y,
+          stride_x,
+          dil_y,
+          dil_x,
+          pad_top,
+          pad_left
+      );
+    else shape = $sformatf("batch %0d", batch);
+    return $sformatf("%s %s: %s", names[opcode], shape, super.describe());
+  endfunction
+endclass
+
+// FENCE, SEM_WAIT and SEM_SIGNAL
+class tmx_sem_job extends tmx_gemm_job;
+  bit [31:0] value;
+  bit [31:0] mask = '1;
+  addr_t address;
+
+  function new(int kind, addr_t word_address = '0, bit [31:0] word_value = '0);
+    opcode = kind;
+    address = word_address;
+    value = word_value;
+    m = 1;
+    n = 1;
+    k = 1;
+  endfunction
+
+  virtual function string describe();
+    case (opcode)
+      OP_FENCE: return "fence";
+      OP_SEM_WAIT:
+      return $sformatf("sem_wait %h until (word & %h) == %h", address, mask, value & mask);
+      default: return $sformatf("sem_signal %h = %h", address, value);
+    endcase
+  endfunction
+endclass

@@ -15,4 +15,5 @@ package tmx_tb_pkg;
   `include "tmx_env.svh"
   `include "tmx_tests.svh"
   `include "tmx_fp_tests.svh"
+  `include "tmx_nn_tests.svh"
 endpackage

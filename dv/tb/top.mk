@@ -7,6 +7,9 @@ VJOBS ?= 0
 TIMEOUT ?= 900
 
 TB_DIR := $(BUILD)/tb
+# The toggle report runs from the run folder, so a relative interpreter path
+# (CI passes the venv as build/venv/bin/python) is made absolute first
+PYTHON_RUN := $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 TEST_LIST := dv/tb/tests.txt
 KNOWN := dv/tb/known_failures.txt
 
@@ -90,7 +93,7 @@ $(TB_DIR)/runs/%.result: $(TEST_LIST) \
 	  if $(PYTHON) dv/py/xcheck_fp.py $$fpvectors >> $$log 2>&1; then :; else status=FAIL; fi; \
 	fi; \
 	if [ -n "$$toggle" ]; then \
-	  if ( cd $(TB_DIR)/runs && $(PYTHON) $(CURDIR)/dv/tb/toggle_report.py $$name.toggle ) >> $$log 2>&1; then :; \
+	  if ( cd $(TB_DIR)/runs && $(PYTHON_RUN) $(CURDIR)/dv/tb/toggle_report.py $$name.toggle ) >> $$log 2>&1; then :; \
 	  else status=FAIL; fi; \
 	fi; \
 	echo "$$status $$name $$(( $$(date +%s) - start ))s" > $@; \
