@@ -127,11 +127,11 @@ class tmx_nn_tests extends tmx_fp_tests;
       int unsigned iw = $urandom_range(9, 1);
       int unsigned batch = ($urandom_range(2) == 0) ? $urandom_range(3, 2) : 1;
       int unsigned c_in = pick_channels();
-      // FP4 pixels must start on a byte, so FP4 channel counts are even
-      if (bits == 4 && c_in % 2 == 1) c_in = c_in + 1;
       int unsigned c_out = ($urandom_range(3) == 0) ? $urandom_range(45, 33) : $urandom_range(31, 1);
       int unsigned oh = tmx_nn_job::natural_size(ih, kernel_h, stride_y, dil_y, pad_top);
       int unsigned ow = tmx_nn_job::natural_size(iw, kernel_w, stride_x, dil_x, pad_left);
+      // FP4 pixels must start on a byte, so FP4 channel counts are even
+      if (bits == 4 && c_in % 2 == 1) c_in = c_in + 1;
       // Now and then an output row or column that lies wholly in the padding
       if ($urandom_range(4) == 0) oh = oh + 1;
       if ($urandom_range(4) == 0) ow = ow + 1;
