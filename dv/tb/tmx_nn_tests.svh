@@ -473,7 +473,11 @@ class tmx_nn_tests extends tmx_fp_tests;
   task automatic test_sem_producer_consumer();
     full_semantics();
     memory_mode_from_plusargs();
-    env.axi.drain_expected = 1'b0;
+    // Late write responses with late commits: a signal that overtakes the
+    // producer's stores shows up before the producer's output does
+    env.axi.commit_at_response = 1'b1;
+    env.axi.write_latency_min = 100;
+    env.axi.write_latency_max = 300;
     start(8);
     for (int round = 0; round < 3; round++) begin
       tmx_gemm_job jobs[$];
@@ -599,9 +603,22 @@ class tmx_nn_tests extends tmx_fp_tests;
     end
     tmx_report::info($sformatf("sem abort: %0d polls before the abort", polls.size()));
     if (polls.size() < 3) tmx_report::error("sem abort: fewer than 3 polls of the semaphore word");
-    env.axi.log_reads = 1'b0;
 
-    abort_now("sem abort");
+    // No poll once the drain has begun; the register write itself takes a few cycles
+    begin
+      longint abort_cycle = ctl.cycle;
+      abort_now("sem abort");
+      foreach (env.axi.ar_log[i]) begin
+        if (env.axi.ar_log[i].id == 0 && env.axi.ar_log[i].address == {word[39:6], 6'd0} &&
+            env.axi.ar_log[i].cycle > abort_cycle + 20)
+          tmx_report::error($sformatf(
+                            "sem abort: poll at %0d after the abort at %0d",
+                            env.axi.ar_log[i].cycle,
+                            abort_cycle
+                            ));
+      end
+    end
+    env.axi.log_reads = 1'b0;
     env.axil.expect_reg(REG_RING_HEAD, wait_job.ring_index, 32'hFFFF, "sem abort head at the wait");
     env.axi.unwatch();
     env.poke_word(word, 32'h0000_0002);
@@ -802,6 +819,8 @@ class tmx_nn_tests extends tmx_fp_tests;
       jobs[0].irq = 1'b0;
       jobs[2].irq = 1'b1;
       env.submit(jobs, 1'b0);
+      // The environment takes a rejection of a generated job for a model fault
+      env.fp_jobs.delete(bad.ring_index);
       if (bad.opcode != OP_SEM_SIGNAL) env.forbid_reads(bad, "rejected job");
       env.forbid_reads(jobs[2], "job after a rejected one");
       // Attention batch 0, and a convolution of 3 x 3000 x 2000 output pixels
