@@ -149,10 +149,28 @@ def check_post(name, post, reference, params, results):
     return True
 
 
+def self_test():
+    """ConvInteger's wiring (layouts, padding, cut) against hand-worked sums."""
+    x = np.arange(1, 10).reshape(1, 3, 3, 1)
+    w = np.ones((1, 2, 2, 1), dtype=np.int64)
+    plain = convolve(x, w, (1, 3, 3, 1, 1, 2, 2, 1, 1, 1, 1, 0, 0, 2, 2))
+    assert plain[:, 0].tolist() == [12, 16, 24, 28]
+    # One padded row and column on top and left, and a third output column
+    # that only exists through the padding on the right
+    padded = convolve(x, w, (1, 3, 3, 1, 1, 2, 2, 1, 1, 1, 1, 1, 1, 2, 4))
+    assert padded[:, 0].tolist() == [1, 3, 5, 3, 5, 12, 16, 9]
+    # Stride 2 down, dilation 2 across, two channels
+    x2 = np.stack([x[..., 0], -x[..., 0]], axis=-1)
+    w2 = np.array([1, 0, 0, 1]).reshape(1, 1, 2, 2)
+    strided = convolve(x2, w2, (1, 3, 3, 2, 1, 1, 2, 2, 1, 1, 2, 0, 0, 2, 1))
+    assert strided[:, 0].tolist() == [1 - 3, 7 - 9]
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: xcheck_int8.py VECTORS")
         return 2
+    self_test()
     session = matmul_session()
     counts = {"gemm": 0, "conv": 0}
     failures = 0
