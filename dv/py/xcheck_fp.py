@@ -511,7 +511,7 @@ def main():
             check_job(job, counts)
         except Mismatch as problem:
             header = job["header"]
-            print(f"job {counts['jobs']} (fmt {header['fmt_a']}/{header['fmt_b']}/{header['fmt_d']} "
+            print(f"job {counts['jobs']} (opcode {header['opcode']} fmt {header['fmt_a']}/{header['fmt_b']}/{header['fmt_d']} "
                   f"acc {header['acc']} {header['m']}x{header['n']}x{header['k']}): {problem}")
             failures += 1
     if counts["jobs"] == 0:
