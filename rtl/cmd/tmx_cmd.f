@@ -1,2 +1,3 @@
 tmx_cmd.v
 tmx_cmd_decode.v
+tmx_cmd_mul.v

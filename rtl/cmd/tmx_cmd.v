@@ -6,9 +6,12 @@
 // earlier ones retire, flushes the engine and halts the ring at the failed job.
 // A job with the fence bit is held here until every earlier job has retired.
 // Floating-point and MX jobs also read their 64-byte extension record below the
-// parameter records on the descriptor stream before they are handed over. FENCE
-// and SEM_WAIT never reach tmx_seq: a fence retires here once it is the oldest
-// job, and a semaphore wait polls its word on the descriptor stream.
+// parameter records on the descriptor stream before they are handed over, and
+// a convolution first works out its pixel count, K and image strides with a
+// small sequential multiplier. FENCE and the semaphore jobs never reach
+// tmx_seq: a fence retires here once it is the oldest job, a semaphore wait
+// polls its word on the descriptor stream, and a semaphore signal hands its
+// write to tmx_dma once it is the oldest job.
 module tmx_cmd #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -165,7 +168,24 @@ module tmx_cmd #(
   reg                job_valid_reg;
   reg                job_fence_reg;
   reg                job_self_reg;
+  reg                job_sig_reg;
   reg  [ JOBD_W-1:0] job_data_reg;
+  reg  [ AXI_AW-1:0] job_sem_addr_reg;
+  reg  [       31:0] job_sem_value_reg;
+
+  // Convolution arithmetic
+  reg                calc_phase_reg;
+  reg  [        2:0] calc_step_reg;
+  reg                conv_reg;
+  reg                ext_needed_reg;
+
+  // Semaphore signal, one at a time
+  reg                sig_valid_reg;
+  reg                sig_out_reg;
+  reg                sig_done_reg;
+  reg  [  JOB_W-1:0] sig_job_reg;
+  reg  [ AXI_AW-1:0] sig_addr_reg;
+  reg  [       31:0] sig_value_reg;
 
   // Drain and halt
   reg                halted_reg;
@@ -190,6 +210,8 @@ module tmx_cmd #(
   wire               decoded_ext;
   wire               decoded_fence_job;
   wire               decoded_sem_wait;
+  wire               decoded_sem_signal;
+  wire               decoded_conv;
   wire               decoded_irq;
   wire               decoded_fence;
 
@@ -197,15 +219,17 @@ module tmx_cmd #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_decode (
-      .desc        (s_dsc_data),
-      .job         (fetch_job_reg),
-      .job_data    (decoded_job),
-      .reject_code (reject_code),
-      .ext_needed  (decoded_ext),
-      .fence_job   (decoded_fence_job),
-      .sem_wait_job(decoded_sem_wait),
-      .irq_flag    (decoded_irq),
-      .fence_flag  (decoded_fence)
+      .desc          (s_dsc_data),
+      .job           (fetch_job_reg),
+      .job_data      (decoded_job),
+      .reject_code   (reject_code),
+      .ext_needed    (decoded_ext),
+      .fence_job     (decoded_fence_job),
+      .sem_wait_job  (decoded_sem_wait),
+      .sem_signal_job(decoded_sem_signal),
+      .conv_job      (decoded_conv),
+      .irq_flag      (decoded_irq),
+      .fence_flag    (decoded_fence)
   );
 
   // Ring index steps
@@ -228,7 +252,8 @@ module tmx_cmd #(
   wire sem_match;
   reg sem_done_reg;
   wire [JOBS-1:0] done_own = (fence_retire ? (1 << job_data_reg[J_JOB+:JOB_W]) : {JOBS{1'b0}}) |
-      (sem_done_reg ? (1 << fetch_job_reg) : {JOBS{1'b0}});
+      (sem_done_reg ? (1 << fetch_job_reg) : {JOBS{1'b0}}) |
+      (sig_done_reg ? (1 << sig_job_reg) : {JOBS{1'b0}});
   wire [JOBS-1:0] done_now = done_reg | done_own |
       (done_in_window ? (1 << s_done_job) : {JOBS{1'b0}});
   wire oldest_blocked = draining_reg && (drain_age == {JOB_W{1'b0}});
@@ -236,7 +261,7 @@ module tmx_cmd #(
   wire [JOB_W-1:0] oldest_after = retire ? oldest_reg + 1'b1 : oldest_reg;
 
   // Drain completion
-  wire fetch_busy = req_valid_reg || rsp_wait_reg || ext_phase_reg || sem_phase_reg;
+  wire fetch_busy = req_valid_reg || rsp_wait_reg || ext_phase_reg || sem_phase_reg || calc_phase_reg;
   wire older_retired = (count_reg == {COUNT_W{1'b0}}) || oldest_blocked;
   wire drain_done = draining_reg && older_retired && !fetch_busy && dma_quiet;
 
@@ -255,11 +280,102 @@ module tmx_cmd #(
   wire dsc_phase = !ext_phase_reg && !sem_phase_reg;
   wire rsp_fail = rsp_keep && (rsp_error || (dsc_phase && (reject_code != ERR_NONE)));
   wire dsc_ok = rsp_keep && dsc_phase && !rsp_fail;
-  wire ext_start = dsc_ok && decoded_ext;
   wire sem_start = dsc_ok && decoded_sem_wait;
   wire ext_ok = rsp_keep && ext_phase_reg && !rsp_error;
   wire ext_more = ext_ok && !ext_beat_reg && ext_two_reg;
-  wire rsp_job = (dsc_ok && !decoded_ext && !decoded_sem_wait) || (ext_ok && !ext_more);
+  wire ext_end = ext_ok && !ext_more;
+
+  // The record sits at P - 64 with no alignment, so it may span two beats. A
+  // convolution reads it after its products, from the P it keeps.
+  wire [AXI_AW-1:0] p_addr = calc_phase_reg ? job_data_reg[J_P_ADDR+:AXI_AW] :
+      {s_dsc_data[D_P_HI+:8], s_dsc_data[D_P_LO+:32]};
+  wire [AXI_AW-1:0] ext_addr = p_addr - {{(AXI_AW - 7) {1'b0}}, 7'd64};
+  wire [AXI_AW-1:0] ext_first = {ext_addr[AXI_AW-1:6], 6'b000000};
+  wire [AXI_AW-1:0] ext_second = dsc_addr_reg + {{(AXI_AW - 7) {1'b0}}, 7'd64};
+  wire [2*DESC_W-1:0] ext_pair = ext_two_reg ? {s_dsc_data, ext_low_reg} :
+      {{DESC_W{1'b0}}, s_dsc_data};
+  wire [2*DESC_W-1:0] ext_shifted = ext_pair >> {ext_shift_reg, 3'b000};
+  wire [DESC_W-1:0] ext_record = ext_shifted[DESC_W-1:0];
+
+  // Convolution products, one after the other on one multiplier: OW*OH, then
+  // times batch (the GEMM M), Cp*R, then times S (K), IH*a_row_stride, and
+  // after the extension record IH*sa_stride. A pixel count past MDIM_W bits
+  // rejects the descriptor before its record is read.
+  localparam [2:0] CS_PIX = 3'd0;
+  localparam [2:0] CS_M = 3'd1;
+  localparam [2:0] CS_KR = 3'd2;
+  localparam [2:0] CS_K = 3'd3;
+  localparam [2:0] CS_IMG = 3'd4;
+  localparam [2:0] CS_SIMG = 3'd5;
+  localparam integer PROD_W = 48;
+
+  wire mul_busy;
+  wire [PROD_W-1:0] mul_product;
+  wire calc_live = calc_phase_reg && !draining_reg && !drain_start;
+  wire calc_step_done = calc_live && !mul_busy;
+  wire calc_overflow = mul_product[PROD_W-1:MDIM_W] != {(PROD_W - MDIM_W) {1'b0}};
+  wire calc_fail = calc_step_done && (calc_step_reg == CS_M) && calc_overflow;
+  wire calc_img_done = calc_step_done && (calc_step_reg == CS_IMG);
+  wire calc_simg_done = calc_step_done && (calc_step_reg == CS_SIMG);
+  wire calc_ext = calc_img_done && ext_needed_reg;
+  wire calc_start = (dsc_ok && decoded_conv) || (ext_end && conv_reg) ||
+      (calc_step_done && !calc_fail && (calc_step_reg != CS_IMG) && (calc_step_reg != CS_SIMG));
+  wire [2:0] calc_step_next = (dsc_ok && decoded_conv) ? CS_PIX : (ext_end && conv_reg) ? CS_SIMG :
+      calc_step_reg + 1'b1;
+
+  // Cp = 32 * ceil(C_in / 32), up to 2^16
+  wire [DIM_W:0] cin_sum = {1'b0, job_data_reg[J_CV_CIN+:DIM_W]} + {{(DIM_W - 4) {1'b0}}, 5'd31};
+  wire [DIM_W:0] cp_elems = {cin_sum[DIM_W:5], 5'b00000};
+  wire [AXI_AW-1:0] sa_stride_in = {{(AXI_AW - 32) {1'b0}}, ext_record[X_SA_STRIDE+:32]};
+  reg [AXI_AW-1:0] mul_a;
+  reg [DIM_W-1:0] mul_b;
+
+  always @(*) begin
+    case (calc_step_next)
+      CS_PIX: begin
+        mul_a = {{(AXI_AW - DIM_W) {1'b0}}, job_data_reg[J_CV_OW+:DIM_W]};
+        mul_b = job_data_reg[J_CV_OH+:DIM_W];
+      end
+      CS_M: begin
+        mul_a = mul_product[AXI_AW-1:0];
+        mul_b = {{(DIM_W - BATCH_W) {1'b0}}, job_data_reg[J_BATCH+:BATCH_W]};
+      end
+      CS_KR: begin
+        mul_a = {{(AXI_AW - DIM_W - 1) {1'b0}}, cp_elems};
+        mul_b = {{(DIM_W - GEO_W) {1'b0}}, job_data_reg[J_CV_R+:GEO_W]};
+      end
+      CS_K: begin
+        mul_a = mul_product[AXI_AW-1:0];
+        mul_b = {{(DIM_W - GEO_W) {1'b0}}, job_data_reg[J_CV_S+:GEO_W]};
+      end
+      CS_IMG: begin
+        mul_a = {{(AXI_AW - 32) {1'b0}}, job_data_reg[J_A_STRIDE+:32]};
+        mul_b = job_data_reg[J_CV_IH+:DIM_W];
+      end
+      default: begin
+        mul_a = sa_stride_in;
+        mul_b = job_data_reg[J_CV_IH+:DIM_W];
+      end
+    endcase
+  end
+
+  tmx_cmd_mul #(
+      .A_W(AXI_AW),
+      .B_W(DIM_W),
+      .P_W(PROD_W)
+  ) u_mul (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (calc_start),
+      .multiplicand(mul_a),
+      .multiplier  (mul_b),
+      .busy        (mul_busy),
+      .product     (mul_product)
+  );
+
+  wire ext_start = (dsc_ok && decoded_ext && !decoded_conv) || calc_ext;
+  wire rsp_job = (dsc_ok && !decoded_ext && !decoded_sem_wait && !decoded_conv) ||
+      (ext_end && !conv_reg) || (calc_img_done && !ext_needed_reg) || calc_simg_done;
 
   // Semaphore polls, at least 64 cycles from one response to the next
   // request. A match marks the job done one cycle later, which keeps the
@@ -272,16 +388,6 @@ module tmx_cmd #(
   wire sem_poll = sem_waiting_reg && (sem_gap_reg == 7'd0) && sem_turn && !draining_reg &&
       !drain_start;
   wire [AXI_AW-1:0] sem_first = {s_dsc_data[D_A_HI+:8], s_dsc_data[D_A_LO+6+:26], 6'b000000};
-
-  // The record sits at P - 64 with no alignment, so it may span two beats
-  wire [AXI_AW-1:0] p_addr = {s_dsc_data[D_P_HI+:8], s_dsc_data[D_P_LO+:32]};
-  wire [AXI_AW-1:0] ext_addr = p_addr - {{(AXI_AW - 7) {1'b0}}, 7'd64};
-  wire [AXI_AW-1:0] ext_first = {ext_addr[AXI_AW-1:6], 6'b000000};
-  wire [AXI_AW-1:0] ext_second = dsc_addr_reg + {{(AXI_AW - 7) {1'b0}}, 7'd64};
-  wire [2*DESC_W-1:0] ext_pair = ext_two_reg ? {s_dsc_data, ext_low_reg} :
-      {{DESC_W{1'b0}}, s_dsc_data};
-  wire [2*DESC_W-1:0] ext_shifted = ext_pair >> {ext_shift_reg, 3'b000};
-  wire [DESC_W-1:0] ext_record = ext_shifted[DESC_W-1:0];
 
   // Fetch launch
   wire fetch_open = cfg_enable && !halted_reg && !draining_reg && !fetch_stop &&
@@ -346,8 +452,16 @@ module tmx_cmd #(
       sem_waiting_reg <= 1'b0;
       sem_gap_reg <= 7'd0;
       sem_done_reg <= 1'b0;
+      calc_phase_reg <= 1'b0;
+      calc_step_reg <= CS_PIX;
     end else begin
       sem_done_reg <= sem_match;
+      if (calc_start) begin
+        calc_phase_reg <= 1'b1;
+        calc_step_reg  <= calc_step_next;
+      end else if (calc_fail || calc_img_done || calc_simg_done || draining_reg) begin
+        calc_phase_reg <= 1'b0;
+      end
       if (launch || ext_start || ext_more || sem_poll) begin
         req_valid_reg <= 1'b1;
       end else if (m_dsc_ready) begin
@@ -415,6 +529,8 @@ module tmx_cmd #(
     end
     if (dsc_ok) begin
       irq_flag_reg[fetch_job_reg] <= decoded_irq;
+      conv_reg <= decoded_conv;
+      ext_needed_reg <= decoded_ext;
     end
   end
 
@@ -422,8 +538,12 @@ module tmx_cmd #(
   // flight. Once it is the oldest it stays so until tmx_seq has taken it.
   wire job_is_oldest = (job_data_reg[J_JOB+:JOB_W] == oldest_reg);
   wire job_offered = job_valid_reg && !job_self_reg && (!job_fence_reg || job_is_oldest);
-  assign fence_retire = job_valid_reg && job_self_reg && job_is_oldest && !oldest_blocked &&
-      !draining_reg;
+  assign fence_retire = job_valid_reg && job_self_reg && !job_sig_reg && job_is_oldest &&
+      !oldest_blocked && !draining_reg;
+
+  // A semaphore signal leaves the slot for its own register, so later jobs
+  // can be fetched while it waits for the earlier ones to retire
+  wire sig_move = job_valid_reg && job_sig_reg && !sig_valid_reg && !draining_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -432,17 +552,28 @@ module tmx_cmd #(
       job_valid_reg <= 1'b0;
     end else if (rsp_job) begin
       job_valid_reg <= 1'b1;
-    end else if ((job_offered && m_job_ready) || fence_retire) begin
+    end else if ((job_offered && m_job_ready) || fence_retire || sig_move) begin
       job_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (dsc_ok) begin
-      job_data_reg  <= decoded_job;
-      job_fence_reg <= decoded_fence || decoded_fence_job;
-      job_self_reg  <= decoded_fence_job;
-    end else if (ext_ok && !ext_more) begin
+      job_data_reg      <= decoded_job;
+      job_fence_reg     <= decoded_fence || decoded_fence_job;
+      job_self_reg      <= decoded_fence_job || decoded_sem_signal;
+      job_sig_reg       <= decoded_sem_signal;
+      job_sem_addr_reg  <= {s_dsc_data[D_A_HI+:8], s_dsc_data[D_A_LO+:32]};
+      job_sem_value_reg <= s_dsc_data[D_SEM_VALUE+:32];
+    end else if (calc_step_done) begin
+      case (calc_step_reg)
+        CS_M: job_data_reg[J_M+:MDIM_W] <= mul_product[MDIM_W-1:0];
+        CS_K: job_data_reg[J_K+:KDIM_W] <= mul_product[KDIM_W-1:0];
+        CS_IMG: job_data_reg[J_CV_IMG+:AXI_AW] <= mul_product[AXI_AW-1:0];
+        CS_SIMG: job_data_reg[J_CV_SIMG+:AXI_AW] <= mul_product[AXI_AW-1:0];
+        default: ;
+      endcase
+    end else if (ext_end) begin
       job_data_reg[J_SA_ADDR+:AXI_AW] <= {ext_record[X_SA_HI+:8], ext_record[X_SA_LO+:32]};
       job_data_reg[J_SB_ADDR+:AXI_AW] <= {ext_record[X_SB_HI+:8], ext_record[X_SB_LO+:32]};
       job_data_reg[J_SD_ADDR+:AXI_AW] <= {ext_record[X_SD_HI+:8], ext_record[X_SD_LO+:32]};
@@ -454,11 +585,47 @@ module tmx_cmd #(
       job_data_reg[J_CLAMP_LO_F+:32] <= ext_record[X_CLAMP_LO_F+:32];
       job_data_reg[J_CLAMP_HI_F+:32] <= ext_record[X_CLAMP_HI_F+:32];
       job_data_reg[J_LEAKY+:32] <= ext_record[X_LEAKY+:32];
+      job_data_reg[J_SA_BSTR+:32] <= ext_record[X_SA_BSTR+:32];
+      job_data_reg[J_SB_BSTR+:32] <= ext_record[X_SB_BSTR+:32];
+      job_data_reg[J_SD_BSTR+:32] <= ext_record[X_SD_BSTR+:32];
     end
   end
 
-  // Batch strides are for attention jobs
-  wire unused_ext = ^{ext_record[DESC_W-1:X_SA_BSTR], ext_record[X_SD_HI+8+:8], ext_shifted[2*DESC_W-1:DESC_W]};
+  wire unused_ext = ^{ext_record[DESC_W-1:X_SD_BSTR+32], ext_record[X_SD_HI+8+:8],
+      ext_shifted[2*DESC_W-1:DESC_W], mul_product[PROD_W-1:AXI_AW], cin_sum[4:0]};
+
+  // Semaphore signal. The write goes out once every earlier job has retired,
+  // and a drain that stops the job withdraws the request.
+  wire sig_turn = sig_valid_reg && !sig_out_reg && (sig_job_reg == oldest_reg) && !oldest_blocked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sig_valid_reg <= 1'b0;
+      sig_out_reg   <= 1'b0;
+      sig_done_reg  <= 1'b0;
+    end else begin
+      sig_done_reg <= s_sem_done_valid && sig_out_reg && !drain_done;
+      if (drain_done || sig_done_reg) begin
+        sig_valid_reg <= 1'b0;
+        sig_out_reg   <= 1'b0;
+      end else begin
+        if (sig_move) begin
+          sig_valid_reg <= 1'b1;
+        end
+        if (sig_turn && m_sem_ready) begin
+          sig_out_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sig_move) begin
+      sig_job_reg   <= job_data_reg[J_JOB+:JOB_W];
+      sig_addr_reg  <= job_sem_addr_reg;
+      sig_value_reg <= job_sem_value_reg;
+    end
+  end
 
   // Drain
   always @(posedge clk) begin
@@ -483,11 +650,11 @@ module tmx_cmd #(
         drain_job_reg   <= s_err_job;
         drain_code_reg  <= s_err_code;
         drain_addr_reg  <= s_err_addr;
-      end else if (rsp_fail) begin
+      end else if (rsp_fail || calc_fail) begin
         draining_reg    <= 1'b1;
         drain_abort_reg <= 1'b0;
         drain_job_reg   <= fetch_job_reg;
-        drain_code_reg  <= rsp_code;
+        drain_code_reg  <= calc_fail ? ERR_SHAPE : rsp_code;
         drain_addr_reg  <= dsc_addr_reg;
       end
     end
@@ -540,11 +707,9 @@ module tmx_cmd #(
   assign oldest_job   = oldest_reg;
   assign flush        = flush_reg;
 
-  // SEM_SIGNAL write, not built yet
-  assign m_sem_valid  = 1'b0;
-  assign m_sem_job    = {JOB_W{1'b0}};
-  assign m_sem_addr   = {AXI_AW{1'b0}};
-  assign m_sem_data   = 32'd0;
-  wire unused_sem = ^{m_sem_ready, s_sem_done_valid};
+  assign m_sem_valid  = sig_turn;
+  assign m_sem_job    = sig_job_reg;
+  assign m_sem_addr   = sig_addr_reg;
+  assign m_sem_data   = sig_value_reg;
 
 endmodule

@@ -1,12 +1,15 @@
-// Load walker of the sequencer. It takes one GEMM job at a time and walks its
-// blocks in (block row, block column) order with the K chunks innermost. Per
+// Load walker of the sequencer. It takes one GEMM, convolution or attention
+// job at a time and walks its blocks in (batch, block row, block column) order
+// with the K chunks innermost. Per
 // block it claims the parameter parity, announces the block to tmx_post and
 // queues the store command, and per chunk it claims the next scratchpad half
 // and sends the A and B tile loads, then the two scale loads of MX jobs. A
 // prior C job sends the block's LD_PRIOR after the loads of its first chunk,
 // once compute has left every earlier block (prior_ok). The walker runs ahead
 // of compute by at most one chunk, because a half is claimed only after
-// compute has released it.
+// compute has released it. A convolution is a GEMM over batch*OH*OW output
+// pixels whose A loads carry the im2col position kept by tmx_seq_conv, and B
+// stored K x N (b_kn and ATTN_PV) is loaded with transposing commands.
 module tmx_seq_load #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -60,7 +63,9 @@ module tmx_seq_load #(
 
   localparam integer CHUNK_SH = $clog2(CHUNK_BYTES);
   localparam integer LINE_SH = $clog2(LINE_BYTES);
-  localparam integer BI_W = DIM_W - BLK_W;
+  localparam integer BI_W = MDIM_W - BLK_W;
+  localparam integer BJ_W = DIM_W - BLK_W;
+  localparam integer CV_W = LCMD_W - L_CV_B;
   localparam integer KB_W = KDIM_W + 1;  // K bytes of a row, 16-bit formats included
   localparam integer CHUNK_W = KB_W - CHUNK_SH;
   localparam integer STORE_DEPTH = 4;
@@ -90,6 +95,8 @@ module tmx_seq_load #(
   localparam [SCL_W-1:0] SCL_FULL4 = 2 * SCL_CHUNK[SCL_W-1:0] - 1'b1;
   localparam [BLK_W-1:0] BLK_M1 = BLK_LAST[BLK_W-1:0];
   localparam [CHUNK_SH-1:0] CHUNK_M1 = CHUNK_LAST[CHUNK_SH-1:0];
+  localparam integer KROWS_W = CHUNK_SH + 1;  // K elements of a chunk less one, FP4 included
+  localparam [AXI_AW-1:0] BLK_HALF = BLK_STEP >> 1;
 
   input wire clk;
   input wire rst_n;
@@ -147,10 +154,16 @@ module tmx_seq_load #(
   wire [FMT_W-1:0] in_fmt_a = s_job_data[J_FMT_A+:FMT_W];
   wire [FMT_W-1:0] in_fmt_d = s_job_data[J_FMT_D+:FMT_W];
   wire [1:0] in_init = s_job_data[J_INIT+:2];
-  wire [DIM_W-1:0] in_m1 = s_job_data[J_M+:DIM_W] - 1'b1;
+  wire [MDIM_W-1:0] in_m1 = s_job_data[J_M+:MDIM_W] - 1'b1;
   wire [DIM_W-1:0] in_n1 = s_job_data[J_N+:DIM_W] - 1'b1;
   wire [KDIM_W-1:0] in_k1 = s_job_data[J_K+:KDIM_W] - 1'b1;
-  wire unused_job = ^{s_job_data[J_OPCODE+:4], s_job_data[J_BKN]};
+  wire [3:0] in_opcode = s_job_data[J_OPCODE+:4];
+  wire [31:0] in_b_stride = s_job_data[J_B_STRIDE+:32];
+  wire [31:0] in_sb_stride = s_job_data[J_SB_STRIDE+:32];
+  wire in_conv = in_opcode == OP_CONV;
+  wire in_attn = (in_opcode == OP_ATTN_QK) || (in_opcode == OP_ATTN_PV);
+  wire in_plain_b = in_opcode == OP_ATTN_QK;
+  wire in_trans = (in_opcode == OP_ATTN_PV) || s_job_data[J_BKN];
 
   // Both operands have the same element size, so fmt_a decides the chunking
   wire in_fp4 = (in_fmt_a == FMT_FP4) || (in_fmt_a == FMT_MXFP4);
@@ -174,6 +187,29 @@ module tmx_seq_load #(
   // Scale bytes of a row in the last chunk less one
   wire [SCL_W-1:0] in_scl_tail = in_fp4 ? in_k1[CHUNK_SH:MX_SH] : {1'b0, in_k1[CHUNK_SH-1:MX_SH]};
 
+  // K elements of the last chunk less one, the source rows of a transposed B
+  wire [KROWS_W-1:0] in_krows_tail = in_fp4 ? in_k1[CHUNK_SH:0] :
+      in_wide ? {2'b00, in_k1[CHUNK_SH-2:0]} : {1'b0, in_k1[CHUNK_SH-1:0]};
+
+  // Chunk and block column steps of B and its scales. Plain keys (ATTN_QK)
+  // are a Bt array with BLK*b_stride between block columns, and a K x N
+  // operand moves by a chunk of rows and by a block of columns.
+  wire [AXI_AW-1:0] in_b_stride_ext = {{(AXI_AW - 32) {1'b0}}, in_b_stride};
+  wire [AXI_AW-1:0] in_sb_stride_ext = {{(AXI_AW - 32) {1'b0}}, in_sb_stride};
+  wire [AXI_AW-1:0] in_trans_chunk = in_fp4 ? (in_b_stride_ext << (CHUNK_SH + 1)) :
+      in_wide ? (in_b_stride_ext << (CHUNK_SH - 1)) : (in_b_stride_ext << CHUNK_SH);
+  wire [AXI_AW-1:0] in_trans_blk = in_fp4 ? BLK_HALF : in_wide ? (BLK_STEP << 1) : BLK_STEP;
+  wire [AXI_AW-1:0] in_trans_schunk = in_fp4 ? (in_sb_stride_ext << (CHUNK_SH + 1 - MX_SH)) :
+      (in_sb_stride_ext << (CHUNK_SH - MX_SH));
+  wire [AXI_AW-1:0] in_b_chunk_step = in_trans ? in_trans_chunk : in_plain_b ? CHUNK_STEP :
+      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_B_CHKSTR+:32]};
+  wire [AXI_AW-1:0] in_b_blk_step = in_trans ? in_trans_blk : in_plain_b ? (in_b_stride_ext << BLK_W) :
+      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_B_BLKSTR+:32]};
+  wire [AXI_AW-1:0] in_sb_chunk_step = in_trans ? in_trans_schunk :
+      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_SB_CHKSTR+:32]};
+  wire [AXI_AW-1:0] in_sb_blk_step = in_trans ? BLK_STEP :
+      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_SB_BLKSTR+:32]};
+
   reg [2:0] state_reg;
   reg [JOB_W-1:0] job_reg;
   reg [FMT_W-1:0] fmt_a_reg;
@@ -194,32 +230,47 @@ module tmx_seq_load #(
   reg mx_reg;
   reg mx_out_reg;
   reg nibble_reg;
+  reg conv_reg;
+  reg trans_reg;
   reg [1:0] esize_sh_reg;
   reg [31:0] a_stride_reg;
   reg [31:0] b_stride_reg;
   reg [31:0] d_stride_reg;
-  reg [31:0] b_blk_stride_reg;
-  reg [31:0] b_chunk_stride_reg;
+  reg [AXI_AW-1:0] b_blk_step_reg;
+  reg [AXI_AW-1:0] b_chunk_step_reg;
   reg [31:0] c_stride_reg;
   reg [31:0] sa_stride_reg;
   reg [31:0] sb_stride_reg;
-  reg [31:0] sb_blk_stride_reg;
-  reg [31:0] sb_chunk_stride_reg;
+  reg [AXI_AW-1:0] sb_blk_step_reg;
+  reg [AXI_AW-1:0] sb_chunk_step_reg;
   reg [31:0] sd_stride_reg;
+  reg [31:0] a_bstr_reg;
+  reg [31:0] b_bstr_reg;
+  reg [31:0] d_bstr_reg;
+  reg [31:0] sa_bstr_reg;
+  reg [31:0] sb_bstr_reg;
+  reg [31:0] sd_bstr_reg;
+  reg [AXI_AW-1:0] a_base_reg;
   reg [AXI_AW-1:0] b_base_reg;
+  reg [AXI_AW-1:0] d_base_reg;
   reg [AXI_AW-1:0] p_base_reg;
+  reg [AXI_AW-1:0] sa_base_reg;
   reg [AXI_AW-1:0] sb_base_reg;
+  reg [AXI_AW-1:0] sd_base_reg;
 
+  reg [BATCH_W-1:0] batch_last_reg;
   reg [BI_W-1:0] bi_last_reg;
-  reg [BI_W-1:0] bj_last_reg;
+  reg [BJ_W-1:0] bj_last_reg;
   reg [CHUNK_W-1:0] c_last_reg;
   reg [BLK_W-1:0] rows_tail_reg;
   reg [BLK_W-1:0] cols_tail_reg;
   reg [CHUNK_SH-1:0] bytes_tail_reg;
   reg [SCL_W-1:0] scl_tail_reg;
+  reg [KROWS_W-1:0] krows_tail_reg;
 
+  reg [BATCH_W-1:0] batch_reg;
   reg [BI_W-1:0] bi_reg;
-  reg [BI_W-1:0] bj_reg;
+  reg [BJ_W-1:0] bj_reg;
   reg [CHUNK_W-1:0] c_reg;
   reg half_reg;
   reg par_reg;
@@ -251,6 +302,7 @@ module tmx_seq_load #(
   wire bj_is_last = bj_reg == bj_last_reg;
   wire c_is_last = c_reg == c_last_reg;
   wire c_is_first = c_reg == {CHUNK_W{1'b0}};
+  wire batch_is_last = batch_reg == batch_last_reg;
 
   wire [BLK_W-1:0] rows_m1 = bi_is_last ? rows_tail_reg : BLK_M1;
   wire [BLK_W-1:0] cols_m1 = bj_is_last ? cols_tail_reg : BLK_M1;
@@ -261,6 +313,9 @@ module tmx_seq_load #(
   wire [ROWS_W-1:0] cols = {1'b0, cols_m1} + 1'b1;
   wire [CHUNK_SH:0] bytes = {1'b0, bytes_m1} + 1'b1;
   wire [SCL_W:0] scl_bytes = {1'b0, scl_m1} + 1'b1;
+  wire [KROWS_W-1:0] krows_full = fp4_reg ? {1'b1, CHUNK_M1} : wide_reg ? {2'b00, CHUNK_M1[CHUNK_SH-1:1]} :
+      {1'b0, CHUNK_M1};
+  wire [KROWS_W-1:0] krows_m1 = c_is_last ? krows_tail_reg : krows_full;
 
   // Handshakes
   wire job_take = s_job_valid && s_job_ready;
@@ -268,7 +323,8 @@ module tmx_seq_load #(
   wire store_ready;
   wire block_go = (state_reg == LS_BLOCK) && !prm_busy[par_reg] && store_ready;
   wire param_go = (state_reg == LS_PARAM) && ld_free;
-  wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg];
+  wire conv_ready;
+  wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg] && conv_ready;
   wire load_b_go = (state_reg == LS_LOAD_B) && ld_free;
   wire scale_a_go = (state_reg == LS_SCALE_A) && ld_free;
   wire scale_b_go = (state_reg == LS_SCALE_B) && ld_free;
@@ -283,6 +339,7 @@ module tmx_seq_load #(
   assign s_job_ready = rst_n && !flush && (state_reg == LS_IDLE) && job_slot_open;
 
   // Address steps
+  wire job_end = bi_is_last && bj_is_last && batch_is_last;
   wire [AXI_AW-1:0] a_block_step = {{(AXI_AW - 32) {1'b0}}, a_stride_reg} << BLK_W;
   wire [AXI_AW-1:0] d_block_step = {{(AXI_AW - 32) {1'b0}}, d_stride_reg} << BLK_W;
   wire [AXI_AW-1:0] c_block_step = {{(AXI_AW - 32) {1'b0}}, c_stride_reg} << BLK_W;
@@ -293,8 +350,14 @@ module tmx_seq_load #(
   wire [AXI_AW-1:0] c_row_next = c_row_reg + c_block_step;
   wire [AXI_AW-1:0] sa_row_next = sa_row_reg + sa_block_step;
   wire [AXI_AW-1:0] sd_row_next = sd_row_reg + sd_block_step;
-  wire [AXI_AW-1:0] b_blk_next = b_blk_reg + {{(AXI_AW - 32) {1'b0}}, b_blk_stride_reg};
-  wire [AXI_AW-1:0] sb_blk_next = sb_blk_reg + {{(AXI_AW - 32) {1'b0}}, sb_blk_stride_reg};
+  wire [AXI_AW-1:0] b_blk_next = b_blk_reg + b_blk_step_reg;
+  wire [AXI_AW-1:0] sb_blk_next = sb_blk_reg + sb_blk_step_reg;
+  wire [AXI_AW-1:0] a_batch_next = a_base_reg + {{(AXI_AW - 32) {1'b0}}, a_bstr_reg};
+  wire [AXI_AW-1:0] b_batch_next = b_base_reg + {{(AXI_AW - 32) {1'b0}}, b_bstr_reg};
+  wire [AXI_AW-1:0] d_batch_next = d_base_reg + {{(AXI_AW - 32) {1'b0}}, d_bstr_reg};
+  wire [AXI_AW-1:0] sa_batch_next = sa_base_reg + {{(AXI_AW - 32) {1'b0}}, sa_bstr_reg};
+  wire [AXI_AW-1:0] sb_batch_next = sb_base_reg + {{(AXI_AW - 32) {1'b0}}, sb_bstr_reg};
+  wire [AXI_AW-1:0] sd_batch_next = sd_base_reg + {{(AXI_AW - 32) {1'b0}}, sd_bstr_reg};
   wire [AXI_AW-1:0] d_col_step = (fmt_d_reg == OUT_MXFP4) ? (BLK_STEP >> 1) : (BLK_STEP << esize_sh_reg);
   wire [AXI_AW-1:0] c_col_step = (acc_reg == ACC_FP16) ? (BLK_STEP << 1) : (BLK_STEP << 2);
   wire [AXI_AW-1:0] sa_chunk_step = fp4_reg ? (SCL_STEP8 << 1) : SCL_STEP8;
@@ -351,7 +414,7 @@ module tmx_seq_load #(
           state_reg <= LS_CHUNK;
         end else begin
           par_reg   <= !par_reg;
-          state_reg <= (bi_is_last && bj_is_last) ? LS_IDLE : LS_BLOCK;
+          state_reg <= job_end ? LS_IDLE : LS_BLOCK;
         end
       end
     end
@@ -379,6 +442,8 @@ module tmx_seq_load #(
       mx_reg <= in_mx;
       mx_out_reg <= in_mx_out;
       nibble_reg <= in_fp4 && !in_k1[0];
+      conv_reg <= in_conv;
+      trans_reg <= in_trans;
       case (in_fmt_d)
         OUT_INT32, OUT_FP32: esize_sh_reg <= 2'd2;
         OUT_FP16, OUT_BF16: esize_sh_reg <= 2'd1;
@@ -387,28 +452,41 @@ module tmx_seq_load #(
       a_stride_reg <= s_job_data[J_A_STRIDE+:32];
       b_stride_reg <= s_job_data[J_B_STRIDE+:32];
       d_stride_reg <= s_job_data[J_D_STRIDE+:32];
-      b_blk_stride_reg <= s_job_data[J_B_BLKSTR+:32];
-      b_chunk_stride_reg <= s_job_data[J_B_CHKSTR+:32];
+      b_blk_step_reg <= in_b_blk_step;
+      b_chunk_step_reg <= in_b_chunk_step;
       c_stride_reg <= s_job_data[J_C_STRIDE+:32];
       sa_stride_reg <= s_job_data[J_SA_STRIDE+:32];
-      sb_stride_reg <= s_job_data[J_SB_STRIDE+:32];
-      sb_blk_stride_reg <= s_job_data[J_SB_BLKSTR+:32];
-      sb_chunk_stride_reg <= s_job_data[J_SB_CHKSTR+:32];
+      sb_stride_reg <= in_sb_stride;
+      sb_blk_step_reg <= in_sb_blk_step;
+      sb_chunk_step_reg <= in_sb_chunk_step;
       sd_stride_reg <= s_job_data[J_SD_STRIDE+:32];
+      a_bstr_reg <= s_job_data[J_A_BSTR+:32];
+      b_bstr_reg <= s_job_data[J_B_BSTR+:32];
+      d_bstr_reg <= s_job_data[J_D_BSTR+:32];
+      sa_bstr_reg <= s_job_data[J_SA_BSTR+:32];
+      sb_bstr_reg <= s_job_data[J_SB_BSTR+:32];
+      sd_bstr_reg <= s_job_data[J_SD_BSTR+:32];
+      a_base_reg <= s_job_data[J_A_ADDR+:AXI_AW];
       b_base_reg <= s_job_data[J_B_ADDR+:AXI_AW];
+      d_base_reg <= s_job_data[J_D_ADDR+:AXI_AW];
       p_base_reg <= s_job_data[J_P_ADDR+:AXI_AW];
+      sa_base_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
       sb_base_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
+      sd_base_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
 
-      bi_last_reg <= in_m1[DIM_W-1:BLK_W];
+      batch_last_reg <= in_attn ? s_job_data[J_BATCH+:BATCH_W] - 1'b1 : {BATCH_W{1'b0}};
+      bi_last_reg <= in_m1[MDIM_W-1:BLK_W];
       bj_last_reg <= in_n1[DIM_W-1:BLK_W];
       c_last_reg <= in_kb1[KB_W-1:CHUNK_SH];
       rows_tail_reg <= in_m1[BLK_W-1:0];
       cols_tail_reg <= in_n1[BLK_W-1:0];
       bytes_tail_reg <= in_kb1[CHUNK_SH-1:0];
       scl_tail_reg <= in_scl_tail;
+      krows_tail_reg <= in_krows_tail;
 
+      batch_reg <= {BATCH_W{1'b0}};
       bi_reg <= {BI_W{1'b0}};
-      bj_reg <= {BI_W{1'b0}};
+      bj_reg <= {BJ_W{1'b0}};
       c_reg <= {CHUNK_W{1'b0}};
       a_row_reg <= s_job_data[J_A_ADDR+:AXI_AW];
       a_addr_reg <= s_job_data[J_A_ADDR+:AXI_AW];
@@ -429,9 +507,9 @@ module tmx_seq_load #(
       if (!c_is_last) begin
         c_reg <= c_reg + 1'b1;
         a_addr_reg <= a_addr_reg + CHUNK_STEP;
-        b_addr_reg <= b_addr_reg + {{(AXI_AW - 32) {1'b0}}, b_chunk_stride_reg};
+        b_addr_reg <= b_addr_reg + b_chunk_step_reg;
         sa_addr_reg <= sa_addr_reg + sa_chunk_step;
-        sb_addr_reg <= sb_addr_reg + {{(AXI_AW - 32) {1'b0}}, sb_chunk_stride_reg};
+        sb_addr_reg <= sb_addr_reg + sb_chunk_step_reg;
       end else if (!bj_is_last) begin
         c_reg <= {CHUNK_W{1'b0}};
         bj_reg <= bj_reg + 1'b1;
@@ -445,9 +523,9 @@ module tmx_seq_load #(
         sb_blk_reg <= sb_blk_next;
         sb_addr_reg <= sb_blk_next;
         sd_addr_reg <= sd_addr_reg + SOUT_STEP;
-      end else begin
+      end else if (!bi_is_last) begin
         c_reg <= {CHUNK_W{1'b0}};
-        bj_reg <= {BI_W{1'b0}};
+        bj_reg <= {BJ_W{1'b0}};
         bi_reg <= bi_reg + 1'b1;
         a_row_reg <= a_row_next;
         a_addr_reg <= a_row_next;
@@ -464,9 +542,54 @@ module tmx_seq_load #(
         sb_addr_reg <= sb_base_reg;
         sd_row_reg <= sd_row_next;
         sd_addr_reg <= sd_row_next;
+      end else if (!batch_is_last) begin
+        c_reg <= {CHUNK_W{1'b0}};
+        bj_reg <= {BJ_W{1'b0}};
+        bi_reg <= {BI_W{1'b0}};
+        batch_reg <= batch_reg + 1'b1;
+        a_base_reg <= a_batch_next;
+        a_row_reg <= a_batch_next;
+        a_addr_reg <= a_batch_next;
+        b_base_reg <= b_batch_next;
+        b_blk_reg <= b_batch_next;
+        b_addr_reg <= b_batch_next;
+        d_base_reg <= d_batch_next;
+        d_row_reg <= d_batch_next;
+        d_addr_reg <= d_batch_next;
+        p_addr_reg <= p_base_reg;
+        sa_base_reg <= sa_batch_next;
+        sa_row_reg <= sa_batch_next;
+        sa_addr_reg <= sa_batch_next;
+        sb_base_reg <= sb_batch_next;
+        sb_blk_reg <= sb_batch_next;
+        sb_addr_reg <= sb_batch_next;
+        sd_base_reg <= sd_batch_next;
+        sd_row_reg <= sd_batch_next;
+        sd_addr_reg <= sd_batch_next;
       end
     end
   end
+
+  // Convolution position
+  wire [CV_W-1:0] cv_data;
+  wire [CV_W-1:0] cv_scale;
+
+  tmx_seq_conv #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_conv (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .job_start    (job_take && in_conv),
+      .s_job_data   (s_job_data),
+      .row_next     (conv_reg && chunk_done && c_is_last && bj_is_last && !bi_is_last),
+      .chunk_next   (conv_reg && chunk_done && !c_is_last),
+      .chunk_restart(conv_reg && chunk_done && c_is_last),
+      .ready        (conv_ready),
+      .cv_data      (cv_data),
+      .cv_scale     (cv_scale)
+  );
 
   // Load commands
   reg [LCMD_W-1:0] ld_cmd_next;
@@ -476,6 +599,12 @@ module tmx_seq_load #(
   wire [LROWS_W-1:0] rows_field = {{(LROWS_W - ROWS_W) {1'b0}}, rows};
   wire [LROWS_W-1:0] cols_field = {{(LROWS_W - ROWS_W) {1'b0}}, cols};
   wire [LBYTES_W-1:0] scl_field = {{(LBYTES_W - SCL_W - 1) {1'b0}}, scl_bytes};
+  wire [LROWS_W-1:0] krows_field = {{(LROWS_W - KROWS_W) {1'b0}}, krows_m1} + 1'b1;
+  wire [LROWS_W-1:0] scl_rows_field = {{(LROWS_W - SCL_W - 1) {1'b0}}, scl_bytes};
+  wire [LBYTES_W-1:0] cols_bytes_field = {{(LBYTES_W - ROWS_W) {1'b0}}, cols};
+  wire [ROWS_W+1:0] b_col_bytes = fp4_reg ? {3'b000, cols[ROWS_W-1:1]} + {{(ROWS_W + 1) {1'b0}}, cols[0]} :
+      wide_reg ? {1'b0, cols, 1'b0} : {2'b00, cols};
+  wire [LBYTES_W-1:0] b_col_field = {{(LBYTES_W - ROWS_W - 2) {1'b0}}, b_col_bytes};
 
   always @(*) begin
     ld_cmd_next = {LCMD_W{1'b0}};
@@ -492,33 +621,42 @@ module tmx_seq_load #(
       end
       LS_CHUNK: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_A;
-        ld_cmd_next[L_ADDR+:AXI_AW] = a_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = conv_reg ? a_base_reg : a_addr_reg;
         ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
         ld_cmd_next[L_STRIDE+:32] = a_stride_reg;
         ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last;
+        ld_cmd_next[L_FLAGS+LF_CONV] = conv_reg;
+        ld_cmd_next[LCMD_W-1:L_CV_B] = conv_reg ? cv_data : {CV_W{1'b0}};
       end
       LS_LOAD_B: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_B;
         ld_cmd_next[L_ADDR+:AXI_AW] = b_addr_reg;
-        ld_cmd_next[L_ROWS+:LROWS_W] = cols_field;
+        ld_cmd_next[L_ROWS+:LROWS_W] = trans_reg ? krows_field : cols_field;
         ld_cmd_next[L_STRIDE+:32] = b_stride_reg;
-        ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last;
+        ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last && !trans_reg;
+        ld_cmd_next[L_FLAGS+LF_TRANS] = trans_reg;
+        if (trans_reg) begin
+          ld_cmd_next[L_BYTES+:LBYTES_W] = b_col_field;
+        end
       end
       LS_SCALE_A: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_SCALE_A;
-        ld_cmd_next[L_ADDR+:AXI_AW] = sa_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = conv_reg ? sa_base_reg : sa_addr_reg;
         ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
         ld_cmd_next[L_BYTES+:LBYTES_W] = scl_field;
         ld_cmd_next[L_STRIDE+:32] = sa_stride_reg;
         ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
+        ld_cmd_next[L_FLAGS+LF_CONV] = conv_reg;
+        ld_cmd_next[LCMD_W-1:L_CV_B] = conv_reg ? cv_scale : {CV_W{1'b0}};
       end
       LS_SCALE_B: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_SCALE_B;
         ld_cmd_next[L_ADDR+:AXI_AW] = sb_addr_reg;
-        ld_cmd_next[L_ROWS+:LROWS_W] = cols_field;
-        ld_cmd_next[L_BYTES+:LBYTES_W] = scl_field;
+        ld_cmd_next[L_ROWS+:LROWS_W] = trans_reg ? scl_rows_field : cols_field;
+        ld_cmd_next[L_BYTES+:LBYTES_W] = trans_reg ? cols_bytes_field : scl_field;
         ld_cmd_next[L_STRIDE+:32] = sb_stride_reg;
         ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
+        ld_cmd_next[L_FLAGS+LF_TRANS] = trans_reg;
       end
       default: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_PRIOR;
@@ -615,7 +753,7 @@ module tmx_seq_load #(
   assign half_acquire = chunk_go;
   assign prm_acquire = block_go;
   assign block_issue = block_go;
-  assign block_issue_last = bi_is_last && bj_is_last;
+  assign block_issue_last = job_end;
 
   // Chunk description for the compute walker
   genvar i;
