@@ -551,14 +551,22 @@ and its element ``k = t·Cp + c`` is::
     A[m][k] = X[b][iy][ix][c]  if 0 ≤ iy < IH, 0 ≤ ix < IW and c < C_in, else 0
 
 Padding and the channel tail are inserted as zeros by the DMA, which reads no
-memory for them. The packed weights hold the same K order with zeros stored in
+memory for them. The A scales of a padded pixel are inserted as zero bytes
+(E8M0 0x00) in the same way, which cannot change a result because the data
+they scale is zero. The packed weights hold the same K order with zeros stored in
 the channel tail of each tap, and MX weight scales are packed the same way.
 The rule applies to every operand format, so one K order serves all of them.
 For example a 3×3 kernel over 40 channels has ``Cp = 64`` and ``K = 576``, and
-channels 40 to 63 of every tap are zero. A CONV descriptor with any of
-``OH``, ``OW``, ``IH``, ``IW``, ``C_in``, ``C_out``, ``R``, ``S``, a stride, a
-dilation or ``batch`` equal to zero, or with ``d_stride < C_out·esize``, is
-rejected with ``ERR_SHAPE``.
+channels 40 to 63 of every tap are zero.
+
+A CONV descriptor is rejected with ``ERR_SHAPE`` when any of ``OH``, ``OW``,
+``IH``, ``IW``, ``C_in``, ``C_out``, ``R``, ``S``, a stride, a dilation or
+``batch`` is zero, when ``d_stride < C_out·esize``, or when the GEMM row count
+``batch·OH·OW`` exceeds 2^24 − 1. With FP4 or MXFP4 operands ``C_in`` must
+also be even, because every pixel of X has to start on a whole byte, and an
+odd ``C_in`` is rejected with ``ERR_SHAPE`` as well. The prior C start value
+does not exist for convolutions, and ``init`` of prior C is rejected with
+``ERR_FORMAT``. ``b_kn`` is ignored.
 
 ATTN_QK and ATTN_PV (batched attention products)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,9 +614,18 @@ transposes on load. The ``b_kn`` bit is ignored by both.
      - ``clamp_lo``, ``clamp_hi``
      - INT8 clamp bounds
 
-Blocks are computed in (batch, block row, block column) order. The prior C
-start value is not available to attention jobs. A zero ``M``, ``N``, ``K`` or
-``batch``, or ``d_stride < N·esize``, is rejected with ``ERR_SHAPE``.
+Blocks are computed in (batch, block row, block column) order. Batch entry
+``i`` reads A at ``A + i·a_batch_stride``, B at ``B + i·b_batch_stride`` and
+writes D at ``D + i·d_batch_stride``, and its MX scales sit
+``sa_batch_stride``, ``sb_batch_stride`` and ``sd_batch_stride`` (extension
+record words 12 to 14) after those of entry ``i − 1``. Within one entry the
+key matrix of ATTN_QK is a plain Bᵀ array, element ``(n, k)`` at
+``B + n·b_stride + kb(k)``, and the value matrix of ATTN_PV has element
+``(k, n)`` at ``B + k·b_stride + n·esize``. The scales follow the formulas of
+Memory layouts. The prior C start value is not available to attention jobs,
+and ``init`` of prior C is rejected with ``ERR_FORMAT``. A zero ``M``, ``N``,
+``K`` or ``batch``, or ``d_stride < N·esize``, is rejected with
+``ERR_SHAPE``.
 
 FENCE, SEM_WAIT and SEM_SIGNAL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -642,6 +659,26 @@ word 3 (semaphore address bits 31:0) and word 7 bits [7:0] (address bits
 
 The ``fence`` bit of word 0 has the same effect as a FENCE job placed just
 before the job that carries it.
+
+A SEM_SIGNAL write is a job's store like any other. A write error response
+fails the SEM_SIGNAL with ``ERR_WR_SLVERR`` or ``ERR_WR_DECERR`` and the
+address of its burst, and the ring halts at it. During a drain (see Errors and
+abort) a SEM_SIGNAL behaves as follows.
+
+* A SEM_SIGNAL older than the failing job of an error drain is not stopped. It
+  still waits for the jobs before it, writes its word and retires.
+* A stopped SEM_SIGNAL that is still waiting for earlier jobs never writes its
+  word.
+* A stopped SEM_SIGNAL whose write has already been issued leaves the word
+  either written or untouched. The job does not retire, so a restart writes
+  the same value again.
+
+A SEM_WAIT that is polling is a job in flight, so ``BUSY`` stays set and every
+Q-channel request is denied until the condition holds and the job retires.
+An abort while a SEM_WAIT polls issues no further poll. A poll already sent
+completes, its word is ignored, and the SEM_WAIT is stopped without retiring,
+so the ring halts with ``RING_HEAD`` at it or at an older job. An error drain
+of an older job stops a polling SEM_WAIT in the same way.
 
 Extension record
 ~~~~~~~~~~~~~~~~
@@ -698,24 +735,31 @@ What this release executes
 
 This release executes GEMM in every combination of the table below, with
 zero, bias or prior C start values, every activation and B stored as Bᵀ, and
-the FENCE and SEM_WAIT jobs. A SEM_WAIT poll is a single-beat read on the
+the FENCE and SEM_WAIT jobs. CONV, ATTN_QK, ATTN_PV, SEM_SIGNAL and ``b_kn``
+are decoded and checked as specified above, but this release still rejects
+them. A SEM_WAIT poll is a single-beat read on the
 descriptor stream (AXI ID 0) of the 64-byte beat that holds the word, and a
 read error on a poll fails the job like one on a descriptor. With its fence
 bit set, the first poll waits until every earlier job has retired. Every
 other descriptor is rejected before any of its memory traffic, with the first
 matching code of this list:
 
-#. ``ERR_OPCODE``: CONV, ATTN_QK, ATTN_PV, SEM_SIGNAL and the reserved
-   opcodes (the first four are specified above for a later release).
-#. ``ERR_SHAPE`` for FENCE and SEM_WAIT: a SEM_WAIT address that is not
-   4-byte aligned. The format fields of word 0 are not checked for these two.
+#. ``ERR_OPCODE``: the reserved opcodes 7 to 15, and in this release CONV,
+   ATTN_QK, ATTN_PV and SEM_SIGNAL.
+#. ``ERR_SHAPE`` for SEM_WAIT and SEM_SIGNAL: a semaphore address that is
+   not 4-byte aligned. The format fields of word 0 are not checked for
+   FENCE, SEM_WAIT and SEM_SIGNAL.
 #. ``ERR_FORMAT``: ``fmt_a`` or ``fmt_b`` above 8, ``fmt_d`` above 9,
-   ``acc`` of 3, ``init`` of 3, ``act`` above 3 or ``b_kn`` set; an operand
-   pair that is not in the table; an INT8 pair with an accumulation other
-   than INT32; any other pair with an accumulation other than FP32 or FP16 or
-   with INT32 or INT8 output; leaky ReLU with INT32 or INT8 output.
-#. ``ERR_SHAPE``: ``M``, ``N`` or ``K`` zero, or ``d_stride`` below the row
-   length, which is ``N·esize`` and ``ceil(N/2)`` bytes for MXFP4 output.
+   ``acc`` of 3, ``init`` of 3, ``act`` above 3; an operand pair that is not
+   in the table; an INT8 pair with an accumulation other than INT32; any
+   other pair with an accumulation other than FP32 or FP16 or with INT32 or
+   INT8 output; leaky ReLU with INT32 or INT8 output; prior C with a job other
+   than GEMM; in this release, ``b_kn`` set on a GEMM.
+#. ``ERR_SHAPE``: a zero dimension (``M``, ``N`` or ``K``, for attention also
+   ``batch``, for CONV the fields listed in its section), ``d_stride`` below
+   the row length, which is ``N·esize`` (``C_out·esize`` for CONV) and
+   ``ceil(N/2)`` bytes for MXFP4 output, an odd ``C_in`` with FP4 or MXFP4
+   operands, and a CONV row count ``batch·OH·OW`` above 2^24 − 1.
 
 The extension record is read only after the descriptor has passed these
 checks, and only when an operand or the output is an MX format, ``fmt_d`` is
@@ -774,12 +818,12 @@ stated.
      - ``B + (n mod BLK)·b_stride + (n div BLK)·b_blk_stride +
        (kb(k) div CHUNK_BYTES)·b_chunk_stride + (kb(k) mod CHUNK_BYTES)``
    * - B, ``b_kn`` set
-     - ``B + k·b_stride + n·esize`` (not in this release)
+     - ``B + k·b_stride + n·esize``
    * - D
      - ``D + m·d_stride + n·esize`` (MXFP4 packs two per byte like FP4)
    * - C
      - ``C + m·c_stride + n·csize``, with ``csize`` 4 for INT32 and FP32
-       accumulation and 2 for FP16 (not in this release)
+       accumulation and 2 for FP16
    * - Parameters
      - record ``n`` at ``P + 16·n``
 
@@ -809,9 +853,11 @@ A and B and along N for D.
    * - D
      - ``SD + m·sd_stride + (n div 32)``
 
-For attention jobs the batch strides are added to every address, and the
-value matrix of ATTN_PV keeps its scales blocked along K, at
-``SB + (k div 32)·sb_stride + n``. For convolutions the A scale of channel
+For attention jobs the batch strides are added to every address. B stored
+K×N (``b_kn`` and the value matrix of ATTN_PV) keeps its scales blocked along
+K, at ``SB + (k div 32)·sb_stride + n``, and ``sb_blk_stride`` and
+``sb_chunk_stride`` are not used. The key scales of ATTN_QK follow the Bᵀ
+formula with the strides of the extension record. For convolutions the A scale of channel
 block ``cb`` of input pixel ``(b, iy, ix)`` sits at
 ``SA + (b·IH + iy)·sa_stride + ix·(Cp / 32) + cb``, and the DMA fetches it with
 the same im2col walk as the data.
@@ -941,8 +987,8 @@ Errors and abort
      - Unsupported format, accumulation, start value, activation or layout
    * - 3
      - ``ERR_SHAPE``
-     - Zero dimension, short ``d_stride``, zero geometry field or misaligned
-       semaphore address
+     - Zero dimension, short ``d_stride``, zero or unusable convolution
+       geometry, or misaligned semaphore address
    * - 4
      - ``ERR_RD_SLVERR``
      - SLVERR on a read response
