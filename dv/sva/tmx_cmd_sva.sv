@@ -30,7 +30,18 @@ module tmx_cmd_sva (
     job_fence,
     ext_phase,
     sem_phase,
-    sem_poll
+    sem_poll,
+    calc_phase,
+    m_sem_valid,
+    m_sem_ready,
+    m_sem_job,
+    m_sem_addr,
+    m_sem_data,
+    s_sem_done_valid,
+    s_err_valid,
+    s_err_job,
+    sig_valid,
+    sig_out
 );
 
   parameter integer LANES = 8;
@@ -69,6 +80,17 @@ module tmx_cmd_sva (
   input wire ext_phase;
   input wire sem_phase;
   input wire sem_poll;
+  input wire calc_phase;
+  input wire m_sem_valid;
+  input wire m_sem_ready;
+  input wire [JOB_W-1:0] m_sem_job;
+  input wire [AXI_AW-1:0] m_sem_addr;
+  input wire [31:0] m_sem_data;
+  input wire s_sem_done_valid;
+  input wire s_err_valid;
+  input wire [JOB_W-1:0] s_err_job;
+  input wire sig_valid;
+  input wire sig_out;
 
   wire [JOB_W-1:0] count_job = {1'b0, count};
   wire [JOB_W-1:0] done_age = s_done_job - oldest_job;
@@ -134,6 +156,25 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid && job_fence |-> m_job_data[J_JOB+:JOB_W] == oldest_job);
 
+  // Convolution products run between the descriptor and the job handoff
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   calc_phase |-> !m_job_valid && !ext_phase && !sem_phase && !m_dsc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !calc_phase);
+
+  // Semaphore signal: the oldest job, aligned, held until taken unless a drain
+  // stops it, one at a time, answered once
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_sem_valid |-> m_sem_job == oldest_job && m_sem_addr[1:0] == 2'b00 &&
+                   count != 3'd0 && !(drain_active && drain_job == oldest_job) && !sig_out);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_sem_valid && !m_sem_ready |=>
+                   (m_sem_valid && $stable(m_sem_job) && $stable(m_sem_addr) && $stable(m_sem_data)) ||
+                   drain_active);
+  assert property (@(posedge clk) disable iff (!rst_n) s_sem_done_valid |-> sig_out);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_sem_done_valid |-> !(s_err_valid && s_err_job == m_sem_job));
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !sig_valid && !sig_out);
+
   // Only accepted combinations reach tmx_seq
   wire [FMT_W-1:0] job_fmt_a = m_job_data[J_FMT_A+:FMT_W];
   wire [FMT_W-1:0] job_fmt_b = m_job_data[J_FMT_B+:FMT_W];
@@ -147,20 +188,37 @@ module tmx_cmd_sva (
   wire job_same_pair = job_fmt_a == job_fmt_b &&
       job_fmt_a inside {FMT_FP4, FMT_MXFP4, FMT_FP16, FMT_BF16};
   wire job_int_out = job_fmt_d inside {OUT_INT32, OUT_INT8};
+  wire [3:0] job_opcode = m_job_data[J_OPCODE+:4];
+  wire job_gemm = job_opcode == OP_GEMM;
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid |->
-                   m_job_data[J_OPCODE+:4] == OP_GEMM &&
+                   job_opcode inside {OP_GEMM, OP_CONV, OP_ATTN_QK, OP_ATTN_PV} &&
                    ((job_int_pair && job_acc == ACC_INT32 && job_fmt_d <= OUT_MXFP4) ||
                     ((job_fp8_pair || job_mx8_pair || job_same_pair) &&
                      job_acc inside {ACC_FP32, ACC_FP16} && !job_int_out &&
                      job_fmt_d <= OUT_MXFP4)) &&
-                   m_job_data[J_INIT+:2] <= INIT_PRIOR &&
+                   (m_job_data[J_INIT+:2] <= INIT_BIAS ||
+                    (m_job_data[J_INIT+:2] == INIT_PRIOR && job_gemm)) &&
                    (job_act <= ACT_CLAMP || (job_act == ACT_LEAKY && !job_int_out)) &&
-                   !m_job_data[J_BKN] &&
-                   m_job_data[J_M+:DIM_W] != 0 &&
+                   (!m_job_data[J_BKN] || job_gemm) &&
+                   m_job_data[J_M+:MDIM_W] != 0 &&
                    m_job_data[J_N+:DIM_W] != 0 &&
-                   m_job_data[J_K+:KDIM_W] != 0);
+                   m_job_data[J_K+:KDIM_W] != 0 &&
+                   m_job_data[J_BATCH+:BATCH_W] != 0);
+
+  // A convolution hands over its row count and K as the products give them
+  wire [47:0] job_pixels = 48'(m_job_data[J_CV_OH+:DIM_W]) * 48'(m_job_data[J_CV_OW+:DIM_W]) *
+      48'(m_job_data[J_BATCH+:BATCH_W]);
+  wire [47:0] job_cp = 48'((32'(m_job_data[J_CV_CIN+:DIM_W]) + 32'd31) / 32 * 32);
+  wire [47:0] job_depth = job_cp * 48'(m_job_data[J_CV_R+:GEO_W]) * 48'(m_job_data[J_CV_S+:GEO_W]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_job_valid && job_opcode == OP_CONV |->
+                   48'(m_job_data[J_M+:MDIM_W]) == job_pixels &&
+                   48'(m_job_data[J_K+:KDIM_W]) == job_depth &&
+                   m_job_data[J_CV_IMG+:AXI_AW] ==
+                   AXI_AW'(48'(m_job_data[J_CV_IH+:DIM_W]) * 48'(m_job_data[J_A_STRIDE+:32])));
 
   // Flush and halt
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(dma_quiet));
@@ -208,5 +266,16 @@ bind tmx_cmd tmx_cmd_sva #(
     .job_fence   (job_fence_reg),
     .ext_phase   (ext_phase_reg),
     .sem_phase   (sem_phase_reg),
-    .sem_poll    (sem_poll)
+    .sem_poll    (sem_poll),
+    .calc_phase  (calc_phase_reg),
+    .m_sem_valid (m_sem_valid),
+    .m_sem_ready (m_sem_ready),
+    .m_sem_job   (m_sem_job),
+    .m_sem_addr  (m_sem_addr),
+    .m_sem_data  (m_sem_data),
+    .s_sem_done_valid(s_sem_done_valid),
+    .s_err_valid (s_err_valid),
+    .s_err_job   (s_err_job),
+    .sig_valid   (sig_valid_reg),
+    .sig_out     (sig_out_reg)
 );

@@ -445,7 +445,12 @@ module tmx_seq_sva #(
   a_loop_bounds :
   assert property (@(posedge clk) !live || !load_active ||
                    ((u_load.c_reg <= u_load.c_last_reg) && (u_load.bi_reg <= u_load.bi_last_reg) &&
-                    (u_load.bj_reg <= u_load.bj_last_reg)));
+                    (u_load.bj_reg <= u_load.bj_last_reg) &&
+                    (u_load.batch_reg <= u_load.batch_last_reg)));
+
+  // The convolution position walker stays in its states
+  a_conv_state :
+  assert property (@(posedge clk) !live || (u_load.u_conv.state_reg <= u_load.u_conv.CV_TAP));
 
   a_param_pending :
   assert property (@(posedge clk) !live || !ld_param ||
@@ -765,6 +770,191 @@ module tmx_seq_sva #(
       (m_done_job == order_job[order_rd[$clog2(
       ORDER_DEPTH
   )-1:0]]));
+
+  // Addresses and positions of every load and store, recomputed from the job
+  // as taken, the walker's loop indices and closed formulas
+  typedef logic [63:0] u64_t;
+  u64_t job_a;
+  u64_t job_b;
+  u64_t job_d;
+  u64_t job_sa;
+  u64_t job_sb;
+  u64_t job_sd;
+  u64_t job_a_stride;
+  u64_t job_b_stride;
+  u64_t job_d_stride;
+  u64_t job_sa_stride;
+  u64_t job_sb_stride;
+  u64_t job_sd_stride;
+  u64_t job_b_blk;
+  u64_t job_b_chunk;
+  u64_t job_sb_blk;
+  u64_t job_sb_chunk;
+  u64_t job_bstr[6];
+  u64_t job_k;
+  int job_opcode;
+  int job_fmt;
+  int job_fmt_d;
+  bit job_bkn;
+
+  always_ff @(posedge clk) begin
+    if (s_job_valid && s_job_ready) begin
+      job_a <= u64_t'(s_job_data[J_A_ADDR+:AXI_AW]);
+      job_b <= u64_t'(s_job_data[J_B_ADDR+:AXI_AW]);
+      job_d <= u64_t'(s_job_data[J_D_ADDR+:AXI_AW]);
+      job_sa <= u64_t'(s_job_data[J_SA_ADDR+:AXI_AW]);
+      job_sb <= u64_t'(s_job_data[J_SB_ADDR+:AXI_AW]);
+      job_sd <= u64_t'(s_job_data[J_SD_ADDR+:AXI_AW]);
+      job_a_stride <= u64_t'(s_job_data[J_A_STRIDE+:32]);
+      job_b_stride <= u64_t'(s_job_data[J_B_STRIDE+:32]);
+      job_d_stride <= u64_t'(s_job_data[J_D_STRIDE+:32]);
+      job_sa_stride <= u64_t'(s_job_data[J_SA_STRIDE+:32]);
+      job_sb_stride <= u64_t'(s_job_data[J_SB_STRIDE+:32]);
+      job_sd_stride <= u64_t'(s_job_data[J_SD_STRIDE+:32]);
+      job_b_blk <= u64_t'(s_job_data[J_B_BLKSTR+:32]);
+      job_b_chunk <= u64_t'(s_job_data[J_B_CHKSTR+:32]);
+      job_sb_blk <= u64_t'(s_job_data[J_SB_BLKSTR+:32]);
+      job_sb_chunk <= u64_t'(s_job_data[J_SB_CHKSTR+:32]);
+      job_bstr[0] <= u64_t'(s_job_data[J_A_BSTR+:32]);
+      job_bstr[1] <= u64_t'(s_job_data[J_B_BSTR+:32]);
+      job_bstr[2] <= u64_t'(s_job_data[J_D_BSTR+:32]);
+      job_bstr[3] <= u64_t'(s_job_data[J_SA_BSTR+:32]);
+      job_bstr[4] <= u64_t'(s_job_data[J_SB_BSTR+:32]);
+      job_bstr[5] <= u64_t'(s_job_data[J_SD_BSTR+:32]);
+      job_k <= u64_t'(s_job_data[J_K+:KDIM_W]);
+      job_opcode <= int'(s_job_data[J_OPCODE+:4]);
+      job_fmt <= int'(s_job_data[J_FMT_A+:FMT_W]);
+      job_fmt_d <= int'(s_job_data[J_FMT_D+:FMT_W]);
+      job_bkn <= s_job_data[J_BKN];
+    end
+  end
+
+  wire job_attn = (job_opcode == OP_ATTN_QK) || (job_opcode == OP_ATTN_PV);
+  wire job_conv = job_opcode == OP_CONV;
+  wire job_trans = (job_opcode == OP_ATTN_PV) || job_bkn;
+  wire job_fp4 = (job_fmt == FMT_FP4) || (job_fmt == FMT_MXFP4);
+  wire job_wide = fmt_is_wide(FMT_W'(job_fmt));
+  wire u64_t chunk_elems = job_fp4 ? u64_t'(2 * CHUNK_BYTES) : job_wide ? u64_t'(CHUNK_BYTES / 2) :
+      u64_t'(CHUNK_BYTES);
+  wire u64_t walk_batch = u64_t'(u_load.batch_reg);
+  wire u64_t walk_bi = u64_t'(u_load.bi_reg);
+  wire u64_t walk_bj = u64_t'(u_load.bj_reg);
+  wire u64_t walk_c = u64_t'(u_load.c_reg);
+  wire u64_t k0 = walk_c * chunk_elems;
+  wire u64_t n0 = walk_bj * u64_t'(BLK);
+  wire u64_t m0 = walk_bi * u64_t'(BLK);
+  wire u64_t addr_mask = (u64_t'(1) << AXI_AW) - 1;
+
+  function automatic u64_t col_bytes(u64_t cols, int fmt);
+    if ((fmt == FMT_FP4) || (fmt == FMT_MXFP4)) return (cols + 1) / 2;
+    if (fmt_is_wide(FMT_W'(fmt))) return 2 * cols;
+    return cols;
+  endfunction
+
+  function automatic u64_t out_bytes(u64_t cols, int fmt_d);
+    case (fmt_d)
+      OUT_INT32, OUT_FP32: return 4 * cols;
+      OUT_FP16, OUT_BF16: return 2 * cols;
+      OUT_MXFP4: return (cols + 1) / 2;
+      default: return cols;
+    endcase
+  endfunction
+
+  wire u64_t ld_addr = u64_t'(m_ld_cmd[L_ADDR+:AXI_AW]);
+  wire ld_conv = m_ld_cmd[L_FLAGS+LF_CONV];
+  wire ld_trans = m_ld_cmd[L_FLAGS+LF_TRANS];
+  wire u64_t a_expect = (job_a + walk_batch * job_bstr[0] + m0 * job_a_stride + walk_c * CHUNK_BYTES) & addr_mask;
+  wire u64_t sa_expect = (job_sa + walk_batch * job_bstr[3] + m0 * job_sa_stride +
+      walk_c * (chunk_elems / 32)) & addr_mask;
+  wire u64_t b_batch = job_b + walk_batch * job_bstr[1];
+  wire u64_t sb_batch = job_sb + walk_batch * job_bstr[4];
+  wire u64_t b_expect = (job_trans ? b_batch + k0 * job_b_stride + col_bytes(n0, job_fmt) :
+      (job_opcode == OP_ATTN_QK) ? b_batch + n0 * job_b_stride + walk_c * CHUNK_BYTES :
+      b_batch + walk_bj * job_b_blk + walk_c * job_b_chunk) & addr_mask;
+  wire u64_t sb_expect = (job_trans ? sb_batch + (k0 / 32) * job_sb_stride + n0 :
+      sb_batch + walk_bj * job_sb_blk + walk_c * job_sb_chunk) & addr_mask;
+
+  a_load_a_address :
+  assert property (@(posedge clk) disable iff (!live)
+      ld_tile_a |-> (ld_conv == job_conv) && !ld_trans &&
+      (ld_addr == (job_conv ? job_a : a_expect)));
+
+  a_load_b_address :
+  assert property (@(posedge clk) disable iff (!live)
+      ld_tile_b |-> (ld_trans == job_trans) && !ld_conv && (ld_addr == b_expect) &&
+      (!ld_trans || !m_ld_cmd[L_FLAGS+LF_NIBBLE]));
+
+  a_load_scale_a_address :
+  assert property (@(posedge clk) disable iff (!live)
+      ld_scale_a |-> !ld_trans && (ld_conv == job_conv) && (ld_addr == (job_conv ? job_sa : sa_expect)));
+
+  a_load_scale_b_address :
+  assert property (@(posedge clk) disable iff (!live)
+      ld_scale_b |-> !ld_conv && (ld_trans == job_trans) && (ld_addr == sb_expect));
+
+  // A transposed B tile has the chunk's K rows and the block's column bytes
+  wire u64_t k_left = job_k - k0;
+  wire u64_t k_rows = (k_left < chunk_elems) ? k_left : chunk_elems;
+
+  a_load_trans_shape :
+  assert property (@(posedge clk) disable iff (!live)
+      (ld_tile_b && ld_trans) |->
+      (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == k_rows) &&
+      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == col_bytes(u64_t'(u_load.cols), job_fmt)) &&
+      (u64_t'(m_ld_cmd[L_STRIDE+:32]) == job_b_stride));
+
+  a_load_trans_scale_shape :
+  assert property (@(posedge clk) disable iff (!live)
+      (ld_scale_b && ld_trans) |->
+      (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == (k_rows + 31) / 32) &&
+      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == u64_t'(u_load.cols)));
+
+  // Convolution: the pixel of the block row's first row and the tap and
+  // offset of the chunk's first K byte
+  wire u64_t cv_b = u64_t'(m_ld_cmd[L_CV_B+:BATCH_W]);
+  wire u64_t cv_oy = u64_t'(m_ld_cmd[L_CV_OY+:DIM_W]);
+  wire u64_t cv_ox = u64_t'(m_ld_cmd[L_CV_OX+:DIM_W]);
+  wire u64_t cv_oh = u64_t'(m_ld_cmd[L_CV_OH+:DIM_W]);
+  wire u64_t cv_ow = u64_t'(m_ld_cmd[L_CV_OW+:DIM_W]);
+  wire u64_t cv_tap = u64_t'(m_ld_cmd[L_CV_R+:GEO_W]) * u64_t'(m_ld_cmd[L_CV_KS+:GEO_W]) +
+      u64_t'(m_ld_cmd[L_CV_S+:GEO_W]);
+  wire u64_t cv_c0 = u64_t'(m_ld_cmd[L_CV_C0+:CVB_W]);
+  wire u64_t cv_tbytes = u64_t'(m_ld_cmd[L_CV_TBYTES+:CVB_W]);
+  wire u64_t cv_cbytes = u64_t'(m_ld_cmd[L_CV_CBYTES+:CVB_W]);
+  wire u64_t cv_start = (ld_kind == LD_A) ? k0 * u64_t'(CHUNK_BYTES) / chunk_elems : k0 / 32;
+
+  a_conv_position :
+  assert property (@(posedge clk) disable iff (!live)
+      ((ld_tile_a || ld_scale_a) && ld_conv) |->
+      (cv_ox < cv_ow) && (cv_oy < cv_oh) && (((cv_b * cv_oh + cv_oy) * cv_ow + cv_ox) == m0) &&
+      (u64_t'(m_ld_cmd[L_CV_S+:GEO_W]) < u64_t'(m_ld_cmd[L_CV_KS+:GEO_W])) &&
+      (cv_c0 < cv_tbytes) && (cv_cbytes <= cv_tbytes) && (cv_tap * cv_tbytes + cv_c0 == cv_start));
+
+  a_conv_fields_clear :
+  assert property (@(posedge clk) disable iff (!live)
+      (m_ld_valid && !ld_conv) |-> (m_ld_cmd[LCMD_W-1:L_CV_B] == '0));
+
+  // Stores go to the block's first row and column of its batch entry
+  wire [SCMD_W-1:0] store_in = u_load.store_cmd;
+  wire u64_t d_expect = (job_d + walk_batch * job_bstr[2] + m0 * job_d_stride +
+      out_bytes(n0, job_fmt_d)) & addr_mask;
+  wire u64_t sd_expect = (job_sd + walk_batch * job_bstr[5] + m0 * job_sd_stride + n0 / 32) & addr_mask;
+
+  a_store_address :
+  assert property (@(posedge clk) disable iff (!live)
+      u_load.block_go |-> (u64_t'(store_in[S_ADDR+:AXI_AW]) == d_expect) &&
+      (!store_in[S_SCALE] || (u64_t'(store_in[S_SADDR+:AXI_AW]) == sd_expect)) &&
+      (u64_t'(store_in[S_BYTES+:LBYTES_W]) == out_bytes(u64_t'(u_load.cols), job_fmt_d)));
+
+  // Other jobs never wait for the convolution walker
+  a_conv_idle :
+  assert property (@(posedge clk) disable iff (!live)
+      (u_load.state_reg != u_load.LS_IDLE) && !u_load.conv_reg |-> u_load.conv_ready);
+
+  a_batch_bounds :
+  assert property (@(posedge clk) disable iff (!live)
+      (u_load.state_reg != u_load.LS_IDLE) |-> (u_load.batch_reg <= u_load.batch_last_reg) &&
+      (job_attn || (u_load.batch_last_reg == '0)));
 
 `endif
 

@@ -529,6 +529,14 @@ module tmx_cmd #(
     end
     if (dsc_ok) begin
       irq_flag_reg[fetch_job_reg] <= decoded_irq;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      conv_reg <= 1'b0;
+      ext_needed_reg <= 1'b0;
+    end else if (dsc_ok) begin
       conv_reg <= decoded_conv;
       ext_needed_reg <= decoded_ext;
     end
