@@ -219,8 +219,9 @@ module tmx_seq_conv #(
   end
 
   // The first chunk of a block row waits for the row step, and every chunk
-  // for its tap walk
-  assign ready = (state_reg == CV_IDLE) && !row_next && !chunk_next && !job_start;
+  // for its tap walk. The steps start while the walker is between chunks, so
+  // the state alone tells.
+  assign ready = state_reg == CV_IDLE;
 
   // Load fields
   wire [CVB_W-1:0] cpb_bytes = {{(CVB_W - CPB_W) {1'b0}}, cpb_reg};
