@@ -836,10 +836,29 @@ module tmx_seq_sva #(
   wire job_wide = fmt_is_wide(FMT_W'(job_fmt));
   wire u64_t chunk_elems = job_fp4 ? u64_t'(2 * CHUNK_BYTES) : job_wide ? u64_t'(CHUNK_BYTES / 2) :
       u64_t'(CHUNK_BYTES);
-  wire u64_t walk_batch = u64_t'(u_load.batch_reg);
-  wire u64_t walk_bi = u64_t'(u_load.bi_reg);
-  wire u64_t walk_bj = u64_t'(u_load.bj_reg);
-  wire u64_t walk_c = u64_t'(u_load.c_reg);
+  // The walker may move on in the cycle it issues the last command of a
+  // chunk, so loads are checked against its position at issue
+  u64_t issue_batch;
+  u64_t issue_bi;
+  u64_t issue_bj;
+  u64_t issue_c;
+  u64_t issue_cols;
+
+  always_ff @(posedge clk) begin
+    if (u_load.ld_go) begin
+      issue_batch <= u64_t'(u_load.batch_reg);
+      issue_bi <= u64_t'(u_load.bi_reg);
+      issue_bj <= u64_t'(u_load.bj_reg);
+      issue_c <= u64_t'(u_load.c_reg);
+      issue_cols <= u64_t'(u_load.cols);
+    end
+  end
+
+  wire u64_t walk_batch = m_ld_valid ? issue_batch : u64_t'(u_load.batch_reg);
+  wire u64_t walk_bi = m_ld_valid ? issue_bi : u64_t'(u_load.bi_reg);
+  wire u64_t walk_bj = m_ld_valid ? issue_bj : u64_t'(u_load.bj_reg);
+  wire u64_t walk_c = m_ld_valid ? issue_c : u64_t'(u_load.c_reg);
+  wire u64_t walk_cols = m_ld_valid ? issue_cols : u64_t'(u_load.cols);
   wire u64_t k0 = walk_c * chunk_elems;
   wire u64_t n0 = walk_bj * u64_t'(BLK);
   wire u64_t m0 = walk_bi * u64_t'(BLK);
@@ -900,14 +919,14 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) disable iff (!live)
       (ld_tile_b && ld_trans) |->
       (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == k_rows) &&
-      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == col_bytes(u64_t'(u_load.cols), job_fmt)) &&
+      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == col_bytes(walk_cols, job_fmt)) &&
       (u64_t'(m_ld_cmd[L_STRIDE+:32]) == job_b_stride));
 
   a_load_trans_scale_shape :
   assert property (@(posedge clk) disable iff (!live)
       (ld_scale_b && ld_trans) |->
       (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == (k_rows + 31) / 32) &&
-      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == u64_t'(u_load.cols)));
+      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == walk_cols));
 
   // Convolution: the pixel of the block row's first row and the tap and
   // offset of the chunk's first K byte
@@ -936,9 +955,13 @@ module tmx_seq_sva #(
 
   // Stores go to the block's first row and column of its batch entry
   wire [SCMD_W-1:0] store_in = u_load.store_cmd;
-  wire u64_t d_expect = (job_d + walk_batch * job_bstr[2] + m0 * job_d_stride +
-      out_bytes(n0, job_fmt_d)) & addr_mask;
-  wire u64_t sd_expect = (job_sd + walk_batch * job_bstr[5] + m0 * job_sd_stride + n0 / 32) & addr_mask;
+  wire u64_t blk_batch = u64_t'(u_load.batch_reg);
+  wire u64_t blk_m0 = u64_t'(u_load.bi_reg) * u64_t'(BLK);
+  wire u64_t blk_n0 = u64_t'(u_load.bj_reg) * u64_t'(BLK);
+  wire u64_t d_expect = (job_d + blk_batch * job_bstr[2] + blk_m0 * job_d_stride +
+      out_bytes(blk_n0, job_fmt_d)) & addr_mask;
+  wire u64_t sd_expect = (job_sd + blk_batch * job_bstr[5] + blk_m0 * job_sd_stride + blk_n0 / 32) &
+      addr_mask;
 
   a_store_address :
   assert property (@(posedge clk) disable iff (!live)
