@@ -125,6 +125,22 @@ module tmx_dma_rd_sva #(
   assert property (m_axi_rvalid && !m_axi_rready |-> (m_axi_rid == 4'd1) || (m_axi_rid == 4'd2))
   else $error("rready held low for a stream with reserved room");
 
+  // A bank conflict costs read data at most one cycle. rready may stay low
+  // for a second cycle only when the scratchpad refused lines in at least
+  // two of the last 16 cycles, which compute does not do to one half.
+  reg  [15:0] refused_reg;
+  wire        refused_now = |(m_spw_valid & ~m_spw_ready);
+  always @(posedge clk) begin
+    if (!rst_n || flush) refused_reg <= 16'd0;
+    else refused_reg <= {refused_reg[14:0], refused_now};
+  end
+  wire [4:0] refused_count = $countones(refused_reg);
+
+  a_rready_hold :
+  assert property (m_axi_rvalid && !m_axi_rready ##1 m_axi_rvalid && !m_axi_rready |->
+                   refused_count >= 5'd2)
+  else $error("rready held low for two cycles after at most one refused cycle");
+
   // Scratchpad writes: whole lines inside the tile, stable until taken
   genvar p;
   generate
@@ -261,7 +277,7 @@ module tmx_dma_rd_align_sva (
     input wire cmd_done,
     input wire [2:0] slot_valid_reg,
     input wire [2:0] slot_last_reg,
-    input wire fill_active_reg,
+    input wire [1:0] fill_sel_reg,
     input wire pull,
     input wire s_cmd_valid,
     input wire s_beat_ready,
@@ -291,7 +307,7 @@ module tmx_dma_rd_align_sva (
   assert property (run && group_end |-> (slot_valid_reg & slot_last_reg) != 3'b000)
   else $error("group ended before its last beat arrived");
   a_cmd_beats :
-  assert property (run && cmd_done |-> !fill_active_reg)
+  assert property (run && cmd_done |-> fill_sel_reg != 2'd0)
   else $error("command ended with beats still to come");
   a_ring_room :
   assert property (pull |-> slot_valid_reg != 3'b111)
@@ -423,9 +439,9 @@ bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (
     .cmd_done       (cmd_done),
     .slot_valid_reg (slot_valid_reg),
     .slot_last_reg  (slot_last_reg),
-    .fill_active_reg(fill_active_reg),
+    .fill_sel_reg   (fill_sel_reg),
     .pull           (pull),
-    .s_cmd_valid    (s_cmd_valid),
+    .s_cmd_valid    (cmd_valid),
     .s_beat_ready   (s_beat_ready),
     .out_room       (out_room)
 );

@@ -8,5 +8,7 @@ tmx_dma_rd_spw.v
 tmx_dma_rd_prm.v
 tmx_dma_rd_pc.v
 tmx_dma_rd_scl.v
+tmx_dma_rd_cv.v
+tmx_dma_rd_gather.v
 tmx_dma_wr.v
 tmx_dma_wr_pack.v

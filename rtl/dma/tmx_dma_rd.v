@@ -174,6 +174,7 @@ module tmx_dma_rd #(
   localparam integer MAX_OUTSTANDING = 16;
   localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
   localparam integer S_BEATS = 16;  // scale beat queue, reserved at issue
+  localparam integer A_BEATS = 16;  // A beat queue, reserved at issue during im2col
   localparam [4:0] B_FIRST = 5'd12;  // read slots B may take ahead of the others
 
   // Routed command fields
@@ -190,6 +191,14 @@ module tmx_dma_rd #(
   localparam integer X_MODE = X_BEATS + 16;  // scale pair and operand, or prior C and c16
   localparam integer X_NIBBLE = X_MODE + 2;  // zero the high nibble of each row's last byte
   localparam integer XCMD_W = X_NIBBLE + 1;
+
+  // im2col pieces and runs
+  localparam integer PIECE_W = LBYTES_W + 6 + 1 + 8 + 1 + 1 + 2 + 1 + JOB_W;
+  localparam integer PIECES = 16;
+  localparam integer RUN_BYTES = 0;
+  localparam integer RUN_ADDR = RUN_BYTES + LBYTES_W;
+  localparam integer RUN_JOB = RUN_ADDR + AXI_AW;
+  localparam integer RUN_W = RUN_JOB + JOB_W;
 
   // Line entry of data, row, slice, bytes, row end, last, job, half and mode
   localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1 + 2;
@@ -234,6 +243,7 @@ module tmx_dma_rd #(
       {ld_prior && ld_flags[LF_C16], ld_prior};
 
   wire ld_nibble = ((ld_kind == LD_A) || (ld_kind == LD_B)) && ld_flags[LF_NIBBLE];
+  wire ld_conv = ((ld_kind == LD_A) || (ld_kind == LD_SCALE_A)) && ld_flags[LF_CONV];
 
   wire [XCMD_W-1:0] ld_ext = {
     ld_nibble,
@@ -252,14 +262,18 @@ module tmx_dma_rd #(
 
   // Routing by kind. Unknown kinds and empty commands are dropped.
   wire [STREAMS-1:0] route_room;
+  wire [STREAMS-1:0] conv_room;
   wire [STREAMS-1:0] route_to;
   assign route_to[SA] = (ld_kind == LD_A);
   assign route_to[SB] = (ld_kind == LD_B);
   assign route_to[SP] = (ld_kind == LD_PARAM) || ld_prior;
   assign route_to[SS] = ld_scale;
   wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
-  wire ld_take = ld_valid_reg && (route_drop || (|(route_to & route_room)));
-  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop) ? route_to : {STREAMS{1'b0}};
+  wire ld_take = ld_valid_reg && (route_drop || (|(route_to & (ld_conv ? conv_room : route_room))));
+  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv) ? route_to :
+      {STREAMS{1'b0}};
+  wire [STREAMS-1:0] conv_push = (ld_valid_reg && !route_drop && ld_conv) ? route_to :
+      {STREAMS{1'b0}};
 
   assign s_ld_ready = rst_n && !flush && (!ld_valid_reg || ld_take);
 
@@ -303,20 +317,28 @@ module tmx_dma_rd #(
   assign stream_id[SS] = AXI_ID_SCALE;
 
   // Parameter and scale beats are reserved when their burst is issued
-  reg  [4:0] p_reserved_reg;
-  reg  [4:0] s_reserved_reg;
+  // A beats are reserved too while the A stream runs an im2col walk,
+  // because the packer may take them slower than they arrive
+  wire [STREAMS-1:0] conv_mode;
+  reg [4:0] a_reserved_reg;
+  reg [4:0] p_reserved_reg;
+  reg [4:0] s_reserved_reg;
+  wire [4:0] a_grant_beats = (burst_grant[SA] && conv_mode[SA]) ? {1'b0, burst_len[SA]} + 5'd1 :
+      5'd0;
   wire [4:0] p_grant_beats = burst_grant[SP] ? {1'b0, burst_len[SP]} + 5'd1 : 5'd0;
   wire [4:0] s_grant_beats = burst_grant[SS] ? {1'b0, burst_len[SS]} + 5'd1 : 5'd0;
-  assign credit[SA] = 5'd16;
+  assign credit[SA] = conv_mode[SA] ? A_BEATS[4:0] - a_reserved_reg : 5'd16;
   assign credit[SB] = 5'd16;
   assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
   assign credit[SS] = S_BEATS[4:0] - s_reserved_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
+      a_reserved_reg <= 5'd0;
       p_reserved_reg <= 5'd0;
       s_reserved_reg <= 5'd0;
     end else begin
+      a_reserved_reg <= a_reserved_reg + a_grant_beats - {4'd0, beat_pop[SA] && conv_mode[SA]};
       p_reserved_reg <= p_reserved_reg + p_grant_beats - {4'd0, beat_pop[SP]};
       s_reserved_reg <= s_reserved_reg + s_grant_beats - {4'd0, beat_pop[SS]};
     end
@@ -325,7 +347,9 @@ module tmx_dma_rd #(
   genvar s;
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_stream
-      localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : ((s == SS) ? S_BEATS : 4);
+      localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : ((s == SS) ? S_BEATS :
+          ((s == SA) ? A_BEATS : 4));
+      localparam integer CONV = ((s == SA) || (s == SS)) ? 1 : 0;
       localparam integer INFO_DEPTH = (s == SP) ? P_BEATS : 16;
       localparam integer MAX_BEATS = (s == SP) ? P_BEATS : 16;
 
@@ -334,9 +358,6 @@ module tmx_dma_rd #(
       wire [          XCMD_W-1:0] cmd_data;
       wire                        start_valid;
       wire                        start_ready;
-      wire                        align_valid;
-      wire                        align_ready;
-      wire [          XCMD_W-1:0] align_data;
       wire                        beat_valid;
       wire [          AXI_DW-1:0] beat_data;
       wire [                 1:0] cut_valid;
@@ -350,8 +371,30 @@ module tmx_dma_rd #(
       wire                        cut_half;
       wire [                 1:0] cut_mode;
       wire                        line_room;
+      wire                        cmd_room;
+      wire                        agen_valid;
+      wire                        agen_ready;
+      wire [           JOB_W-1:0] agen_job;
+      wire [          AXI_AW-1:0] agen_addr;
+      wire                        agen_span;
+      wire [                 7:0] agen_rows_m1;
+      wire [        LBYTES_W-1:0] agen_bytes;
+      wire [                31:0] agen_stride;
+      wire [                15:0] agen_beats;
+      wire                        agen_idle;
+      wire                        align_idle;
+      wire                        align_beat_ready;
+      wire [                 1:0] align_valid;
+      wire [        2*LINE_W-1:0] align_data;
+      wire [                15:0] align_row;
+      wire [                13:0] align_slice;
+      wire [                11:0] align_bytes;
+      wire [                 1:0] align_rowend;
+      wire [                 1:0] align_last;
+      wire [           JOB_W-1:0] align_job;
+      wire                        align_half;
+      wire [                 1:0] align_mode;
       wire [                 1:0] cmd_count_unused;
-      wire [                 1:0] align_count_unused;
       wire [$clog2(INFO_DEPTH):0] info_fill;
       wire [$clog2(BEAT_DEPTH):0] beat_count_unused;
 
@@ -363,7 +406,7 @@ module tmx_dma_rd #(
           .rst_n  (rst_n),
           .flush  (flush),
           .s_valid(route_push[s]),
-          .s_ready(route_room[s]),
+          .s_ready(cmd_room),
           .s_data (ld_ext),
           .m_valid(cmd_valid),
           .m_ready(cmd_ready),
@@ -384,40 +427,24 @@ module tmx_dma_rd #(
           .stop_valid   (stop_valid),
           .stop_job     (stop_job),
           .oldest_job   (oldest_job),
-          .s_cmd_valid  (cmd_valid),
-          .s_cmd_ready  (cmd_ready),
-          .s_cmd_job    (cmd_data[X_JOB+:JOB_W]),
-          .s_cmd_addr   (cmd_data[X_ADDR+:AXI_AW]),
-          .s_cmd_span   (cmd_data[X_SPAN]),
-          .s_cmd_rows_m1(cmd_data[X_ROWS+:8]),
-          .s_cmd_bytes  (cmd_data[X_BYTES+:LBYTES_W]),
-          .s_cmd_stride (cmd_data[X_STRIDE+:32]),
-          .s_cmd_beats  (cmd_data[X_BEATS+:16]),
+          .s_cmd_valid  (agen_valid),
+          .s_cmd_ready  (agen_ready),
+          .s_cmd_job    (agen_job),
+          .s_cmd_addr   (agen_addr),
+          .s_cmd_span   (agen_span),
+          .s_cmd_rows_m1(agen_rows_m1),
+          .s_cmd_bytes  (agen_bytes),
+          .s_cmd_stride (agen_stride),
+          .s_cmd_beats  (agen_beats),
           .m_start_valid(start_valid),
-          .m_start_ready(start_ready),
+          .m_start_ready(start_ready || conv_mode[s]),
           .credit       (credit[s]),
           .m_burst_valid(burst_valid[s]),
           .m_burst_ready(burst_grant[s]),
           .m_burst_addr (burst_addr[s]),
           .m_burst_len  (burst_len[s]),
-          .m_burst_job  (burst_job[s])
-      );
-
-      // Commands whose bursts have started, in the order their beats return
-      tmx_fifo #(
-          .WIDTH(XCMD_W),
-          .DEPTH(2)
-      ) u_align_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .flush  (flush),
-          .s_valid(start_valid),
-          .s_ready(start_ready),
-          .s_data (cmd_data),
-          .m_valid(align_valid),
-          .m_ready(align_ready),
-          .m_data (align_data),
-          .count  (align_count_unused)
+          .m_burst_job  (burst_job[s]),
+          .idle         (agen_idle)
       );
 
       // Job and address of every burst in flight, for error reports
@@ -465,35 +492,243 @@ module tmx_dma_rd #(
           .stop_valid    (stop_valid),
           .stop_job      (stop_job),
           .oldest_job    (oldest_job),
-          .s_cmd_valid   (align_valid),
-          .s_cmd_ready   (align_ready),
-          .s_cmd_job     (align_data[X_JOB+:JOB_W]),
-          .s_cmd_half    (align_data[X_HALF]),
-          .s_cmd_mode    (align_data[X_MODE+:2]),
-          .s_cmd_nibble  (align_data[X_NIBBLE]),
-          .s_cmd_span    (align_data[X_SPAN]),
-          .s_cmd_offset  (align_data[X_ADDR+:6]),
-          .s_cmd_rows_m1 (align_data[X_ROWS+:8]),
-          .s_cmd_lines_m1(align_data[X_LINES+:7]),
-          .s_cmd_tail    (align_data[X_TAIL+:6]),
-          .s_cmd_bytes   (align_data[X_BYTES+:LBYTES_W]),
-          .s_cmd_stride  (align_data[X_STRIDE+:16]),
-          .s_cmd_beats   (align_data[X_BEATS+:16]),
-          .s_beat_valid  (beat_valid),
-          .s_beat_ready  (beat_pop[s]),
+          .s_cmd_valid   (start_valid && !conv_mode[s]),
+          .s_cmd_ready   (start_ready),
+          .s_cmd_job     (cmd_data[X_JOB+:JOB_W]),
+          .s_cmd_half    (cmd_data[X_HALF]),
+          .s_cmd_mode    (cmd_data[X_MODE+:2]),
+          .s_cmd_nibble  (cmd_data[X_NIBBLE]),
+          .s_cmd_span    (cmd_data[X_SPAN]),
+          .s_cmd_offset  (cmd_data[X_ADDR+:6]),
+          .s_cmd_rows_m1 (cmd_data[X_ROWS+:8]),
+          .s_cmd_lines_m1(cmd_data[X_LINES+:7]),
+          .s_cmd_tail    (cmd_data[X_TAIL+:6]),
+          .s_cmd_bytes   (cmd_data[X_BYTES+:LBYTES_W]),
+          .s_cmd_stride  (cmd_data[X_STRIDE+:16]),
+          .s_cmd_beats   (cmd_data[X_BEATS+:16]),
+          .s_beat_valid  (beat_valid && !conv_mode[s]),
+          .s_beat_ready  (align_beat_ready),
           .s_beat_data   (beat_data),
           .out_room      (line_room),
-          .m_line_valid  (cut_valid),
-          .m_line_data   (cut_data),
-          .m_line_row    (cut_row),
-          .m_line_slice  (cut_slice),
-          .m_line_bytes  (cut_bytes),
-          .m_line_rowend (cut_rowend),
-          .m_line_last   (cut_last),
-          .m_line_job    (cut_job),
-          .m_line_half   (cut_half),
-          .m_line_mode   (cut_mode)
+          .m_line_valid  (align_valid),
+          .m_line_data   (align_data),
+          .m_line_row    (align_row),
+          .m_line_slice  (align_slice),
+          .m_line_bytes  (align_bytes),
+          .m_line_rowend (align_rowend),
+          .m_line_last   (align_last),
+          .m_line_job    (align_job),
+          .m_line_half   (align_half),
+          .m_line_mode   (align_mode),
+          .idle          (align_idle)
       );
+
+      // im2col path on the A and scale streams. It shares the burst
+      // generator, beat queue and line queue, and takes over the stream only
+      // while the row-walk path is empty, so both keep their beat order.
+      wire normal_idle = !cmd_valid && agen_idle && align_idle;
+      assign route_room[s] = cmd_room && !conv_mode[s];
+      if (CONV != 0) begin : g_conv
+        wire                    cv_cmd_valid;
+        wire                    cv_cmd_ready;
+        wire [      LCMD_W+1:0] cv_cmd_data;
+        wire                    piece_in_valid;
+        wire                    piece_in_ready;
+        wire [     PIECE_W-1:0] piece_in_data;
+        wire                    piece_valid;
+        wire                    piece_ready;
+        wire [     PIECE_W-1:0] piece_data;
+        wire                    run_in_valid;
+        wire                    run_in_ready;
+        wire [       RUN_W-1:0] run_in_data;
+        wire                    run_valid;
+        wire [       RUN_W-1:0] run_data;
+        wire                    walker_idle;
+        wire                    gather_idle;
+        wire                    gather_beat_ready;
+        wire [             1:0] gather_valid;
+        wire [    2*LINE_W-1:0] gather_data;
+        wire [            15:0] gather_row;
+        wire [            13:0] gather_slice;
+        wire [            11:0] gather_bytes;
+        wire [             1:0] gather_rowend;
+        wire [             1:0] gather_last;
+        wire [       JOB_W-1:0] gather_job;
+        wire                    gather_half;
+        wire [             1:0] gather_mode;
+        wire [             1:0] cv_count_unused;
+        wire [$clog2(PIECES):0] piece_count_unused;
+        wire [             2:0] run_count_unused;
+        reg                     mode_reg;
+        wire                    cv_room;
+
+        tmx_fifo #(
+            .WIDTH(LCMD_W + 2),
+            .DEPTH(2)
+        ) u_cv_queue (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .flush  (flush),
+            .s_valid(conv_push[s]),
+            .s_ready(cv_room),
+            .s_data ({ld_mode, ld_cmd_reg}),
+            .m_valid(cv_cmd_valid),
+            .m_ready(cv_cmd_ready),
+            .m_data (cv_cmd_data),
+            .count  (cv_count_unused)
+        );
+
+        tmx_dma_rd_cv #(
+            .LANES (LANES),
+            .SPM_KB(SPM_KB)
+        ) u_cv (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .flush        (flush),
+            .stop_valid   (stop_valid),
+            .stop_job     (stop_job),
+            .oldest_job   (oldest_job),
+            .s_cmd_valid  (cv_cmd_valid && normal_idle),
+            .s_cmd_ready  (cv_cmd_ready),
+            .s_cmd        (cv_cmd_data[LCMD_W-1:0]),
+            .s_cmd_mode   (cv_cmd_data[LCMD_W+:2]),
+            .m_piece_valid(piece_in_valid),
+            .m_piece_ready(piece_in_ready),
+            .m_piece_data (piece_in_data),
+            .m_run_valid  (run_in_valid),
+            .m_run_ready  (run_in_ready),
+            .m_run_job    (run_in_data[RUN_JOB+:JOB_W]),
+            .m_run_addr   (run_in_data[RUN_ADDR+:AXI_AW]),
+            .m_run_bytes  (run_in_data[RUN_BYTES+:LBYTES_W]),
+            .idle         (walker_idle)
+        );
+
+        tmx_fifo #(
+            .WIDTH(PIECE_W),
+            .DEPTH(PIECES)
+        ) u_piece_queue (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .flush  (flush),
+            .s_valid(piece_in_valid),
+            .s_ready(piece_in_ready),
+            .s_data (piece_in_data),
+            .m_valid(piece_valid),
+            .m_ready(piece_ready),
+            .m_data (piece_data),
+            .count  (piece_count_unused)
+        );
+
+        tmx_fifo #(
+            .WIDTH(RUN_W),
+            .DEPTH(4)
+        ) u_run_queue (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .flush  (flush),
+            .s_valid(run_in_valid),
+            .s_ready(run_in_ready),
+            .s_data (run_in_data),
+            .m_valid(run_valid),
+            .m_ready(agen_ready && mode_reg),
+            .m_data (run_data),
+            .count  (run_count_unused)
+        );
+
+        tmx_dma_rd_gather #(
+            .LANES (LANES),
+            .SPM_KB(SPM_KB)
+        ) u_gather (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .flush        (flush),
+            .stop_valid   (stop_valid),
+            .stop_job     (stop_job),
+            .oldest_job   (oldest_job),
+            .s_piece_valid(piece_valid),
+            .s_piece_ready(piece_ready),
+            .s_piece_data (piece_data),
+            .s_beat_valid (beat_valid && mode_reg),
+            .s_beat_ready (gather_beat_ready),
+            .s_beat_data  (beat_data),
+            .out_room     (line_room),
+            .m_line_valid (gather_valid),
+            .m_line_data  (gather_data),
+            .m_line_row   (gather_row),
+            .m_line_slice (gather_slice),
+            .m_line_bytes (gather_bytes),
+            .m_line_rowend(gather_rowend),
+            .m_line_last  (gather_last),
+            .m_line_job   (gather_job),
+            .m_line_half  (gather_half),
+            .m_line_mode  (gather_mode),
+            .idle         (gather_idle)
+        );
+
+        // The stream stays in im2col mode until every piece is packed
+        wire conv_idle = !cv_cmd_valid && walker_idle && !piece_valid && !run_valid && agen_idle &&
+            gather_idle;
+        always @(posedge clk) begin
+          if (!rst_n || flush) begin
+            mode_reg <= 1'b0;
+          end else if (conv_push[s]) begin
+            mode_reg <= 1'b1;
+          end else if (conv_idle) begin
+            mode_reg <= 1'b0;
+          end
+        end
+
+        wire [ 5:0] run_offset = run_data[RUN_ADDR+:6];
+        wire [12:0] run_span = {7'd0, run_offset} + {1'b0, run_data[RUN_BYTES+:LBYTES_W]};
+
+        assign conv_mode[s] = mode_reg;
+        assign conv_room[s] = cv_room && (mode_reg || normal_idle);
+        assign agen_valid = mode_reg ? run_valid : cmd_valid;
+        assign agen_job = mode_reg ? run_data[RUN_JOB+:JOB_W] : cmd_data[X_JOB+:JOB_W];
+        assign agen_addr = mode_reg ? run_data[RUN_ADDR+:AXI_AW] : cmd_data[X_ADDR+:AXI_AW];
+        assign agen_span = mode_reg ? 1'b1 : cmd_data[X_SPAN];
+        assign agen_rows_m1 = mode_reg ? 8'd0 : cmd_data[X_ROWS+:8];
+        assign agen_bytes = mode_reg ? run_data[RUN_BYTES+:LBYTES_W] : cmd_data[X_BYTES+:LBYTES_W];
+        assign agen_stride = mode_reg ? 32'd0 : cmd_data[X_STRIDE+:32];
+        wire [15:0] run_beats = {9'd0, run_span[12:6]} + {15'd0, run_span[5:0] != 6'd0};
+        assign agen_beats    = mode_reg ? run_beats : cmd_data[X_BEATS+:16];
+        assign cmd_ready = !mode_reg && agen_ready;
+        assign beat_pop[s] = mode_reg ? gather_beat_ready : align_beat_ready;
+        assign cut_valid = mode_reg ? gather_valid : align_valid;
+        assign cut_data = mode_reg ? gather_data : align_data;
+        assign cut_row = mode_reg ? gather_row : align_row;
+        assign cut_slice = mode_reg ? gather_slice : align_slice;
+        assign cut_bytes = mode_reg ? gather_bytes : align_bytes;
+        assign cut_rowend = mode_reg ? gather_rowend : align_rowend;
+        assign cut_last = mode_reg ? gather_last : align_last;
+        assign cut_job = mode_reg ? gather_job : align_job;
+        assign cut_half = mode_reg ? gather_half : align_half;
+        assign cut_mode = mode_reg ? gather_mode : align_mode;
+      end else begin : g_plain
+        assign conv_mode[s] = 1'b0;
+        assign conv_room[s] = 1'b0;
+        wire unused_plain = ^{normal_idle, conv_push[s]};
+        assign agen_valid   = cmd_valid;
+        assign agen_job     = cmd_data[X_JOB+:JOB_W];
+        assign agen_addr    = cmd_data[X_ADDR+:AXI_AW];
+        assign agen_span    = cmd_data[X_SPAN];
+        assign agen_rows_m1 = cmd_data[X_ROWS+:8];
+        assign agen_bytes   = cmd_data[X_BYTES+:LBYTES_W];
+        assign agen_stride  = cmd_data[X_STRIDE+:32];
+        assign agen_beats   = cmd_data[X_BEATS+:16];
+        assign cmd_ready    = agen_ready;
+        assign beat_pop[s]  = align_beat_ready;
+        assign cut_valid    = align_valid;
+        assign cut_data     = align_data;
+        assign cut_row      = align_row;
+        assign cut_slice    = align_slice;
+        assign cut_bytes    = align_bytes;
+        assign cut_rowend   = align_rowend;
+        assign cut_last     = align_last;
+        assign cut_job      = align_job;
+        assign cut_half     = align_half;
+        assign cut_mode     = align_mode;
+      end
 
       tmx_dma_rd_lbuf #(
           .LANES (LANES),

@@ -30,7 +30,8 @@ module tmx_dma_rd_agen #(
     m_burst_ready,
     m_burst_addr,
     m_burst_len,
-    m_burst_job
+    m_burst_job,
+    idle
 );
 
   `include "tmx_defs.vh"
@@ -63,6 +64,7 @@ module tmx_dma_rd_agen #(
   output wire [AXI_AW-1:0] m_burst_addr;
   output wire [3:0] m_burst_len;
   output wire [JOB_W-1:0] m_burst_job;
+  output wire idle;
 
   localparam integer BEAT_AW = AXI_AW - 6;
   localparam [4:0] MAX_B = MAX_BEATS[4:0];
@@ -154,5 +156,6 @@ module tmx_dma_rd_agen #(
   assign m_burst_addr  = {cur_reg, 6'd0};
   assign m_burst_len   = beats[3:0] - 1'b1;
   assign m_burst_job   = job_reg;
+  assign idle          = !busy_reg;
 
 endmodule

@@ -12,7 +12,7 @@ class ld_load;
   int seq;
   bit [3:0] job;
   int kind;
-  bit [1:0] flags;
+  bit [3:0] flags;
   int cmd_order;
   bit half;
   addr_t address;
@@ -25,8 +25,52 @@ class ld_load;
   bit done;
   longint stop_cycle = -1;
 
+  // im2col geometry of an LF_CONV load, in the units of the load command
+  bit conv;
+  int cv_b, cv_oy, cv_ox, cv_r, cv_s, cv_c0;
+  int cv_oh, cv_ow, cv_ih, cv_iw, cv_ks, cv_sy, cv_sx, cv_dy, cv_dx, cv_pt, cv_pl;
+  int cv_pix, cv_cbytes, cv_tbytes;
+  addr_t cv_img;
+  bit cv_beats[addr_t];
+
   function addr_t row_address(int row);
     return address + addr_t'(row) * stride;
+  endfunction
+
+  // Byte of a destination row, from the CONV definition of the interface
+  // specification. Row m is the output pixel m places after the first, and
+  // byte d is byte (start + d) mod TBYTES of tap (start + d) div TBYTES,
+  // where the chunk starts at byte C0 of tap (R, S). Padded pixels and the
+  // channel tail read nothing.
+  function bit source(int row, int offset, output addr_t at);
+    longint pixel, image, oy, ox, position, tap, tap_byte, r, s, iy, ix;
+    at = 0;
+    if (offset >= bytes) return 0;
+    if (!conv) begin
+      at = row_address(row) + addr_t'(offset);
+      return 1;
+    end
+    pixel = (longint'(cv_b) * cv_oh + cv_oy) * cv_ow + cv_ox + row;
+    image = pixel / (longint'(cv_oh) * cv_ow);
+    oy = (pixel / cv_ow) % cv_oh;
+    ox = pixel % cv_ow;
+    position = longint'(cv_r * cv_ks + cv_s) * cv_tbytes + cv_c0 + offset;
+    tap = position / cv_tbytes;
+    tap_byte = position % cv_tbytes;
+    r = tap / cv_ks;
+    s = tap % cv_ks;
+    iy = oy * cv_sy + r * cv_dy - cv_pt;
+    ix = ox * cv_sx + s * cv_dx - cv_pl;
+    if (iy < 0 || iy >= cv_ih || ix < 0 || ix >= cv_iw || tap_byte >= cv_cbytes) return 0;
+    at = address + addr_t'(image) * cv_img + addr_t'(iy) * stride + addr_t'(ix * cv_pix + tap_byte);
+    return 1;
+  endfunction
+
+  // Beats that hold a source byte, the only ones an im2col load may read
+  function void mark_conv_beats();
+    addr_t at;
+    for (int r = 0; r < rows; r++)
+    for (int d = 0; d < bytes; d++) if (source(r, d, at)) cv_beats[at>>6] = 1;
   endfunction
 
   function int lines();
@@ -83,6 +127,9 @@ class dma_load;
   int late_line_limit = 16;
   int errors;
   int lines_seen;
+  longint first_cmd_cycle = -1;
+  longint first_line_cycle = -1;
+  longint last_line_cycle;
   int reports;
   longint cycle;
 
@@ -135,7 +182,9 @@ class dma_load;
   endfunction
 
   function bit in_load(ld_load load, addr_t beat);
-    addr_t last = load.row_address(load.rows - 1) + addr_t'(load.bytes) - 1;
+    addr_t last;
+    if (load.conv) return load.cv_beats.exists(beat >> 6);
+    last = load.row_address(load.rows - 1) + addr_t'(load.bytes) - 1;
     return beat + 63 >= load.address && beat <= last;
   endfunction
 
@@ -154,7 +203,8 @@ class dma_load;
     bit [255:0] line = 0;
     for (int b = 0; b < 32; b++) begin
       int offset = slice * 32 + b;
-      if (offset < load.bytes) line[8*b+:8] = mem.peek(load.row_address(row) + addr_t'(offset));
+      addr_t at;
+      if (load.source(row, offset, at)) line[8*b+:8] = mem.peek(at);
       // Odd-length FP4 rows: the spare nibble of the last byte is written as zero
       if (offset == load.bytes - 1 && load.flags[0] && (load.kind == KIND_A || load.kind == KIND_B))
         line[8*b+4+:4] = 0;
@@ -171,10 +221,10 @@ class dma_load;
     for (int i = 0; i < lanes; i++) begin
       int row = group * lanes + i;
       int first = pair ? 2 * slice : slice;
+      addr_t at;
       if (row >= load.rows) continue;
-      if (first < load.bytes) line[16*i+:8] = mem.peek(load.row_address(row) + addr_t'(first));
-      if (pair && first + 1 < load.bytes)
-        line[16*i+8+:8] = mem.peek(load.row_address(row) + addr_t'(first + 1));
+      if (load.source(row, first, at)) line[16*i+:8] = mem.peek(at);
+      if (pair && load.source(row, first + 1, at)) line[16*i+8+:8] = mem.peek(at);
     end
     return line;
   endfunction
@@ -194,6 +244,10 @@ class dma_load;
   function bit beat_allowed(addr_t beat);
     foreach (loads[i]) begin
       ld_load load = loads[i];
+      if (load.conv) begin
+        if (load.cv_beats.exists(beat >> 6)) return 1;
+        continue;
+      end
       for (int r = 0; r < load.rows; r++) begin
         addr_t start = load.row_address(r);
         addr_t stop = start + addr_t'(load.bytes) - 1;
@@ -216,6 +270,29 @@ class dma_load;
     value[58+:12] = 12'(load.bytes);
     value[70+:32] = load.stride;
     value[102+:4] = 4'(load.flags);
+    if (load.conv) begin
+      value[106+:8] = 8'(load.cv_b);
+      value[114+:16] = 16'(load.cv_oy);
+      value[130+:16] = 16'(load.cv_ox);
+      value[146+:4] = 4'(load.cv_r);
+      value[150+:4] = 4'(load.cv_s);
+      value[154+:18] = 18'(load.cv_c0);
+      value[172+:16] = 16'(load.cv_oh);
+      value[188+:16] = 16'(load.cv_ow);
+      value[204+:16] = 16'(load.cv_ih);
+      value[220+:16] = 16'(load.cv_iw);
+      value[236+:4] = 4'(load.cv_ks);
+      value[240+:4] = 4'(load.cv_sy);
+      value[244+:4] = 4'(load.cv_sx);
+      value[248+:4] = 4'(load.cv_dy);
+      value[252+:4] = 4'(load.cv_dx);
+      value[256+:4] = 4'(load.cv_pt);
+      value[260+:4] = 4'(load.cv_pl);
+      value[264+:18] = 18'(load.cv_pix);
+      value[282+:18] = 18'(load.cv_cbytes);
+      value[300+:18] = 18'(load.cv_tbytes);
+      value[318+:40] = load.cv_img;
+    end
     return value;
   endfunction
 
@@ -334,6 +411,7 @@ class dma_load;
             loads[cmd_index].bytes,
             loads[cmd_index].stride
         );
+      if (first_cmd_cycle < 0) first_cmd_cycle = cycle;
       loads[cmd_index].cmd_order = cmd_index;
       set_active(loads[cmd_index], loads[cmd_index]);
       cmd_index++;
@@ -347,6 +425,8 @@ class dma_load;
         bit [255:0] data = vif.spw_data[256*p+:256];
         ld_load load = active[2*vif.spw_half[p]+vif.spw_opb[p]];
         lines_seen++;
+        if (first_line_cycle < 0) first_line_cycle = cycle;
+        last_line_cycle = cycle;
         if (load == null) begin
           fail($sformatf(
                "line half %0d opb %0d row %0d slice %0d with no load",

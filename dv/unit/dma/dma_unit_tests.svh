@@ -233,6 +233,142 @@ class unit_tests extends store_tests;
     finish_checks("rready");
   endtask
 
+  // A convolution layer for im2col loads. Element sizes are in half bytes
+  // (1 for FP4, 2 for 8-bit, 4 for 16-bit formats).
+  int cv_halves, cv_cin, cv_cp, cv_r, cv_s, cv_sy, cv_sx, cv_dy, cv_dx, cv_pt, cv_pl;
+  int cv_ih, cv_iw, cv_oh, cv_ow, cv_batch;
+  addr_t cv_x, cv_sa;
+  int unsigned cv_stride, cv_sstride;
+
+  function void conv_layer(int halves, int max_cin, int max_kernel, bit wide);
+    int pb, pr;
+    cv_halves = halves;
+    cv_cin = $urandom_range(max_cin, 1);
+    if (halves == 1 && cv_cin[0]) cv_cin++;
+    cv_cp = 32 * ((cv_cin + 31) / 32);
+    cv_r = $urandom_range(max_kernel, 1);
+    cv_s = $urandom_range(max_kernel, 1);
+    cv_sy = $urandom_range(3, 1);
+    cv_sx = $urandom_range(3, 1);
+    cv_dy = $urandom_range(2, 1);
+    cv_dx = $urandom_range(2, 1);
+    cv_pt = $urandom_range(3);
+    cv_pl = $urandom_range(3);
+    pb = $urandom_range(3);
+    pr = $urandom_range(3);
+    cv_ih = cv_dy * (cv_r - 1) + 1 + $urandom_range(wide ? 14 : 6);
+    cv_iw = cv_dx * (cv_s - 1) + 1 + $urandom_range(wide ? 14 : 6);
+    cv_oh = (cv_ih + cv_pt + pb - cv_dy * (cv_r - 1) - 1) / cv_sy + 1;
+    cv_ow = (cv_iw + cv_pl + pr - cv_dx * (cv_s - 1) - 1) / cv_sx + 1;
+    cv_batch = $urandom_range(3, 1);
+    cv_x = region_base() + $urandom_range(4095);
+    cv_sa = region_base() + $urandom_range(4095);
+    cv_stride = cv_iw * cv_cin * halves / 2 + ($urandom_range(1) ? 0 : $urandom_range(70));
+    cv_sstride = cv_iw * (cv_cp / 32) + ($urandom_range(1) ? 0 : $urandom_range(40));
+  endfunction
+
+  // One im2col tile of the layer: rows from output pixel m0, chunk ck. The
+  // scale load walks the same pixels over the scale bytes of the chunk.
+  function ld_load add_conv(int seq, bit half, int m0, int rows, int ck, bit scale, bit pair);
+    int tap_bytes = scale ? cv_cp / 32 : cv_cp * cv_halves / 2;
+    int read_bytes = scale ? cv_cp / 32 : cv_cin * cv_halves / 2;
+    int chunk = scale ? (pair ? 2 * load.slices : load.slices) : chunk_bytes;
+    int start = ck * chunk;
+    int total = cv_r * cv_s * tap_bytes;
+    int tap = start / tap_bytes;
+    ld_load tile;
+    tile = load.add_load(seq, scale ? KIND_SCALE_A : KIND_A, half, scale ? cv_sa : cv_x, rows,
+                         (total - start < chunk) ? total - start : chunk,
+                         scale ? cv_sstride : cv_stride);
+    tile.conv = 1;
+    tile.flags[2] = 1;
+    tile.flags[1] = scale && pair;
+    tile.cv_b = m0 / (cv_oh * cv_ow);
+    tile.cv_oy = (m0 / cv_ow) % cv_oh;
+    tile.cv_ox = m0 % cv_ow;
+    tile.cv_r = tap / cv_s;
+    tile.cv_s = tap % cv_s;
+    tile.cv_c0 = start % tap_bytes;
+    tile.cv_oh = cv_oh;
+    tile.cv_ow = cv_ow;
+    tile.cv_ih = cv_ih;
+    tile.cv_iw = cv_iw;
+    tile.cv_ks = cv_s;
+    tile.cv_sy = cv_sy;
+    tile.cv_sx = cv_sx;
+    tile.cv_dy = cv_dy;
+    tile.cv_dx = cv_dx;
+    tile.cv_pt = cv_pt;
+    tile.cv_pl = cv_pl;
+    tile.cv_pix = scale ? cv_cp / 32 : read_bytes;
+    tile.cv_cbytes = read_bytes;
+    tile.cv_tbytes = tap_bytes;
+    tile.cv_img = addr_t'(cv_ih) * (scale ? cv_sstride : cv_stride);
+    tile.mark_conv_beats();
+    return tile;
+  endfunction
+
+  // Random layers in FP4, 8-bit and 16-bit elements, with MX scales for
+  // the first two. Tiles start anywhere, so they cross image boundaries.
+  task test_conv(int layers, int halves_only = 0);
+    for (int j = 0; j < layers; j++) begin
+      int halves = halves_only ? halves_only : (1 << $urandom_range(2));
+      int m, rows, m0, chunks, ck;
+      conv_layer(halves, (j % 3 == 0) ? 80 : 40, 3, j % 2);
+      m = cv_batch * cv_oh * cv_ow;
+      m0 = $urandom_range(m - 1);
+      rows = (m - m0 < blk) ? m - m0 : $urandom_range(blk, blk / 2);
+      chunks = (cv_r * cv_s * cv_cp * halves / 2 + chunk_bytes - 1) / chunk_bytes;
+      ck = $urandom_range(chunks - 1);
+      void'(add_conv(j, chunk[0], m0, rows, ck, 0, 0));
+      if (halves <= 2) void'(add_conv(j, chunk[0], m0, rows, ck, 1, halves == 1));
+      chunk++;
+    end
+    wait_done("conv");
+    finish_checks("conv");
+  endtask
+
+  // Load rate of im2col A tiles: 3x3 kernel over cin channels of 8-bit
+  // elements, 32x32 input with padding 1, at 120 cycles of read latency and
+  // three beats in four
+  task test_conv_rate(int cin);
+    int bytes = 0;
+    mem.throttle = 1;
+    mem.read_latency_min = 120;
+    mem.read_latency_max = 120;
+    load.spw_ready_pct = 100;
+    load.ld_valid_pct = 100;
+    cv_halves = 2;
+    cv_cin = cin;
+    cv_cp = 32 * ((cin + 31) / 32);
+    cv_r = 3;
+    cv_s = 3;
+    cv_sy = 1;
+    cv_sx = 1;
+    cv_dy = 1;
+    cv_dx = 1;
+    cv_pt = 1;
+    cv_pl = 1;
+    cv_ih = 32;
+    cv_iw = 32;
+    cv_oh = 32;
+    cv_ow = 32;
+    cv_batch = 1;
+    cv_x = region_base();
+    cv_stride = cv_iw * cin;
+    for (int c = 0; c < 4; c++) begin
+      ld_load tile = add_conv(c, chunk[0], c * blk, blk, c % ((9 * cv_cp + chunk_bytes - 1) /
+                              chunk_bytes), 0, 0);
+      bytes += tile.rows * tile.bytes;
+      chunk++;
+    end
+    wait_done("conv rate");
+    $display("conv rate: %0d bytes in %0d cycles from the first command, %0.2f bytes per cycle",
+             bytes, load.last_line_cycle - load.first_cmd_cycle,
+             real'(bytes) / real'(load.last_line_cycle - load.first_cmd_cycle));
+    finish_checks("conv rate");
+  endtask
+
   task test_mx_mixed(int jobs);
     nibbles = 1;
     mx_jobs(0, jobs);

@@ -193,6 +193,11 @@ module tb_dma #(
       "un_scale": tests.test_scale();
       "un_prior": tests.test_prior();
       "un_mx_mixed": tests.test_mx_mixed(8);
+      "un_conv": tests.test_conv(10);
+      "un_conv_fp4": tests.test_conv(8, 1);
+      "un_conv_16": tests.test_conv(8, 4);
+      "un_conv_rate": tests.test_conv_rate(64);
+      "un_conv_rate_c16": tests.test_conv_rate(16);
       "un_rready": tests.test_rready(0);
       "un_rready_throttled": tests.test_rready(1);
       "un_scale_slverr": tests.test_read_error(2'b10, KIND_SCALE_B);

@@ -1,0 +1,538 @@
+// im2col walker for LF_CONV loads. We walk the tile's output pixels in row
+// order and, in_image each row, the taps from the chunk's first byte on. Each
+// step yields one piece of the row: bytes read from the input pixel, or zeros
+// for a padded pixel or a channel tail. Pieces that continue each other in
+// memory or are both zero are merged, read pieces go out as runs for the
+// burst generator, and every piece goes to the packer in destination order.
+// The start address and the step sizes come from a shift-add setup, so no
+// signal is multiplied in a single cycle.
+module tmx_dma_rd_cv #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+) (
+    clk,
+    rst_n,
+    flush,
+    stop_valid,
+    stop_job,
+    oldest_job,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd,
+    s_cmd_mode,
+    m_piece_valid,
+    m_piece_ready,
+    m_piece_data,
+    m_run_valid,
+    m_run_ready,
+    m_run_job,
+    m_run_addr,
+    m_run_bytes,
+    idle
+);
+
+  `include "tmx_defs.vh"
+
+  // Piece fields
+  localparam integer P_BYTES = 0;
+  localparam integer P_OFFSET = P_BYTES + LBYTES_W;
+  localparam integer P_ZERO = P_OFFSET + 6;
+  localparam integer P_ROW = P_ZERO + 1;
+  localparam integer P_ROWEND = P_ROW + 8;
+  localparam integer P_LAST = P_ROWEND + 1;
+  localparam integer P_MODE = P_LAST + 1;
+  localparam integer P_HALF = P_MODE + 2;
+  localparam integer P_JOB = P_HALF + 1;
+  localparam integer PIECE_W = P_JOB + JOB_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  input wire stop_valid;
+  input wire [JOB_W-1:0] stop_job;
+  input wire [JOB_W-1:0] oldest_job;
+
+  input wire s_cmd_valid;
+  output wire s_cmd_ready;
+  input wire [LCMD_W-1:0] s_cmd;
+  input wire [1:0] s_cmd_mode;
+
+  output wire m_piece_valid;
+  input wire m_piece_ready;
+  output wire [PIECE_W-1:0] m_piece_data;
+
+  output wire m_run_valid;
+  input wire m_run_ready;
+  output wire [JOB_W-1:0] m_run_job;
+  output wire [AXI_AW-1:0] m_run_addr;
+  output wire [LBYTES_W-1:0] m_run_bytes;
+
+  output wire idle;
+
+  localparam integer POS_W = 22;  // signed input coordinates
+  localparam integer MUL_W = 16;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_SETUP = 2'd1;
+  localparam [1:0] ST_WALK = 2'd2;
+
+  // Setup steps, each one product added to a start value
+  localparam [3:0] OP_SXPIX = 4'd0;
+  localparam [3:0] OP_DXPIX = 4'd1;
+  localparam [3:0] OP_SYSTR = 4'd2;
+  localparam [3:0] OP_DYSTR = 4'd3;
+  localparam [3:0] OP_SOFF = 4'd4;
+  localparam [3:0] OP_ROFF = 4'd5;
+  localparam [3:0] OP_SDX = 4'd6;
+  localparam [3:0] OP_RDY = 4'd7;
+  localparam [3:0] OP_IY = 4'd8;
+  localparam [3:0] OP_IX = 4'd9;
+  localparam [3:0] OP_IMG = 4'd10;
+  localparam [3:0] OP_PT = 4'd11;
+  localparam [3:0] OP_PL = 4'd12;
+  localparam [3:0] OP_OROW = 4'd13;
+  localparam [3:0] OP_PIX = 4'd14;
+  localparam [3:0] OP_LAST = OP_PIX;
+
+  reg [1:0] state_reg;
+  reg [3:0] op_reg;
+  reg op_busy_reg;
+  reg [AXI_AW-1:0] acc_reg;
+  reg [AXI_AW-1:0] mcand_reg;
+  reg [MUL_W-1:0] mplier_reg;
+
+  // Command
+  reg [JOB_W-1:0] job_reg;
+  reg half_reg;
+  reg [1:0] mode_reg;
+  reg [LROWS_W-1:0] rows_left_reg;
+  reg [LBYTES_W-1:0] bytes_reg;
+  reg [AXI_AW-1:0] base_reg;
+  reg [31:0] stride_reg;
+  reg [BATCH_W-1:0] b0_reg;
+  reg [DIM_W-1:0] oy_reg;
+  reg [DIM_W-1:0] ox_reg;
+  reg [GEO_W-1:0] r0_reg;
+  reg [GEO_W-1:0] s0_reg;
+  reg [CVB_W-1:0] c0_reg;
+  reg [DIM_W-1:0] oh_reg;
+  reg [DIM_W-1:0] ow_reg;
+  reg [DIM_W-1:0] ih_reg;
+  reg [DIM_W-1:0] iw_reg;
+  reg [GEO_W-1:0] ks_reg;
+  reg [GEO_W-1:0] sy_reg;
+  reg [GEO_W-1:0] sx_reg;
+  reg [GEO_W-1:0] dy_reg;
+  reg [GEO_W-1:0] dx_reg;
+  reg [GEO_W-1:0] pt_reg;
+  reg [GEO_W-1:0] pl_reg;
+  reg [CVB_W-1:0] pix_reg;
+  reg [CVB_W-1:0] cbytes_reg;
+  reg [CVB_W-1:0] tbytes_reg;
+  reg [AXI_AW-1:0] img_step_reg;
+
+  // Step sizes and start values from the setup
+  reg [AXI_AW-1:0] sxpix_reg;
+  reg [AXI_AW-1:0] dxpix_reg;
+  reg [AXI_AW-1:0] systr_reg;
+  reg [AXI_AW-1:0] dystr_reg;
+  reg [AXI_AW-1:0] soff0_reg;
+  reg [AXI_AW-1:0] roff0_reg;
+  reg [POS_W-1:0] sdx0_reg;
+  reg [POS_W-1:0] rdy0_reg;
+
+  // Walk position
+  reg [POS_W-1:0] iy0_reg;
+  reg [POS_W-1:0] ix0_reg;
+  reg [AXI_AW-1:0] img_reg;
+  reg [AXI_AW-1:0] orow_reg;
+  reg [AXI_AW-1:0] pixel_reg;
+  reg [7:0] row_reg;
+  reg [GEO_W-1:0] s_reg;
+  reg [POS_W-1:0] rdy_reg;
+  reg [POS_W-1:0] sdx_reg;
+  reg [AXI_AW-1:0] roff_reg;
+  reg [AXI_AW-1:0] toff_reg;
+  reg [CVB_W-1:0] c_reg;
+  reg [LBYTES_W-1:0] left_reg;
+
+  // Stop check
+  wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
+  wire [JOB_W-1:0] run_age = job_reg - oldest_job;
+  wire killed = stop_valid && (run_age >= stop_age);
+
+
+  // Shift-add product of the current setup step
+  wire op_done = op_busy_reg && (mplier_reg == {MUL_W{1'b0}});
+
+  reg [AXI_AW-1:0] op_start;
+  reg [AXI_AW-1:0] op_mcand;
+  reg [MUL_W-1:0] op_mplier;
+  always @* begin
+    op_start  = {AXI_AW{1'b0}};
+    op_mcand  = {AXI_AW{1'b0}};
+    op_mplier = {MUL_W{1'b0}};
+    case (op_reg)
+      OP_SXPIX: begin
+        op_mcand  = {{(AXI_AW - CVB_W) {1'b0}}, pix_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sx_reg};
+      end
+      OP_DXPIX: begin
+        op_mcand  = {{(AXI_AW - CVB_W) {1'b0}}, pix_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, dx_reg};
+      end
+      OP_SYSTR: begin
+        op_mcand  = {8'd0, stride_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sy_reg};
+      end
+      OP_DYSTR: begin
+        op_mcand  = {8'd0, stride_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, dy_reg};
+      end
+      OP_SOFF: begin
+        op_mcand  = dxpix_reg;
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, s0_reg};
+      end
+      OP_ROFF: begin
+        op_mcand  = dystr_reg;
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, r0_reg};
+      end
+      OP_SDX: begin
+        op_mcand  = {{(AXI_AW - GEO_W) {1'b0}}, dx_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, s0_reg};
+      end
+      OP_RDY: begin
+        op_mcand  = {{(AXI_AW - GEO_W) {1'b0}}, dy_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, r0_reg};
+      end
+      OP_IY: begin
+        op_start  = -{{(AXI_AW - GEO_W) {1'b0}}, pt_reg};
+        op_mcand  = {{(AXI_AW - DIM_W) {1'b0}}, oy_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sy_reg};
+      end
+      OP_IX: begin
+        op_start  = -{{(AXI_AW - GEO_W) {1'b0}}, pl_reg};
+        op_mcand  = {{(AXI_AW - DIM_W) {1'b0}}, ox_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sx_reg};
+      end
+      OP_IMG: begin
+        op_start  = base_reg;
+        op_mcand  = img_step_reg;
+        op_mplier = {{(MUL_W - BATCH_W) {1'b0}}, b0_reg};
+      end
+      OP_PT: begin
+        op_start  = img_reg;
+        op_mcand  = -{8'd0, stride_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, pt_reg};
+      end
+      OP_PL: begin
+        op_start  = img_reg;
+        op_mcand  = -{{(AXI_AW - CVB_W) {1'b0}}, pix_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, pl_reg};
+      end
+      OP_OROW: begin
+        op_start  = img_reg;
+        op_mcand  = systr_reg;
+        op_mplier = oy_reg;
+      end
+      default: begin
+        op_start  = orow_reg;
+        op_mcand  = sxpix_reg;
+        op_mplier = ox_reg;
+      end
+    endcase
+  end
+
+  // Piece of the current step
+  wire [POS_W-1:0] iy = iy0_reg + rdy_reg;
+  wire [POS_W-1:0] ix = ix0_reg + sdx_reg;
+  wire in_image = !iy[POS_W-1] && !ix[POS_W-1] && (iy < {{(POS_W - DIM_W) {1'b0}}, ih_reg}) &&
+      (ix < {{(POS_W - DIM_W) {1'b0}}, iw_reg});
+  wire read_piece = in_image && (c_reg < cbytes_reg);
+  wire [CVB_W-1:0] piece_full = read_piece ? cbytes_reg - c_reg : tbytes_reg - c_reg;
+  wire short = (piece_full < {{(CVB_W - LBYTES_W) {1'b0}}, left_reg});
+  wire [LBYTES_W-1:0] piece_bytes = short ? piece_full[LBYTES_W-1:0] : left_reg;
+  wire row_end = !short;
+  wire cmd_end = row_end && (rows_left_reg == {{(LROWS_W - 1) {1'b0}}, 1'b1});
+  wire tail_next = read_piece && (cbytes_reg != tbytes_reg);
+  wire s_wrap = (s_reg + 1'b1 == ks_reg);
+  wire ox_wrap = (ox_reg + 1'b1 == ow_reg);
+  wire oy_wrap = (oy_reg + 1'b1 == oh_reg);
+
+  // Stage between the walk and the merge
+  reg stage_valid_reg;
+  reg [AXI_AW-1:0] stage_base_reg;
+  reg [CVB_W-1:0] stage_c_reg;
+  reg [LBYTES_W-1:0] stage_bytes_reg;
+  reg stage_zero_reg;
+  reg [7:0] stage_row_reg;
+  reg stage_rowend_reg;
+  reg stage_last_reg;
+
+  // Merged piece waiting to go out
+  reg pend_valid_reg;
+  reg [AXI_AW-1:0] pend_addr_reg;
+  reg [AXI_AW-1:0] pend_end_reg;
+  reg [LBYTES_W-1:0] pend_bytes_reg;
+  reg pend_zero_reg;
+  reg [7:0] pend_row_reg;
+  reg pend_rowend_reg;
+  reg pend_last_reg;
+
+  // A new command waits for the last piece of the previous one to leave,
+  // because the pieces take their job, half and mode from the command
+  wire accept = (state_reg == ST_IDLE) && s_cmd_valid && !stage_valid_reg && !pend_valid_reg;
+  assign s_cmd_ready = accept;
+
+  wire [AXI_AW-1:0] stage_addr = stage_base_reg + {{(AXI_AW - CVB_W) {1'b0}}, stage_c_reg};
+  wire [AXI_AW-1:0] stage_end = stage_base_reg +
+      {{(AXI_AW - CVB_W) {1'b0}}, stage_c_reg} + {{(AXI_AW - LBYTES_W) {1'b0}}, stage_bytes_reg};
+  wire merge = pend_valid_reg && !pend_rowend_reg && (pend_zero_reg == stage_zero_reg) &&
+      (stage_zero_reg || (stage_addr == pend_end_reg));
+  wire out_room = m_piece_ready && (pend_zero_reg || m_run_ready);
+  wire pend_out = pend_valid_reg && (pend_rowend_reg || (stage_valid_reg && !merge));
+  wire pend_block = pend_out && !out_room;
+  wire stage_take = stage_valid_reg && !pend_block;
+  wire walk_step = (state_reg == ST_WALK) && !killed && (!stage_valid_reg || stage_take);
+
+  assign m_piece_valid = pend_out && !killed && (pend_zero_reg || m_run_ready);
+  assign m_run_valid = pend_out && !killed && !pend_zero_reg && m_piece_ready;
+  assign m_piece_data = {
+    job_reg,
+    half_reg,
+    mode_reg,
+    pend_last_reg,
+    pend_rowend_reg,
+    pend_row_reg,
+    pend_zero_reg,
+    pend_addr_reg[5:0],
+    pend_bytes_reg
+  };
+  assign m_run_job = job_reg;
+  assign m_run_addr = pend_addr_reg;
+  assign m_run_bytes = pend_bytes_reg;
+
+  assign idle = (state_reg == ST_IDLE) && !stage_valid_reg && !pend_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_reg       <= ST_IDLE;
+      op_reg          <= OP_SXPIX;
+      op_busy_reg     <= 1'b0;
+      job_reg         <= {JOB_W{1'b0}};
+      rows_left_reg   <= {LROWS_W{1'b0}};
+      stage_valid_reg <= 1'b0;
+      pend_valid_reg  <= 1'b0;
+      pend_rowend_reg <= 1'b0;
+      pend_zero_reg   <= 1'b0;
+    end else if (killed && (state_reg != ST_IDLE || stage_valid_reg || pend_valid_reg)) begin
+      state_reg       <= ST_IDLE;
+      op_busy_reg     <= 1'b0;
+      stage_valid_reg <= 1'b0;
+      pend_valid_reg  <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (accept) begin
+            state_reg     <= ST_SETUP;
+            op_reg        <= OP_SXPIX;
+            op_busy_reg   <= 1'b0;
+            job_reg       <= s_cmd[L_JOB+:JOB_W];
+            rows_left_reg <= s_cmd[L_ROWS+:LROWS_W];
+          end
+        end
+        ST_SETUP: begin
+          if (!op_busy_reg) begin
+            op_busy_reg <= 1'b1;
+          end else if (op_done) begin
+            op_busy_reg <= 1'b0;
+            if (op_reg == OP_LAST) begin
+              state_reg <= ST_WALK;
+            end else begin
+              op_reg <= op_reg + 1'b1;
+            end
+          end
+        end
+        default: begin
+          if (walk_step && cmd_end) begin
+            state_reg <= ST_IDLE;
+          end
+          if (walk_step && row_end) begin
+            rows_left_reg <= rows_left_reg - 1'b1;
+          end
+        end
+      endcase
+
+      if (walk_step) begin
+        stage_valid_reg <= 1'b1;
+      end else if (stage_take) begin
+        stage_valid_reg <= 1'b0;
+      end
+      if (stage_take) begin
+        pend_valid_reg  <= 1'b1;
+        pend_zero_reg   <= stage_zero_reg;
+        pend_rowend_reg <= stage_rowend_reg;
+      end else if (pend_out && out_room) begin
+        pend_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Command fields
+  always @(posedge clk) begin
+    if (accept) begin
+      half_reg     <= s_cmd[L_HALF];
+      mode_reg     <= s_cmd_mode;
+      bytes_reg    <= s_cmd[L_BYTES+:LBYTES_W];
+      base_reg     <= s_cmd[L_ADDR+:AXI_AW];
+      stride_reg   <= s_cmd[L_STRIDE+:32];
+      b0_reg       <= s_cmd[L_CV_B+:BATCH_W];
+      r0_reg       <= s_cmd[L_CV_R+:GEO_W];
+      s0_reg       <= s_cmd[L_CV_S+:GEO_W];
+      c0_reg       <= s_cmd[L_CV_C0+:CVB_W];
+      oh_reg       <= s_cmd[L_CV_OH+:DIM_W];
+      ow_reg       <= s_cmd[L_CV_OW+:DIM_W];
+      ih_reg       <= s_cmd[L_CV_IH+:DIM_W];
+      iw_reg       <= s_cmd[L_CV_IW+:DIM_W];
+      ks_reg       <= s_cmd[L_CV_KS+:GEO_W];
+      sy_reg       <= s_cmd[L_CV_SY+:GEO_W];
+      sx_reg       <= s_cmd[L_CV_SX+:GEO_W];
+      dy_reg       <= s_cmd[L_CV_DY+:GEO_W];
+      dx_reg       <= s_cmd[L_CV_DX+:GEO_W];
+      pt_reg       <= s_cmd[L_CV_PT+:GEO_W];
+      pl_reg       <= s_cmd[L_CV_PL+:GEO_W];
+      pix_reg      <= s_cmd[L_CV_PIX+:CVB_W];
+      cbytes_reg   <= s_cmd[L_CV_CBYTES+:CVB_W];
+      tbytes_reg   <= s_cmd[L_CV_TBYTES+:CVB_W];
+      img_step_reg <= s_cmd[L_CV_IMG+:AXI_AW];
+    end
+  end
+
+  // Setup products, then the walk. The start pixel's origin is the address
+  // of its (iy, ix) = (oy*SY - PT, ox*SX - PL), which may lie outside the
+  // input, so the origins wrap modulo 2^40 like the address.
+  wire [AXI_AW-1:0] result = acc_reg;
+  always @(posedge clk) begin
+    if (accept) begin
+      oy_reg <= s_cmd[L_CV_OY+:DIM_W];
+      ox_reg <= s_cmd[L_CV_OX+:DIM_W];
+    end else if (state_reg == ST_SETUP) begin
+      if (!op_busy_reg) begin
+        acc_reg    <= op_start;
+        mcand_reg  <= op_mcand;
+        mplier_reg <= op_mplier;
+      end else if (!op_done) begin
+        if (mplier_reg[0]) begin
+          acc_reg <= acc_reg + mcand_reg;
+        end
+        mcand_reg  <= {mcand_reg[AXI_AW-2:0], 1'b0};
+        mplier_reg <= {1'b0, mplier_reg[MUL_W-1:1]};
+      end else begin
+        case (op_reg)
+          OP_SXPIX: sxpix_reg <= result;
+          OP_DXPIX: dxpix_reg <= result;
+          OP_SYSTR: systr_reg <= result;
+          OP_DYSTR: dystr_reg <= result;
+          OP_SOFF:  soff0_reg <= result;
+          OP_ROFF:  roff0_reg <= result;
+          OP_SDX:   sdx0_reg <= result[POS_W-1:0];
+          OP_RDY:   rdy0_reg <= result[POS_W-1:0];
+          OP_IY:    iy0_reg <= result[POS_W-1:0];
+          OP_IX:    ix0_reg <= result[POS_W-1:0];
+          OP_IMG:   img_reg <= result;
+          OP_PT:    img_reg <= result;
+          OP_PL:    img_reg <= result;
+          OP_OROW:  orow_reg <= result;
+          default: begin
+            pixel_reg <= result;
+            row_reg   <= 8'd0;
+            s_reg     <= s0_reg;
+            rdy_reg   <= rdy0_reg;
+            sdx_reg   <= sdx0_reg;
+            roff_reg  <= roff0_reg;
+            toff_reg  <= roff0_reg + soff0_reg;
+            c_reg     <= c0_reg;
+            left_reg  <= bytes_reg;
+          end
+        endcase
+      end
+    end else if (walk_step) begin
+      if (row_end) begin
+        // Next output pixel, ox wrapping into oy and oy into the image
+        row_reg  <= row_reg + 1'b1;
+        s_reg    <= s0_reg;
+        rdy_reg  <= rdy0_reg;
+        sdx_reg  <= sdx0_reg;
+        roff_reg <= roff0_reg;
+        toff_reg <= roff0_reg + soff0_reg;
+        c_reg    <= c0_reg;
+        left_reg <= bytes_reg;
+        if (!ox_wrap) begin
+          ox_reg    <= ox_reg + 1'b1;
+          ix0_reg   <= ix0_reg + {{(POS_W - GEO_W) {1'b0}}, sx_reg};
+          pixel_reg <= pixel_reg + sxpix_reg;
+        end else begin
+          ox_reg  <= {DIM_W{1'b0}};
+          ix0_reg <= -{{(POS_W - GEO_W) {1'b0}}, pl_reg};
+          if (!oy_wrap) begin
+            oy_reg    <= oy_reg + 1'b1;
+            iy0_reg   <= iy0_reg + {{(POS_W - GEO_W) {1'b0}}, sy_reg};
+            orow_reg  <= orow_reg + systr_reg;
+            pixel_reg <= orow_reg + systr_reg;
+          end else begin
+            oy_reg    <= {DIM_W{1'b0}};
+            iy0_reg   <= -{{(POS_W - GEO_W) {1'b0}}, pt_reg};
+            img_reg   <= img_reg + img_step_reg;
+            orow_reg  <= img_reg + img_step_reg;
+            pixel_reg <= img_reg + img_step_reg;
+          end
+        end
+      end else begin
+        left_reg <= left_reg - piece_bytes;
+        if (tail_next) begin
+          c_reg <= cbytes_reg;
+        end else begin
+          // Next tap, s wrapping into r
+          c_reg <= {CVB_W{1'b0}};
+          if (!s_wrap) begin
+            s_reg    <= s_reg + 1'b1;
+            sdx_reg  <= sdx_reg + {{(POS_W - GEO_W) {1'b0}}, dx_reg};
+            toff_reg <= toff_reg + dxpix_reg;
+          end else begin
+            s_reg    <= {GEO_W{1'b0}};
+            sdx_reg  <= {POS_W{1'b0}};
+            rdy_reg  <= rdy_reg + {{(POS_W - GEO_W) {1'b0}}, dy_reg};
+            roff_reg <= roff_reg + dystr_reg;
+            toff_reg <= roff_reg + dystr_reg;
+          end
+        end
+      end
+    end
+  end
+
+  // Stage and merge payload needs no reset, the valid bits cover it
+  always @(posedge clk) begin
+    if (walk_step) begin
+      stage_base_reg   <= pixel_reg + toff_reg;
+      stage_c_reg      <= c_reg;
+      stage_bytes_reg  <= piece_bytes;
+      stage_zero_reg   <= !read_piece;
+      stage_row_reg    <= row_reg;
+      stage_rowend_reg <= row_end;
+      stage_last_reg   <= cmd_end;
+    end
+    if (stage_take) begin
+      pend_end_reg  <= stage_end;
+      pend_row_reg  <= stage_row_reg;
+      pend_last_reg <= stage_last_reg;
+      if (merge) begin
+        pend_bytes_reg <= pend_bytes_reg + stage_bytes_reg;
+      end else begin
+        pend_addr_reg  <= stage_addr;
+        pend_bytes_reg <= stage_bytes_reg;
+      end
+    end
+  end
+
+endmodule
