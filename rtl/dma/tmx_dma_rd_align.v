@@ -167,7 +167,7 @@ module tmx_dma_rd_align #(
       queue_valid_reg <= 2'b00;
     end else begin
       queue_valid_reg <= {
-        queue_valid_reg[1] && !cmd_pop, queue_valid_reg[0] && !cmd_pop || queue_valid_reg[1]
+        queue_valid_reg[1] && !cmd_pop, (queue_valid_reg[0] && !cmd_pop) || queue_valid_reg[1]
       };
       if (s_cmd_valid && s_cmd_ready) begin
         if (!queue_valid_reg[0] || (cmd_pop && !queue_valid_reg[1])) begin

@@ -144,8 +144,8 @@ module tmx_dma_rd_gather #(
   integer b;
   always @* begin
     for (b = 0; b < STAGE_BYTES; b = b + 1) begin
-      keep[8*b+:8] = ((b >= fill_reg) && (b < fill_sum)) ? 8'hff : 8'h00;
-      held[8*b+:8] = (b < fill_reg) ? 8'hff : 8'h00;
+      keep[8*b+:8] = ((b[7:0] >= {1'b0, fill_reg}) && (b[7:0] < fill_sum)) ? 8'hff : 8'h00;
+      held[8*b+:8] = (b[7:0] < {1'b0, fill_reg}) ? 8'hff : 8'h00;
     end
   end
 
