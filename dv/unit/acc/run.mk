@@ -24,6 +24,9 @@ VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
+# Sizes to build and run; mutant runs can take the layout build alone
+CONFIGS ?= ship layout
+
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
 layout_PARAMS := -GLANES=2 -GSPM_KB=16
 
@@ -62,7 +65,7 @@ KNOWN :=
 
 run: build
 	@pass=0; fail=0; known=0; \
-	for t in $(TESTS); do \
+	for t in $(filter $(addsuffix :%,$(CONFIGS)),$(TESTS)); do \
 	  set -- $$(echo $$t | tr ':' ' '); \
 	  log=$(OUT)/$$1-$$2-$$3.log; \
 	  if $(OUT)/$$1/Vtb_acc +verilator+rand+reset+2 +verilator+seed+$$3 \
@@ -77,7 +80,7 @@ run: build
 	echo "$$pass passed, $$fail failed, $$known known failures"; \
 	test $$fail -eq 0
 
-build: $(OUT)/ship/Vtb_acc $(OUT)/layout/Vtb_acc
+build: $(foreach c,$(CONFIGS),$(OUT)/$(c)/Vtb_acc)
 
 $(OUT)/%/Vtb_acc: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh) $(HERE)run.mk
 	@mkdir -p $(OUT)/$*
