@@ -310,7 +310,7 @@ class unit_tests extends store_tests;
 
   // Random layers in FP4, 8-bit and 16-bit elements, with MX scales for
   // the first two. Tiles start anywhere, so they cross image boundaries.
-  task test_conv(int layers, int halves_only = 0);
+  function void conv_jobs(int layers, int halves_only);
     for (int j = 0; j < layers; j++) begin
       int halves = halves_only ? halves_only : (1 << $urandom_range(2));
       int m, rows, m0, chunks, ck;
@@ -324,8 +324,39 @@ class unit_tests extends store_tests;
       if (halves <= 2) void'(add_conv(j, chunk[0], m0, rows, ck, 1, halves == 1));
       chunk++;
     end
+  endfunction
+
+  task test_conv(int layers, int halves_only = 0);
+    conv_jobs(layers, halves_only);
     wait_done("conv");
     finish_checks("conv");
+  endtask
+
+  // An error response on a source beat of job 2's im2col A load stops it
+  // and the later jobs with a clean drain
+  task test_conv_error(bit [1:0] resp);
+    ld_load victim;
+    addr_t beats[$];
+    addr_t beat;
+    int victim_seq = 2;
+    conv_jobs(5, 0);
+    foreach (load.loads[i])
+      if (load.loads[i].seq == victim_seq && load.loads[i].kind == KIND_A && victim == null)
+        victim = load.loads[i];
+    foreach (victim.cv_beats[b]) beats.push_back(b);
+    if (beats.size() == 0) begin
+      store.fail("the victim load reads no beat");
+      return;
+    end
+    beat = beats[beats.size()/2] << 6;
+    mem.add_fault(beat, beat + 63, resp, 0);
+    store.expected_error_job  = victim_seq;
+    store.expected_error_code = (resp == 2'b11) ? 5 : 4;
+    wait_done("conv error drain");
+    if (store.error_reports != 1) store.fail($sformatf("%0d error reports", store.error_reports));
+    if (store.flushes != 1) store.fail("no flush after the drain");
+    store.expected_error_job = -1;
+    finish_checks("conv error");
   endtask
 
   // Load rate of im2col A tiles: 3x3 kernel over cin channels of 8-bit

@@ -33,7 +33,8 @@ TESTS := \
 	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6 \
 	layout:un_scale:1 layout:un_prior:1 layout:un_mx_mixed:3 layout:wr_mx_random:4 \
 	unit:un_conv:1 unit:un_conv:2 unit:un_conv_fp4:1 unit:un_conv_16:1 unit:un_conv_rate:1 \
-	unit:un_conv_rate_c16:1 layout:un_conv:1 layout:un_conv:2 layout:un_conv_fp4:2 layout:un_conv_16:2
+	unit:un_conv_rate_c16:1 layout:un_conv:1 layout:un_conv:2 layout:un_conv_fp4:2 layout:un_conv_16:2 \
+	unit:un_conv_slverr:1 unit:un_conv_decerr:2 layout:un_conv_slverr:3
 
 .PHONY: run
 

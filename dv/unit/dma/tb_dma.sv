@@ -196,6 +196,8 @@ module tb_dma #(
       "un_conv": tests.test_conv(10);
       "un_conv_fp4": tests.test_conv(8, 1);
       "un_conv_16": tests.test_conv(8, 4);
+      "un_conv_slverr": tests.test_conv_error(2'b10);
+      "un_conv_decerr": tests.test_conv_error(2'b11);
       "un_conv_rate": tests.test_conv_rate(64);
       "un_conv_rate_c16": tests.test_conv_rate(16);
       "un_rready": tests.test_rready(0);
