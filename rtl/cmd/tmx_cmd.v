@@ -307,6 +307,7 @@ module tmx_cmd #(
   localparam [2:0] CS_K = 3'd3;
   localparam [2:0] CS_IMG = 3'd4;
   localparam [2:0] CS_SIMG = 3'd5;
+  localparam [2:0] CS_LOAD = 3'd7;  // the descriptor fields reach job_data_reg
   localparam integer PROD_W = 48;
 
   wire mul_busy;
@@ -318,10 +319,10 @@ module tmx_cmd #(
   wire calc_img_done = calc_step_done && (calc_step_reg == CS_IMG);
   wire calc_simg_done = calc_step_done && (calc_step_reg == CS_SIMG);
   wire calc_ext = calc_img_done && ext_needed_reg;
-  wire calc_start = (dsc_ok && decoded_conv) || (ext_end && conv_reg) ||
+  wire calc_begin = dsc_ok && decoded_conv;
+  wire calc_start = (ext_end && conv_reg) ||
       (calc_step_done && !calc_fail && (calc_step_reg != CS_IMG) && (calc_step_reg != CS_SIMG));
-  wire [2:0] calc_step_next = (dsc_ok && decoded_conv) ? CS_PIX : (ext_end && conv_reg) ? CS_SIMG :
-      calc_step_reg + 1'b1;
+  wire [2:0] calc_step_next = (ext_end && conv_reg) ? CS_SIMG : calc_step_reg + 1'b1;
 
   // Cp = 32 * ceil(C_in / 32), up to 2^16
   wire [DIM_W:0] cin_sum = {1'b0, job_data_reg[J_CV_CIN+:DIM_W]} + {{(DIM_W - 4) {1'b0}}, 5'd31};
@@ -456,7 +457,10 @@ module tmx_cmd #(
       calc_step_reg <= CS_PIX;
     end else begin
       sem_done_reg <= sem_match;
-      if (calc_start) begin
+      if (calc_begin) begin
+        calc_phase_reg <= 1'b1;
+        calc_step_reg  <= CS_LOAD;
+      end else if (calc_start) begin
         calc_phase_reg <= 1'b1;
         calc_step_reg  <= calc_step_next;
       end else if (calc_fail || calc_img_done || calc_simg_done || draining_reg) begin
