@@ -288,6 +288,16 @@ module tmx_model_vectors;
     desc.iw = $urandom_range(1, 12);
     desc.oh = $urandom_range(1, 7);
     desc.ow = $urandom_range(1, 7);
+
+    // Now and then the largest kernel, stride and padding fields
+    if ($urandom_range(0, 5) == 0) begin
+      desc.c_in = $urandom_range(1, 8);
+      desc.kernel_h = 15;
+      desc.stride_y = $urandom_range(0, 1) ? 15 : 1;
+      desc.stride_x = 15;
+      desc.pad_top = 15;
+      desc.ih = $urandom_range(10, 20);
+    end
     desc.conv_shape();
     desc.a = base + addr_t'($urandom_range(0, 63));
     desc.a_stride = desc.iw * desc.c_in + $urandom_range(0, 50);
