@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-lane synth-units sta-unit pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-acc synth-lane synth-units sta-unit pnr clean
 
 all: lint elab test
 
@@ -123,6 +123,19 @@ synth-block:
 	  SYNTH_BLACKBOXES="$(if $(filter top,$(SYN_BLOCK)),$(SYN_UNITS_TOP:%=tmx_%),$(if $(filter array,$(SYN_BLOCK)),tmx_lane,$(if $(filter acc,$(SYN_BLOCK)),tmx_acc_lane)))" \
 	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox.tcl \
 	  $(CURDIR)/$(call SYN_NETLIST,$(SYN_BLOCK))
+
+# tmx_acc alone, its accumulator lanes synthesized once and stitched back in
+synth-acc:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) synth-block SYN_BLOCK=acc_lane
+	$(MAKE) synth-block SYN_BLOCK=acc
+	EXTRA_NETLISTS=$(call SYN_NETLIST,acc_lane) NETLIST=$(call SYN_NETLIST,acc) TOP=tmx_acc \
+	  sta -no_splash -exit syn/sta_unit.tcl > $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log
+	@! grep -q "black box" $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log \
+	  || { echo "tmx_acc: a module is missing, see $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log"; exit 1; }
+	@grep -q "slack (MET)" $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log && ! grep -q "VIOLATED" $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log \
+	  || { echo "tmx_acc: timing not met, see $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log"; exit 1; }
+	@echo "tmx_acc: $$(grep -m1 '^worst slack' $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log)"
 
 # One shipped-build lane alone, then its slow-corner timing
 synth-lane:
