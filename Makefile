@@ -113,7 +113,7 @@ synth:
 	NETLISTS="$(SYN_STA_NETLISTS)" MODELS="$(SYN_STA_MODELS)" \
 	  sta -no_splash -exit syn/sta_top.tcl > $(SYN_REPORT)/sta.log
 	$(PYTHON) syn/summary.py --lanes $(SYN_LANES) --spm-kb $(SYN_SPM_KB) \
-	  --view $(SYN_LANE_VIEW) --logs $(BUILD)/flow/logs/asap7 --blocks $(SYN_BLOCKS) $(SYN_REPORT)
+	  --view $(SYN_LANE_VIEW) --logs $(BUILD)/flow/logs/asap7 --blocks $(SYN_BLOCKS) --report $(SYN_REPORT)
 
 # One block of the whole-build synthesis. Only the netlist is made, because
 # the flow's database step cannot link a top level of blackboxes.

@@ -12,7 +12,7 @@ parser.add_argument("--spm-kb", type=int, required=True)
 parser.add_argument("--view", choices=("model", "netlist"), required=True)
 parser.add_argument("--logs", type=pathlib.Path, required=True)
 parser.add_argument("--blocks", nargs="+", required=True)
-parser.add_argument("report", type=pathlib.Path)
+parser.add_argument("--report", type=pathlib.Path, required=True)
 args = parser.parse_args()
 errors = []
 
