@@ -1202,8 +1202,10 @@ package tmx_model_pkg;
     int fp_dump_fd;
     longint unsigned fp_dump_limit;
 
-    // check() follows this release's reject list unless this is set, in which
-    // case convolution, attention, SEM_SIGNAL and b_kn pass too.
+    // Opcodes this release executes, and whether it takes b_kn. With
+    // full_acceptance set, check() takes every job of the specification.
+    bit [6:0] release_opcodes;
+    bit release_b_kn;
     bit full_acceptance;
 
     // Addresses stored since the bench last cleared the set
@@ -1226,6 +1228,11 @@ package tmx_model_pkg;
       dump_limit = 64'd4_000_000;
       fp_dump_fd = 0;
       fp_dump_limit = 64'd300_000;
+      release_opcodes = '0;
+      release_opcodes[OP_GEMM] = 1'b1;
+      release_opcodes[OP_FENCE] = 1'b1;
+      release_opcodes[OP_SEM_WAIT] = 1'b1;
+      release_b_kn = 1'b0;
       full_acceptance = 1'b0;
       track_stores = 1'b0;
       cached_valid = 1'b0;
@@ -1324,18 +1331,30 @@ package tmx_model_pkg;
       return desc;
     endfunction
 
-    // Rejection before any memory traffic
+    // Rejection before any memory traffic, in the order of the interface
+    // specification. Without full_acceptance only the opcodes in
+    // release_opcodes pass, and b_kn only with release_b_kn.
     function int check(tmx_desc desc);
-      if (full_acceptance) return check_full(desc);
-      return check_release(desc);
-    endfunction
-
-    function int check_release(tmx_desc desc);
+      if (desc.opcode > OP_SEM_SIGNAL) return ERR_OPCODE;
+      if (!full_acceptance && !release_opcodes[desc.opcode]) return ERR_OPCODE;
       if (desc.opcode == OP_FENCE) return ERR_NONE;
-      if (desc.opcode == OP_SEM_WAIT) return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
-      if (desc.opcode != OP_GEMM) return ERR_OPCODE;
-      if (!formats_accepted(desc) || desc.b_kn) return ERR_FORMAT;
-      if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
+      if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
+        return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
+      if (!formats_accepted(desc)) return ERR_FORMAT;
+      if (!full_acceptance && !release_b_kn && desc.opcode == OP_GEMM && desc.b_kn) return ERR_FORMAT;
+
+      if (desc.opcode == OP_CONV) begin
+        if (desc.oh == 0 || desc.ow == 0 || desc.ih == 0 || desc.iw == 0 || desc.c_in == 0 ||
+            desc.c_out == 0 || desc.kernel_h == 0 || desc.kernel_w == 0 || desc.stride_y == 0 ||
+            desc.stride_x == 0 || desc.dil_y == 0 || desc.dil_x == 0 || desc.batch == 0)
+          return ERR_SHAPE;
+        // An odd pixel of FP4 channels would start in the middle of a byte
+        if (element_width(desc.fmt_a) == 4 && desc.c_in[0]) return ERR_SHAPE;
+        if (desc.conv_rows() > CONV_ROWS_MAX) return ERR_SHAPE;
+      end else begin
+        if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
+        if (desc.opcode != OP_GEMM && desc.batch == 0) return ERR_SHAPE;
+      end
       if (desc.d_stride < desc.row_bytes()) return ERR_SHAPE;
       return ERR_NONE;
     endfunction
@@ -1361,29 +1380,6 @@ package tmx_model_pkg;
       if (desc.act > ACT_LEAKY) return 1'b0;
       if (desc.act == ACT_LEAKY && !desc.float_output()) return 1'b0;
       return 1'b1;
-    endfunction
-
-    function int check_full(tmx_desc desc);
-      if (desc.opcode > OP_SEM_SIGNAL) return ERR_OPCODE;
-      if (desc.opcode == OP_FENCE) return ERR_NONE;
-      if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
-        return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
-      if (!formats_accepted(desc)) return ERR_FORMAT;
-
-      if (desc.opcode == OP_CONV) begin
-        if (desc.oh == 0 || desc.ow == 0 || desc.ih == 0 || desc.iw == 0 || desc.c_in == 0 ||
-            desc.c_out == 0 || desc.kernel_h == 0 || desc.kernel_w == 0 || desc.stride_y == 0 ||
-            desc.stride_x == 0 || desc.dil_y == 0 || desc.dil_x == 0 || desc.batch == 0)
-          return ERR_SHAPE;
-        // An odd pixel of FP4 channels would start in the middle of a byte
-        if (element_width(desc.fmt_a) == 4 && desc.c_in[0]) return ERR_SHAPE;
-        if (desc.conv_rows() > CONV_ROWS_MAX) return ERR_SHAPE;
-      end else begin
-        if (desc.m == 0 || desc.n == 0 || desc.k == 0) return ERR_SHAPE;
-        if (desc.opcode != OP_GEMM && desc.batch == 0) return ERR_SHAPE;
-      end
-      if (desc.d_stride < desc.row_bytes()) return ERR_SHAPE;
-      return ERR_NONE;
     endfunction
 
     // Bᵀ byte address for column n and byte offset k along the row

@@ -787,6 +787,16 @@ module tmx_model_vectors;
     desc.opcode = OP_SEM_WAIT;
     desc.sem_address = 40'h1;
     errors += expect_code(model, desc, ERR_SHAPE, "misaligned SEM_WAIT in this release");
+
+    // A release that adds CONV to its opcodes
+    model.release_opcodes[OP_CONV] = 1'b1;
+    desc = good_conv();
+    errors += expect_code(model, desc, ERR_NONE, "conv in a release with CONV");
+    desc.init = INIT_PRIOR;
+    errors += expect_code(model, desc, ERR_FORMAT, "conv with prior C in a release with CONV");
+    desc = good_attention(OP_ATTN_PV);
+    errors += expect_code(model, desc, ERR_OPCODE, "ATTN_PV in a release with CONV");
+    model.release_opcodes[OP_CONV] = 1'b0;
     model.full_acceptance = 1'b1;
     return errors;
   endfunction
