@@ -155,9 +155,8 @@ class tmx_nn_tests extends tmx_fp_tests;
     return job;
   endfunction
 
-  // The interface specification gives no scale layout for a K x N B, so MX pairs stay out
   function tmx_nn_job random_bkn(tmx_pair_e pair);
-    tmx_nn_job job = nn_job(OP_GEMM, (pair == PAIR_MX8) ? PAIR_FP8 : (pair == PAIR_MXFP4) ? PAIR_FP4 : pair);
+    tmx_nn_job job = nn_job(OP_GEMM, pair);
     int unsigned limit = (env.blk > 32) ? 2 * env.blk + 10 : 70;
     int unsigned depth = (env.blk > 32) ? 3 * env.chunk_bytes + 40 : 400;
     depth = depth * 8 / tmx_fp::operand_bits(job.fmt_a);
@@ -314,8 +313,8 @@ class tmx_nn_tests extends tmx_fp_tests;
       job.fmt_d = OUT_INT32;
       set_matrix(job, 1, env.blk + 3, env.blk + 17, env.chunk_bytes + 30);
       jobs.push_back(job);
-      job = nn_job(OP_GEMM, PAIR_FP4);
-      set_matrix(job, 1, 33, 70, 4 * env.chunk_bytes + 64);
+      job = nn_job(OP_GEMM, PAIR_MXFP4);
+      set_matrix(job, 1, 33, 71, 4 * env.chunk_bytes + 64);
       jobs.push_back(job);
       nn_batch("directed b_kn", jobs);
     end
