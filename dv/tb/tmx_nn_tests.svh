@@ -145,8 +145,8 @@ class tmx_nn_tests extends tmx_fp_tests;
     return job;
   endfunction
 
-  function tmx_nn_job random_attention(tmx_pair_e pair);
-    tmx_nn_job job = nn_job($urandom_range(1) ? OP_ATTN_QK : OP_ATTN_PV, pair);
+  function tmx_nn_job random_attention(int opcode, tmx_pair_e pair);
+    tmx_nn_job job = nn_job(opcode, pair);
     int unsigned limit = (env.blk > 32) ? 2 * env.blk + 10 : 45;
     int unsigned depth = (env.blk > 32) ? 3 * env.chunk_bytes + 40 : 300;
     depth = depth * 8 / tmx_fp::operand_bits(job.fmt_a);
@@ -175,7 +175,8 @@ class tmx_nn_tests extends tmx_fp_tests;
     env.run_and_check(label, budget);
   endtask
 
-  // Random convolution, attention and K x N GEMM jobs; +KIND picks one kind
+  // Random convolution, attention and K x N GEMM jobs. +KIND picks one kind,
+  // or mix (no K x N B) and mixkn (K x N B only) with plain GEMMs between
   task automatic test_nn_random();
     int batches;
     string kind;
@@ -190,16 +191,23 @@ class tmx_nn_tests extends tmx_fp_tests;
       for (int i = 0; i < count; i++) begin
         string this_kind = kind;
         if (kind == "mix") begin
-          case ($urandom_range(3))
+          case ($urandom_range(2))
             0: this_kind = "conv";
-            1: this_kind = "attn";
-            2: this_kind = "bkn";
+            1: this_kind = "qk";
+            default: this_kind = "gemm";
+          endcase
+        end
+        if (kind == "mixkn") begin
+          case ($urandom_range(2))
+            0: this_kind = "pv";
+            1: this_kind = "bkn";
             default: this_kind = "gemm";
           endcase
         end
         case (this_kind)
           "conv": jobs.push_back(random_conv(random_pair(35)));
-          "attn": jobs.push_back(random_attention(random_pair(30)));
+          "qk": jobs.push_back(random_attention(OP_ATTN_QK, random_pair(30)));
+          "pv": jobs.push_back(random_attention(OP_ATTN_PV, random_pair(30)));
           "bkn": jobs.push_back(random_bkn(random_pair(30)));
           "gemm": jobs.push_back(env.random_fp_job());
           default: tmx_report::error($sformatf("unknown job kind %s", this_kind));
@@ -280,11 +288,28 @@ class tmx_nn_tests extends tmx_fp_tests;
     end
   endtask
 
-  // A few of each kind at the shipped build's block size
+  // A few of each kind at the build's block size; +KIND=kn runs the K x N B ones
   task automatic test_nn_directed();
+    string kind;
+    if (!$value$plusargs("KIND=%s", kind)) kind = "";
     memory_mode_from_plusargs();
     full_semantics();
     start(6);
+    if (kind == "kn") begin
+      tmx_gemm_job jobs[$];
+      tmx_nn_job job = nn_job(OP_ATTN_PV, PAIR_BF16);
+      set_matrix(job, 3, 20, env.blk + 4, 40);
+      jobs.push_back(job);
+      job = nn_job(OP_GEMM, PAIR_INT8);
+      job.fmt_d = OUT_INT32;
+      set_matrix(job, 1, env.blk + 3, env.blk + 17, env.chunk_bytes + 30);
+      jobs.push_back(job);
+      job = nn_job(OP_GEMM, PAIR_MXFP4);
+      set_matrix(job, 1, 33, 71, 4 * env.chunk_bytes + 64);
+      jobs.push_back(job);
+      nn_batch("directed K x N", jobs);
+      return;
+    end
     begin
       tmx_gemm_job jobs[$];
       tmx_nn_job job = nn_job(OP_CONV, PAIR_INT8);
@@ -302,21 +327,10 @@ class tmx_nn_tests extends tmx_fp_tests;
       tmx_nn_job job = nn_job(OP_ATTN_QK, PAIR_FP8);
       set_matrix(job, 2, env.blk + 9, env.blk - 3, 70);
       jobs.push_back(job);
-      job = nn_job(OP_ATTN_PV, PAIR_BF16);
-      set_matrix(job, 3, 20, env.blk + 4, 40);
+      job = nn_job(OP_ATTN_QK, PAIR_MX8);
+      set_matrix(job, 3, 20, env.blk + 4, 2 * env.chunk_bytes + 40);
       jobs.push_back(job);
       nn_batch("directed attention", jobs);
-    end
-    begin
-      tmx_gemm_job jobs[$];
-      tmx_nn_job job = nn_job(OP_GEMM, PAIR_INT8);
-      job.fmt_d = OUT_INT32;
-      set_matrix(job, 1, env.blk + 3, env.blk + 17, env.chunk_bytes + 30);
-      jobs.push_back(job);
-      job = nn_job(OP_GEMM, PAIR_MXFP4);
-      set_matrix(job, 1, 33, 71, 4 * env.chunk_bytes + 64);
-      jobs.push_back(job);
-      nn_batch("directed b_kn", jobs);
     end
   endtask
 
@@ -788,7 +802,7 @@ class tmx_nn_tests extends tmx_fp_tests;
           code = ERR_FORMAT;
         end
         3: begin
-          tmx_nn_job attention = nn_job(OP_ATTN_PV, PAIR_FP8);
+          tmx_nn_job attention = nn_job(OP_ATTN_QK, PAIR_FP8);
           set_matrix(attention, 1, 7, 9, 40);
           bad = attention;
           code = ERR_SHAPE;

@@ -453,8 +453,8 @@ class tmx_tests;
       jobs.push_back(shaped(9, 11, 70, OUT_INT32));
       bad = shaped(6, 6, 33, OUT_INT8);
       case (kind)
-        0: bad.opcode = OP_CONV;
-        1: bad.opcode = 6;
+        0: bad.opcode = OP_ATTN_PV;
+        1: bad.opcode = 7;
         2: bad.fmt_a = FMT_E4M3;
         3: bad.fmt_d = 10;
         4: bad.init = 3;
