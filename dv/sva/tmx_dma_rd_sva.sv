@@ -168,8 +168,8 @@ module tmx_dma_rd_sva #(
   // Tiles fit the scratchpad and parameters fit one block
   a_ld_tile :
   assert property (s_ld_valid && (ld_kind <= 3'd1) |->
-                   (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
-                   (ld_bytes <= CHUNK_BYTES))
+                   (ld_rows >= 10'd1) && (ld_rows <= (ld_flags[3] ? 4 * CHUNK_BYTES / 2 : BLK)) &&
+                   (ld_bytes >= 12'd1) && (ld_bytes <= CHUNK_BYTES))
   else $error("tile load larger than the scratchpad tile");
   a_ld_kind :
   assert property (s_ld_valid |-> ld_kind <= 3'd5)

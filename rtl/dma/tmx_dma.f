@@ -10,5 +10,7 @@ tmx_dma_rd_pc.v
 tmx_dma_rd_scl.v
 tmx_dma_rd_cv.v
 tmx_dma_rd_gather.v
+tmx_dma_rd_tr.v
+tmx_dma_rd_xpose.v
 tmx_dma_wr.v
 tmx_dma_wr_pack.v

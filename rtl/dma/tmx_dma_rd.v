@@ -175,6 +175,7 @@ module tmx_dma_rd #(
   localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
   localparam integer S_BEATS = 16;  // scale beat queue, reserved at issue
   localparam integer A_BEATS = 16;  // A beat queue, reserved at issue during im2col
+  localparam integer B_BEATS = 16;  // B beat queue, reserved at issue for transposed loads
   localparam [4:0] B_FIRST = 5'd12;  // read slots B may take ahead of the others
 
   // Routed command fields
@@ -210,13 +211,29 @@ module tmx_dma_rd #(
 
   wire [JOB_W-1:0] ld_job = ld_cmd_reg[L_JOB+:JOB_W];
   wire [LK_W-1:0] ld_kind = ld_cmd_reg[L_KIND+:LK_W];
-  wire [AXI_AW-1:0] ld_addr = ld_cmd_reg[L_ADDR+:AXI_AW];
-  wire [LROWS_W-1:0] ld_rows = ld_cmd_reg[L_ROWS+:LROWS_W];
-  wire [LBYTES_W-1:0] ld_bytes = ld_cmd_reg[L_BYTES+:LBYTES_W];
   wire [31:0] ld_stride = ld_cmd_reg[L_STRIDE+:32];
   wire [LFLAGS_W-1:0] ld_flags = ld_cmd_reg[L_FLAGS+:LFLAGS_W];
   wire ld_scale = (ld_kind == LD_SCALE_A) || (ld_kind == LD_SCALE_B);
   wire ld_prior = (ld_kind == LD_PRIOR);
+
+  // A transposed B load goes out as one command per 32-byte column group
+  // and, past 256 K rows, per half of K, column group first
+  wire ld_trans = (ld_kind == LD_B) && ld_flags[LF_TRANS];
+  reg [2:0] tr_group_reg;
+  reg tr_khalf_reg;
+  wire [LBYTES_W-1:0] tr_rest = ld_cmd_reg[L_BYTES+:LBYTES_W] - {{(LBYTES_W - 8) {1'b0}}, tr_group_reg, 5'd0};
+  wire [2:0] tr_groups_m1 = ld_cmd_reg[L_BYTES+5+:3] - {2'd0, ld_cmd_reg[L_BYTES+:5] == 5'd0};
+  wire tr_two_halves = (ld_cmd_reg[L_ROWS+:LROWS_W] > 10'd256);
+  wire tr_last = (tr_group_reg == tr_groups_m1) && (tr_khalf_reg || !tr_two_halves);
+  wire [LROWS_W-1:0] tr_rows = tr_khalf_reg ? ld_cmd_reg[L_ROWS+:LROWS_W] - 10'd256 :
+      (tr_two_halves ? 10'd256 : ld_cmd_reg[L_ROWS+:LROWS_W]);
+  wire [AXI_AW-1:0] tr_addr = ld_cmd_reg[L_ADDR+:AXI_AW] + {32'd0, tr_group_reg, 5'd0} +
+      (tr_khalf_reg ? {ld_cmd_reg[L_STRIDE+:32], 8'd0} : {AXI_AW{1'b0}});
+
+  wire [AXI_AW-1:0] ld_addr = ld_trans ? tr_addr : ld_cmd_reg[L_ADDR+:AXI_AW];
+  wire [LROWS_W-1:0] ld_rows = ld_trans ? tr_rows : ld_cmd_reg[L_ROWS+:LROWS_W];
+  wire [LBYTES_W-1:0] ld_bytes = !ld_trans ? ld_cmd_reg[L_BYTES+:LBYTES_W] :
+      ((tr_rest > 12'd32) ? 12'd32 : tr_rest);
 
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
   wire [JOB_W-1:0] ld_age = ld_job - oldest_job;
@@ -240,7 +257,7 @@ module tmx_dma_rd #(
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
   wire [1:0] ld_mode = ld_scale ? {ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
-      {ld_prior && ld_flags[LF_C16], ld_prior};
+      {ld_prior && ld_flags[LF_C16], ld_prior || ld_trans};
 
   wire ld_nibble = ((ld_kind == LD_A) || (ld_kind == LD_B)) && ld_flags[LF_NIBBLE];
   wire ld_conv = ((ld_kind == LD_A) || (ld_kind == LD_SCALE_A)) && ld_flags[LF_CONV];
@@ -269,9 +286,26 @@ module tmx_dma_rd #(
   assign route_to[SP] = (ld_kind == LD_PARAM) || ld_prior;
   assign route_to[SS] = ld_scale;
   wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
-  wire ld_take = ld_valid_reg && (route_drop || (|(route_to & (ld_conv ? conv_room : route_room))));
-  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv) ? route_to :
-      {STREAMS{1'b0}};
+  wire tr_room;
+  wire route_go = |(route_to & (ld_conv ? conv_room : route_room)) && (!ld_trans || tr_room);
+  wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_trans || tr_last)));
+  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv && (!ld_trans || tr_room)) ?
+      route_to : {STREAMS{1'b0}};
+  wire tr_push = ld_valid_reg && !route_drop && ld_trans && route_go;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || ld_take) begin
+      tr_group_reg <= 3'd0;
+      tr_khalf_reg <= 1'b0;
+    end else if (tr_push) begin
+      if (tr_khalf_reg || !tr_two_halves) begin
+        tr_group_reg <= tr_group_reg + 1'b1;
+        tr_khalf_reg <= 1'b0;
+      end else begin
+        tr_khalf_reg <= 1'b1;
+      end
+    end
+  end
   wire [STREAMS-1:0] conv_push = (ld_valid_reg && !route_drop && ld_conv) ? route_to :
       {STREAMS{1'b0}};
 
@@ -328,7 +362,27 @@ module tmx_dma_rd #(
   wire [4:0] p_grant_beats = burst_grant[SP] ? {1'b0, burst_len[SP]} + 5'd1 : 5'd0;
   wire [4:0] s_grant_beats = burst_grant[SS] ? {1'b0, burst_len[SS]} + 5'd1 : 5'd0;
   assign credit[SA] = conv_mode[SA] ? A_BEATS[4:0] - a_reserved_reg : 5'd16;
-  assign credit[SB] = 5'd16;
+  // B beats are reserved while a transposed load is issued or drains: the
+  // transposer takes one line a cycle, slower than two-line beats arrive, and
+  // plain B lines wait behind it. The reservation counts every B beat in
+  // flight or queued.
+  reg b_trans_reg;
+  wire [4:0] b_queued;
+  wire b_cmd_take;
+  wire b_cmd_trans;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      b_trans_reg <= 1'b0;
+    end else if (b_cmd_take) begin
+      b_trans_reg <= b_cmd_trans;
+    end
+  end
+  wire [9:0] b_held = {1'b0, inflight_reg[SB]} + {5'd0, b_queued};
+  wire tr_busy;
+  wire tr_desc_valid;
+  assign credit[SB] = !(b_trans_reg || tr_busy || tr_desc_valid) ? 5'd16 :
+      ((b_held >= B_BEATS[9:0]) ? 5'd0 : B_BEATS[4:0] - b_held[4:0]);
   assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
   assign credit[SS] = S_BEATS[4:0] - s_reserved_reg;
 
@@ -348,7 +402,7 @@ module tmx_dma_rd #(
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_stream
       localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : ((s == SS) ? S_BEATS :
-          ((s == SA) ? A_BEATS : 4));
+          ((s == SA) ? A_BEATS : B_BEATS));
       localparam integer CONV = ((s == SA) || (s == SS)) ? 1 : 0;
       localparam integer INFO_DEPTH = (s == SP) ? P_BEATS : 16;
       localparam integer MAX_BEATS = (s == SP) ? P_BEATS : 16;
@@ -396,7 +450,7 @@ module tmx_dma_rd #(
       wire [                 1:0] align_mode;
       wire [                 1:0] cmd_count_unused;
       wire [$clog2(INFO_DEPTH):0] info_fill;
-      wire [$clog2(BEAT_DEPTH):0] beat_count_unused;
+      wire [$clog2(BEAT_DEPTH):0] beat_count;
 
       tmx_fifo #(
           .WIDTH(XCMD_W),
@@ -477,7 +531,7 @@ module tmx_dma_rd #(
           .m_valid(beat_valid),
           .m_ready(beat_pop[s]),
           .m_data (beat_data),
-          .count  (beat_count_unused)
+          .count  (beat_count)
       );
 
       // Parameter lines leave at one record a cycle, so one cutter is enough
@@ -527,6 +581,13 @@ module tmx_dma_rd #(
       // generator, beat queue and line queue, and takes over the stream only
       // while the row-walk path is empty, so both keep their beat order.
       wire normal_idle = !cmd_valid && agen_idle && align_idle;
+      if (s == SB) begin : g_b_level
+        assign b_queued    = beat_count;
+        assign b_cmd_take  = cmd_valid && cmd_ready;
+        assign b_cmd_trans = cmd_data[X_MODE];
+      end else begin : g_level
+        wire unused_level = ^beat_count;
+      end
       assign route_room[s] = cmd_room && !conv_mode[s];
       if (CONV != 0) begin : g_conv
         wire                    cv_cmd_valid;
@@ -926,6 +987,72 @@ module tmx_dma_rd #(
     end
   end
 
+  // Transposed B lines. Lines of a transposed load carry mode 1 and go
+  // through the transposer, and plain B lines wait until it is empty, so B
+  // lines reach the scratchpad port in command order.
+  localparam integer TR_W = 24;
+  wire tr_desc_ready;
+  wire [TR_W-1:0] tr_desc_data;
+  wire [1:0] tr_desc_count_unused;
+  wire tr_line_pop;
+  wire tr_valid;
+  wire [ENT_W-1:0] tr_data;
+  wire [1:0] spw_b_valid;
+  wire [2*ENT_W-1:0] spw_b_data;
+  wire [1:0] spw_b_pop;
+
+  tmx_fifo #(
+      .WIDTH(TR_W),
+      .DEPTH(2)
+  ) u_tr_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .s_valid(tr_push),
+      .s_ready(tr_room),
+      .s_data({
+        tr_last,
+        ld_cmd_reg[L_CV_PIX+:2],
+        tr_group_reg,
+        tr_khalf_reg,
+        tr_rows[8:0],
+        ld_cmd_reg[L_CV_CBYTES+:8]
+      }),
+      .m_valid(tr_desc_valid),
+      .m_ready(tr_desc_ready),
+      .m_data(tr_desc_data),
+      .count(tr_desc_count_unused)
+  );
+
+  wire b_head_trans = line_data[SB][ENT_W-2];
+  wire b_next_trans = line_data[SB][2*ENT_W-2];
+  wire b_plain = !tr_busy && !b_head_trans;
+
+  tmx_dma_rd_tr #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .ENT_W (ENT_W)
+  ) u_tr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .s_desc_valid(tr_desc_valid),
+      .s_desc_ready(tr_desc_ready),
+      .s_desc_data (tr_desc_data),
+      .s_line_valid(line_valid[SB][0] && b_head_trans),
+      .s_line_data (line_data[SB][ENT_W-1:0]),
+      .s_line_pop  (tr_line_pop),
+      .m_valid     (tr_valid),
+      .m_data      (tr_data),
+      .m_pop       (spw_b_pop[0] && !b_plain),
+      .busy        (tr_busy)
+  );
+
+  assign spw_b_valid = b_plain ? {line_valid[SB][1] && !b_next_trans, line_valid[SB][0]} :
+      {1'b0, tr_valid};
+  assign spw_b_data = b_plain ? line_data[SB] : {{ENT_W{1'b0}}, tr_data};
+  assign line_pop[SB] = b_plain ? spw_b_pop : {1'b0, tr_line_pop};
+
   // Scratchpad ports for A and B
   tmx_dma_rd_spw #(
       .LANES (LANES),
@@ -941,9 +1068,9 @@ module tmx_dma_rd #(
       .a_valid         (line_valid[SA]),
       .a_data          (line_data[SA]),
       .a_pop           (line_pop[SA]),
-      .b_valid         (line_valid[SB]),
-      .b_data          (line_data[SB]),
-      .b_pop           (line_pop[SB]),
+      .b_valid         (spw_b_valid),
+      .b_data          (spw_b_data),
+      .b_pop           (spw_b_pop),
       .m_spw_valid     (m_spw_valid),
       .m_spw_ready     (m_spw_ready),
       .m_spw_half      (m_spw_half),

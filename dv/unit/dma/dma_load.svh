@@ -33,6 +33,58 @@ class ld_load;
   addr_t cv_img;
   bit cv_beats[addr_t];
 
+  // Transposed B load: source rows run along K, tr_k of them, each holding
+  // tr_cols columns of 4, 8 or 16 bits (width code 0, 1, 2). The destination
+  // rows are the columns and its lines the K slices.
+  bit trans;
+  int tr_width, tr_k, tr_cols;
+
+  function int tr_col_bytes();
+    return (tr_width == 0) ? (tr_cols + 1) / 2 : tr_cols * (tr_width == 1 ? 1 : 2);
+  endfunction
+
+  function int tr_elems();
+    return (tr_width == 0) ? 64 : (tr_width == 1 ? 32 : 16);
+  endfunction
+
+  // Line of Bt column n and K slice l from the b_kn layout of the interface
+  // specification: element k of column n at B + k*stride + n*esize
+  function bit [255:0] trans_line(dma_mem mem, int column, int slice);
+    bit [255:0] line = 0;
+    int e = tr_elems();
+    for (int i = 0; i < e; i++) begin
+      int k = slice * e + i;
+      addr_t row = address + addr_t'(k) * stride;
+      bit [7:0] value;
+      if (k >= tr_k) continue;
+      case (tr_width)
+        0: begin
+          value = mem.peek(row + addr_t'(column / 2));
+          line[4*i+:4] = column[0] ? value[7:4] : value[3:0];
+        end
+        1: line[8*i+:8] = mem.peek(row + addr_t'(column));
+        default: begin
+          line[16*i+:8]   = mem.peek(row + addr_t'(2 * column));
+          line[16*i+8+:8] = mem.peek(row + addr_t'(2 * column + 1));
+        end
+      endcase
+    end
+    return line;
+  endfunction
+
+  // Source beats, with the gap to the next row when rows are at most 64
+  // bytes apart
+  function void mark_trans_beats();
+    int bytes_per_row = tr_col_bytes();
+    for (int k = 0; k < tr_k; k++) begin
+      addr_t first = address + addr_t'(k) * stride;
+      addr_t last = first + addr_t'(bytes_per_row) - 1;
+      if (k + 1 < tr_k && stride >= bytes_per_row && stride - bytes_per_row <= 64)
+        last = first + addr_t'(stride);
+      for (addr_t b = first >> 6; b <= last >> 6; b++) cv_beats[b] = 1;
+    end
+  endfunction
+
   function addr_t row_address(int row);
     return address + addr_t'(row) * stride;
   endfunction
@@ -183,7 +235,7 @@ class dma_load;
 
   function bit in_load(ld_load load, addr_t beat);
     addr_t last;
-    if (load.conv) return load.cv_beats.exists(beat >> 6);
+    if (load.conv || load.trans) return load.cv_beats.exists(beat >> 6);
     last = load.row_address(load.rows - 1) + addr_t'(load.bytes) - 1;
     return beat + 63 >= load.address && beat <= last;
   endfunction
@@ -201,6 +253,7 @@ class dma_load;
   // Expected scratchpad line: 32 bytes of the row, zeros past its end
   function bit [255:0] expected_line(ld_load load, int row, int slice);
     bit [255:0] line = 0;
+    if (load.trans) return load.trans_line(mem, row, slice);
     for (int b = 0; b < 32; b++) begin
       int offset = slice * 32 + b;
       addr_t at;
@@ -244,7 +297,7 @@ class dma_load;
   function bit beat_allowed(addr_t beat);
     foreach (loads[i]) begin
       ld_load load = loads[i];
-      if (load.conv) begin
+      if (load.conv || load.trans) begin
         if (load.cv_beats.exists(beat >> 6)) return 1;
         continue;
       end
@@ -270,6 +323,12 @@ class dma_load;
     value[58+:12] = 12'(load.bytes);
     value[70+:32] = load.stride;
     value[102+:4] = 4'(load.flags);
+    if (load.trans) begin
+      value[48+:10] = 10'(load.tr_k);
+      value[58+:12] = 12'(load.tr_col_bytes());
+      value[264+:18] = 18'(load.tr_width);
+      value[282+:18] = 18'(load.tr_cols);
+    end
     if (load.conv) begin
       value[106+:8] = 8'(load.cv_b);
       value[114+:16] = 16'(load.cv_oy);

@@ -400,6 +400,71 @@ class unit_tests extends store_tests;
     finish_checks("conv rate");
   endtask
 
+  // Transposed B tiles with ragged K and N, between plain B tiles
+  function ld_load add_trans(int seq, bit half, int width);
+    ld_load tile;
+    int e = (width == 0) ? 64 : (width == 1 ? 32 : 16);
+    int k_max = chunk_bytes * 2 / ((width == 0) ? 1 : (width == 1 ? 2 : 4));
+    int cols = $urandom_range(blk, 1);
+    int k = $urandom_range(k_max, 1);
+    int col_bytes;
+    addr_t address = region_base() + $urandom_range(4095);
+    tile = load.add_load(seq, KIND_B, half, address, cols, 32 * ((k + e - 1) / e), 0);
+    tile.trans = 1;
+    tile.flags[3] = 1;
+    tile.tr_width = width;
+    tile.tr_k = k;
+    tile.tr_cols = cols;
+    col_bytes = tile.tr_col_bytes();
+    case ($urandom_range(2))
+      0: tile.stride = col_bytes;
+      1: tile.stride = col_bytes + $urandom_range(64, 1);
+      default: tile.stride = col_bytes + $urandom_range(3000, 65);
+    endcase
+    tile.mark_trans_beats();
+    return tile;
+  endfunction
+
+  task test_trans(int tiles, int width_only = -1);
+    for (int j = 0; j < tiles; j++) begin
+      int width = (width_only >= 0) ? width_only : $urandom_range(2);
+      if ($urandom_range(3) == 0) random_tile(j, KIND_B, chunk[0]);
+      else void'(add_trans(j, chunk[0], width));
+      random_tile(j, KIND_A, chunk[0]);
+      chunk++;
+    end
+    wait_done("trans");
+    finish_checks("trans");
+  endtask
+
+  // Load rate of transposed 8-bit B tiles, 128 columns by 256 K rows, at 120
+  // cycles of read latency and three beats in four
+  task test_trans_rate();
+    int bytes = 0;
+    mem.throttle = 1;
+    mem.read_latency_min = 120;
+    mem.read_latency_max = 120;
+    load.spw_ready_pct = 100;
+    load.ld_valid_pct = 100;
+    for (int c = 0; c < 4; c++) begin
+      ld_load tile = load.add_load(c, KIND_B, chunk[0], region_base(), blk, chunk_bytes, 0);
+      tile.trans = 1;
+      tile.flags[3] = 1;
+      tile.tr_width = 1;
+      tile.tr_k = chunk_bytes;
+      tile.tr_cols = blk;
+      tile.stride = 4 * blk;
+      tile.mark_trans_beats();
+      bytes += tile.tr_k * tile.tr_col_bytes();
+      chunk++;
+    end
+    wait_done("trans rate");
+    $display("trans rate: %0d bytes in %0d cycles from the first command, %0.2f bytes per cycle",
+             bytes, load.last_line_cycle - load.first_cmd_cycle,
+             real'(bytes) / real'(load.last_line_cycle - load.first_cmd_cycle));
+    finish_checks("trans rate");
+  endtask
+
   task test_mx_mixed(int jobs);
     nibbles = 1;
     mx_jobs(0, jobs);

@@ -198,6 +198,11 @@ module tb_dma #(
       "un_conv_16": tests.test_conv(8, 4);
       "un_conv_slverr": tests.test_conv_error(2'b10);
       "un_conv_decerr": tests.test_conv_error(2'b11);
+      "un_trans": tests.test_trans(12);
+      "un_trans_fp4": tests.test_trans(8, 0);
+      "un_trans_8": tests.test_trans(8, 1);
+      "un_trans_16": tests.test_trans(8, 2);
+      "un_trans_rate": tests.test_trans_rate();
       "un_conv_rate": tests.test_conv_rate(64);
       "un_conv_rate_c16": tests.test_conv_rate(16);
       "un_rready": tests.test_rready(0);
