@@ -332,6 +332,7 @@ module tmx_dma_rd #(
   wire [3:0] burst_len[0:STREAMS-1];
   wire [JOB_W-1:0] burst_job[0:STREAMS-1];
   wire [4:0] info_count[0:STREAMS-1];
+  reg [8:0] inflight_reg[0:STREAMS-1];
   wire [4:0] credit[0:STREAMS-1];
   wire [STREAMS-1:0] beat_push;
   wire [STREAMS-1:0] beat_room;
@@ -839,7 +840,6 @@ module tmx_dma_rd #(
   reg [AXI_AW-1:0] ar_addr_reg;
   reg [3:0] ar_len_reg;
   reg [4:0] outstanding_reg;
-  reg [8:0] inflight_reg[0:STREAMS-1];
 
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire cmd_slot = (outstanding_reg < MAX_OUTSTANDING[4:0]);
