@@ -162,6 +162,8 @@ module tb_acc;
   int toggle_checks;
   int seen[SEEN_KINDS];
   longint last_rowend_cycle;
+  int last_rowend_block;
+  int queue_waits;
   int flush_on_release;
   int reset_on_release;
   bit interrupting;
@@ -428,7 +430,10 @@ module tb_acc;
     mode_steps[b.acc]++;
     if (b.two) two_steps[b.acc]++;
     last_was_final[entry] = final_;
-    if (tag[T_ROWEND]) last_rowend_cycle = cycle;
+    if (tag[T_ROWEND]) begin
+      last_rowend_cycle = cycle;
+      last_rowend_block = b.index;
+    end
     if (final_) slot_busy[tj] = 1'b1;
     if (resume_pending) begin
       resume_pending = 1'b0;
@@ -680,6 +685,8 @@ module tb_acc;
       if (u_acc.hit_2) hit_count[mode_hist[(cycle-2)%16]][2]++;
       check_toggles();
       if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
+      if (u_acc.u_drain.row_valid && u_acc.u_drain.head_valid_reg && !u_acc.u_drain.head_pop)
+        queue_waits++;
       if (verbose && u_acc.u_drain.row_valid) $display("cycle %0d: sub-tile row complete", cycle);
       if (verbose && u_acc.u_drain.head_pop) $display("cycle %0d: drain row done", cycle);
       if (verbose && drain_free != '0) $display("cycle %0d: slots %b released", cycle, drain_free);
@@ -815,10 +822,11 @@ module tb_acc;
   endtask
 
   // Drain handshake throttle. The queue test holds the last segment of the
-  // head row while the next row's last final step is in the pipeline and
-  // lets it go in the cycle that row completes, so the pop and the push meet.
-  // The gate only closes after an accepted or empty cycle, so tmx_post never
-  // sees a segment withdrawn.
+  // head row while the next row's last final step is in the pipeline. Every
+  // other time it lets the segment go in the cycle that row completes, so the
+  // pop and the push meet, and otherwise two cycles later, so the row waits
+  // behind the head. The gate only closes after an accepted or empty cycle,
+  // so tmx_post never sees a segment withdrawn.
   bit drn_offered;
   assign drn_ready = post_drn_ready && drn_gate;
 
@@ -827,7 +835,8 @@ module tb_acc;
   always @(negedge clk) begin
     automatic bit pop_waits = u_acc.u_drain.head_valid_reg && u_acc.u_drain.out_valid_reg &&
         u_acc.u_drain.row_last && u_acc.u_drain.seg_last;
-    automatic bit row_coming = cycle - last_rowend_cycle <= ACC_STAGES && !u_acc.u_drain.row_valid;
+    automatic bit row_coming = last_rowend_block[1] ? cycle - last_rowend_cycle <= ACC_STAGES + 1 :
+        cycle - last_rowend_cycle <= ACC_STAGES && !u_acc.u_drain.row_valid;
     if (test_name == "queue" && pop_waits && row_coming && (!drn_gate || !drn_offered))
       drn_gate = 1'b0;
     else drn_gate = 1'b1;
@@ -899,14 +908,18 @@ module tb_acc;
       $display("ERROR: no row completed in the cycle the previous row left the queue");
       pass = 0;
     end
+    if (test_name == "queue" && queue_waits == 0) begin
+      $display("ERROR: no row completed behind a row still being drained");
+      pass = 0;
+    end
     if (test_name == "narrow" && bypass_cases == 0) begin
       $display("ERROR: no update met a write of the same entry");
       pass = 0;
     end
     $display("%s: %0d segments, %0d beats, %0d releases checked, %0d errors", test_name,
              seg_checks, beat_checks, free_checks, errors);
-    $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d stall cycles", test_name,
-             bypass_cases, bypass_hits, queue_meets, stall_cycles);
+    $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d queue waits, %0d stall cycles",
+             test_name, bypass_cases, bypass_hits, queue_meets, queue_waits, stall_cycles);
     $display("%s: steps by mode %0d %0d %0d, two-group %0d %0d %0d, prior lines %0d %0d %0d",
              test_name, mode_steps[0], mode_steps[1], mode_steps[2], two_steps[0], two_steps[1],
              two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
