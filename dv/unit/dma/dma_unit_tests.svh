@@ -326,6 +326,28 @@ class unit_tests extends store_tests;
     end
   endfunction
 
+  // MX convolutions: im2col A data and scales with plain B tiles and B
+  // scales on the same streams, so each stream switches walks every chunk
+  task test_conv_mx(int layers);
+    for (int j = 0; j < layers; j++) begin
+      int halves = $urandom_range(1) ? 1 : 2;
+      int m, rows, m0, chunks, ck;
+      conv_layer(halves, 80, 3, j % 2);
+      m = cv_batch * cv_oh * cv_ow;
+      m0 = $urandom_range(m - 1);
+      rows = (m - m0 < blk) ? m - m0 : $urandom_range(blk, blk / 2);
+      chunks = (cv_r * cv_s * cv_cp * halves / 2 + chunk_bytes - 1) / chunk_bytes;
+      ck = $urandom_range(chunks - 1);
+      void'(add_conv(j, chunk[0], m0, rows, ck, 0, 0));
+      random_tile(j, KIND_B, chunk[0]);
+      void'(add_conv(j, chunk[0], m0, rows, ck, 1, halves == 1));
+      random_scale(j, KIND_SCALE_B, chunk[0]);
+      chunk++;
+    end
+    wait_done("conv mx");
+    finish_checks("conv mx");
+  endtask
+
   task test_conv(int layers, int halves_only = 0);
     conv_jobs(layers, halves_only);
     wait_done("conv");

@@ -196,6 +196,7 @@ module tb_dma #(
       "un_conv": tests.test_conv(10);
       "un_conv_fp4": tests.test_conv(8, 1);
       "un_conv_16": tests.test_conv(8, 4);
+      "un_conv_mx": tests.test_conv_mx(10);
       "un_conv_slverr": tests.test_conv_error(2'b10);
       "un_conv_decerr": tests.test_conv_error(2'b11);
       "un_trans": tests.test_trans(12);
