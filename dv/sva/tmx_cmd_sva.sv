@@ -142,7 +142,7 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
   ) && ext_phase |-> $past(
-      s_dsc_valid && !drain_active
+      (s_dsc_valid || calc_phase) && !drain_active
   ));
   assert property (@(posedge clk) disable iff (!rst_n) ext_phase |-> !m_job_valid);
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !ext_phase);

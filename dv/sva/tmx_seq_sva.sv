@@ -951,7 +951,13 @@ module tmx_seq_sva #(
 
   a_conv_fields_clear :
   assert property (@(posedge clk) disable iff (!live)
-      (m_ld_valid && !ld_conv) |-> (m_ld_cmd[LCMD_W-1:L_CV_B] == '0));
+      (m_ld_valid && !ld_conv && !ld_trans) |-> (m_ld_cmd[LCMD_W-1:L_CV_B] == '0));
+
+  a_trans_fields :
+  assert property (@(posedge clk) disable iff (!live)
+      (m_ld_valid && ld_trans) |->
+      (u64_t'(m_ld_cmd[L_CV_PIX+:CVB_W]) == (job_fp4 ? 0 : job_wide ? 2 : 1)) &&
+      (u64_t'(m_ld_cmd[L_CV_CBYTES+:CVB_W]) == walk_cols));
 
   // Stores go to the block's first row and column of its batch entry
   wire [SCMD_W-1:0] store_in = u_load.store_cmd;

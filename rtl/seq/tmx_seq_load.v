@@ -606,6 +606,11 @@ module tmx_seq_load #(
       wide_reg ? {1'b0, cols, 1'b0} : {2'b00, cols};
   wire [LBYTES_W-1:0] b_col_field = {{(LBYTES_W - ROWS_W - 2) {1'b0}}, b_col_bytes};
 
+  // A transposed load also names the element width (0 FP4, 1 8-bit, 2 16-bit)
+  // and the column count of the tile, which the transposer needs
+  wire [1:0] trans_width = fp4_reg ? 2'd0 : wide_reg ? 2'd2 : 2'd1;
+  wire [CVB_W-1:0] cols_cv_field = {{(CVB_W - ROWS_W) {1'b0}}, cols};
+
   always @(*) begin
     ld_cmd_next = {LCMD_W{1'b0}};
     ld_cmd_next[L_JOB+:JOB_W] = job_reg;
@@ -637,6 +642,8 @@ module tmx_seq_load #(
         ld_cmd_next[L_FLAGS+LF_TRANS] = trans_reg;
         if (trans_reg) begin
           ld_cmd_next[L_BYTES+:LBYTES_W] = b_col_field;
+          ld_cmd_next[L_CV_PIX+:2] = trans_width;
+          ld_cmd_next[L_CV_CBYTES+:CVB_W] = cols_cv_field;
         end
       end
       LS_SCALE_A: begin
@@ -657,6 +664,10 @@ module tmx_seq_load #(
         ld_cmd_next[L_STRIDE+:32] = sb_stride_reg;
         ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
         ld_cmd_next[L_FLAGS+LF_TRANS] = trans_reg;
+        if (trans_reg) begin
+          ld_cmd_next[L_CV_PIX+:2] = trans_width;
+          ld_cmd_next[L_CV_CBYTES+:CVB_W] = cols_cv_field;
+        end
       end
       default: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_PRIOR;
