@@ -734,18 +734,19 @@ What this release executes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This release executes GEMM in every combination of the table below, with
-zero, bias or prior C start values, every activation and B stored as Bᵀ, and
-the FENCE and SEM_WAIT jobs. CONV, ATTN_QK, ATTN_PV, SEM_SIGNAL and ``b_kn``
-are decoded and checked as specified above, but this release still rejects
-them. A SEM_WAIT poll is a single-beat read on the
+zero, bias or prior C start values, every activation and B stored as Bᵀ,
+ATTN_QK in the same combinations with zero or bias start values, and the
+FENCE, SEM_WAIT and SEM_SIGNAL jobs. CONV, ATTN_PV and ``b_kn`` are decoded
+and checked as specified above, but this release still rejects them. A
+SEM_WAIT poll is a single-beat read on the
 descriptor stream (AXI ID 0) of the 64-byte beat that holds the word, and a
 read error on a poll fails the job like one on a descriptor. With its fence
 bit set, the first poll waits until every earlier job has retired. Every
 other descriptor is rejected before any of its memory traffic, with the first
 matching code of this list:
 
-#. ``ERR_OPCODE``: the reserved opcodes 7 to 15, and in this release CONV,
-   ATTN_QK, ATTN_PV and SEM_SIGNAL.
+#. ``ERR_OPCODE``: the reserved opcodes 7 to 15, and in this release CONV
+   and ATTN_PV.
 #. ``ERR_SHAPE`` for SEM_WAIT and SEM_SIGNAL: a semaphore address that is
    not 4-byte aligned. The format fields of word 0 are not checked for
    FENCE, SEM_WAIT and SEM_SIGNAL.

@@ -21,7 +21,8 @@ module tmx_cmd_decode #(
   // Opcodes and layouts that this release executes. The checks below cover
   // every job type, and an opcode joins this list once its loads, stores and
   // semaphore writes run in tmx_dma.
-  localparam [15:0] OPS_RUN = (16'd1 << OP_GEMM) | (16'd1 << OP_FENCE) | (16'd1 << OP_SEM_WAIT);
+  localparam [15:0] OPS_RUN = (16'd1 << OP_GEMM) | (16'd1 << OP_ATTN_QK) | (16'd1 << OP_FENCE) |
+      (16'd1 << OP_SEM_WAIT) | (16'd1 << OP_SEM_SIGNAL);
   localparam BKN_RUN = 1'b0;
 
   input wire [DESC_W-1:0] desc;
