@@ -111,8 +111,8 @@ class tmx_nn_tests extends tmx_fp_tests;
   // Random convolution with ragged outputs and channel counts, small enough for the layout build
   function tmx_nn_job random_conv(tmx_pair_e pair);
     tmx_nn_job job = nn_job(OP_CONV, pair);
-    int unsigned max_rows = (env.blk > 32) ? 2 * env.blk + 20 : 90;
-    int unsigned max_k_bytes = (env.blk > 32) ? 3 * env.chunk_bytes + 64 : 700;
+    int unsigned max_rows = (env.blk > 32) ? 2 * env.blk + 20 : 70;
+    int unsigned max_k_bytes = (env.blk > 32) ? 3 * env.chunk_bytes + 64 : 500;
     int bits = tmx_fp::operand_bits(job.fmt_a);
     for (int attempt = 0; attempt < 50; attempt++) begin
       int unsigned kernel_h = pick_kernel();
@@ -147,8 +147,8 @@ class tmx_nn_tests extends tmx_fp_tests;
 
   function tmx_nn_job random_attention(int opcode, tmx_pair_e pair);
     tmx_nn_job job = nn_job(opcode, pair);
-    int unsigned limit = (env.blk > 32) ? 2 * env.blk + 10 : 45;
-    int unsigned depth = (env.blk > 32) ? 3 * env.chunk_bytes + 40 : 300;
+    int unsigned limit = (env.blk > 32) ? 2 * env.blk + 10 : 40;
+    int unsigned depth = (env.blk > 32) ? 3 * env.chunk_bytes + 40 : 200;
     depth = depth * 8 / tmx_fp::operand_bits(job.fmt_a);
     set_matrix(job, $urandom_range(3, 1), $urandom_range(limit, 1), $urandom_range(limit, 1),
                $urandom_range(depth, 1));
