@@ -289,7 +289,7 @@ module tmx_dma_rd #(
   wire tr_room;
   wire route_go = |(route_to & (ld_conv ? conv_room : route_room)) && (!ld_trans || tr_room);
   wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_trans || tr_last)));
-  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv && (!ld_trans || tr_room)) ?
+  wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv && route_go) ?
       route_to : {STREAMS{1'b0}};
   wire tr_push = ld_valid_reg && !route_drop && ld_trans && route_go;
 
@@ -306,7 +306,7 @@ module tmx_dma_rd #(
       end
     end
   end
-  wire [STREAMS-1:0] conv_push = (ld_valid_reg && !route_drop && ld_conv) ? route_to :
+  wire [STREAMS-1:0] conv_push = (ld_valid_reg && !route_drop && ld_conv && route_go) ? route_to :
       {STREAMS{1'b0}};
 
   assign s_ld_ready = rst_n && !flush && (!ld_valid_reg || ld_take);
