@@ -1202,10 +1202,13 @@ package tmx_model_pkg;
     int fp_dump_fd;
     longint unsigned fp_dump_limit;
 
-    // Opcodes this release executes, and whether it takes b_kn. With
-    // full_acceptance set, check() takes every job of the specification.
+    // Opcodes this release executes, whether it takes b_kn, and which of
+    // them it runs with non-MX operands only. With full_acceptance set,
+    // check() takes every job of the specification.
     bit [6:0] release_opcodes;
     bit release_b_kn;
+    bit [6:0] release_plain_only;
+    bit release_b_kn_plain_only;
     bit full_acceptance;
 
     // Addresses stored since the bench last cleared the set
@@ -1232,7 +1235,11 @@ package tmx_model_pkg;
       release_opcodes[OP_GEMM] = 1'b1;
       release_opcodes[OP_FENCE] = 1'b1;
       release_opcodes[OP_SEM_WAIT] = 1'b1;
+      release_opcodes[OP_ATTN_QK] = 1'b1;
+      release_opcodes[OP_SEM_SIGNAL] = 1'b1;
       release_b_kn = 1'b0;
+      release_plain_only = '0;
+      release_b_kn_plain_only = 1'b0;
       full_acceptance = 1'b0;
       track_stores = 1'b0;
       cached_valid = 1'b0;
@@ -1333,7 +1340,8 @@ package tmx_model_pkg;
 
     // Rejection before any memory traffic, in the order of the interface
     // specification. Without full_acceptance only the opcodes in
-    // release_opcodes pass, and b_kn only with release_b_kn.
+    // release_opcodes pass, b_kn only with release_b_kn, and the plain-only
+    // ones only without MX operands.
     function int check(tmx_desc desc);
       if (desc.opcode > OP_SEM_SIGNAL) return ERR_OPCODE;
       if (!full_acceptance && !release_opcodes[desc.opcode]) return ERR_OPCODE;
@@ -1342,6 +1350,10 @@ package tmx_model_pkg;
         return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
       if (!formats_accepted(desc)) return ERR_FORMAT;
       if (!full_acceptance && !release_b_kn && desc.opcode == OP_GEMM && desc.b_kn) return ERR_FORMAT;
+      if (!full_acceptance && (mx_format(desc.fmt_a) || mx_format(desc.fmt_b)) &&
+          (release_plain_only[desc.opcode] ||
+           (desc.opcode == OP_GEMM && desc.b_kn && release_b_kn_plain_only)))
+        return ERR_FORMAT;
 
       if (desc.opcode == OP_CONV) begin
         if (desc.oh == 0 || desc.ow == 0 || desc.ih == 0 || desc.iw == 0 || desc.c_in == 0 ||
