@@ -29,7 +29,7 @@ module tmx_dma_rd_sva #(
     input wire [4:0] outstanding,
     input wire [4:0] p_reserved,
     input wire [4:0] p_grant_beats,
-    input wire [4:0] s_reserved,
+    input wire [5:0] s_reserved,
     input wire [4:0] s_grant_beats,
     input wire [3:0] burst_grant,
     input wire [3:0] info_room,
@@ -61,7 +61,7 @@ module tmx_dma_rd_sva #(
 );
 
   localparam integer P_BEATS = 8;
-  localparam integer S_BEATS = 16;
+  localparam integer S_BEATS = 32;
   localparam integer BLK = (SPM_KB < 32) ? 32 : SPM_KB;
   localparam integer CHUNK_BYTES = (SPM_KB * 1024) / (4 * BLK);
   localparam integer SLICES = CHUNK_BYTES / 32;
@@ -116,7 +116,7 @@ module tmx_dma_rd_sva #(
   assert property ((burst_grant[2]) |-> (p_reserved + p_grant_beats) <= P_BEATS[4:0])
   else $error("parameter read issued without room for its beats");
   a_s_room :
-  assert property ((burst_grant[3]) |-> (s_reserved + s_grant_beats) <= S_BEATS[4:0])
+  assert property ((burst_grant[3]) |-> ({1'b0, s_reserved} + {2'b00, s_grant_beats}) <= S_BEATS[6:0])
   else $error("scale read issued without room for its beats");
   a_info_room :
   assert property ((burst_grant & ~info_room) == 4'b0000)

@@ -173,10 +173,10 @@ module tmx_dma_rd #(
   localparam integer SS = 3;
   localparam integer MAX_OUTSTANDING = 16;
   localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
-  localparam integer S_BEATS = 16;  // scale beat queue, reserved at issue
+  localparam integer S_BEATS = 32;  // scale beat queue, reserved at issue
   localparam integer A_BEATS = 16;  // A beat queue, reserved at issue during im2col
   localparam integer B_BEATS = 16;  // B beat queue, reserved at issue for transposed loads
-  localparam [4:0] B_FIRST = 5'd12;  // read slots B may take ahead of the others
+  localparam [4:0] B_FIRST = 5'd6;  // read slots B may take ahead of A
 
   // Routed command fields
   localparam integer X_JOB = 0;
@@ -357,7 +357,7 @@ module tmx_dma_rd #(
   wire [STREAMS-1:0] conv_mode;
   reg [4:0] a_reserved_reg;
   reg [4:0] p_reserved_reg;
-  reg [4:0] s_reserved_reg;
+  reg [5:0] s_reserved_reg;
   wire [4:0] a_grant_beats = (burst_grant[SA] && conv_mode[SA]) ? {1'b0, burst_len[SA]} + 5'd1 :
       5'd0;
   wire [4:0] p_grant_beats = burst_grant[SP] ? {1'b0, burst_len[SP]} + 5'd1 : 5'd0;
@@ -385,17 +385,18 @@ module tmx_dma_rd #(
   assign credit[SB] = !(b_trans_reg || tr_busy || tr_desc_valid) ? 5'd16 :
       ((b_held >= B_BEATS[9:0]) ? 5'd0 : B_BEATS[4:0] - b_held[4:0]);
   assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
-  assign credit[SS] = S_BEATS[4:0] - s_reserved_reg;
+  wire [5:0] s_room = S_BEATS[5:0] - s_reserved_reg;
+  assign credit[SS] = s_room[5] ? 5'd16 : s_room[4:0];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       a_reserved_reg <= 5'd0;
       p_reserved_reg <= 5'd0;
-      s_reserved_reg <= 5'd0;
+      s_reserved_reg <= 6'd0;
     end else begin
       a_reserved_reg <= a_reserved_reg + a_grant_beats - {4'd0, beat_pop[SA] && conv_mode[SA]};
       p_reserved_reg <= p_reserved_reg + p_grant_beats - {4'd0, beat_pop[SP]};
-      s_reserved_reg <= s_reserved_reg + s_grant_beats - {4'd0, beat_pop[SS]};
+      s_reserved_reg <= s_reserved_reg + {1'b0, s_grant_beats} - {5'd0, beat_pop[SS]};
     end
   end
 
@@ -829,12 +830,14 @@ module tmx_dma_rd #(
     end
   endgenerate
 
-  // AR arbitration. Descriptors go first. B comes next while it holds fewer
-  // than 12 read slots, because compute cannot start a chunk before its B
-  // side is complete, and the three slots left keep the first A row groups
-  // coming. Otherwise the stream with the fewest beats in flight wins, so
-  // that short A bursts and long B bursts share the read bandwidth evenly.
-  // Ties go to the lower stream number.
+  // AR arbitration. Descriptors go first, then scales and parameters. Those
+  // two streams have few bursts in flight and each burst waits behind every
+  // beat already queued in memory, so they lose most at start-up if they
+  // queue behind B as well. B comes next while it holds fewer than 6 read
+  // slots, which is enough for the port at 120 cycles, and the slots left keep
+  // the first A row groups coming. Otherwise the stream with the fewest beats
+  // in flight wins, so that short A bursts and long B bursts share the read
+  // bandwidth evenly. Ties go to the lower stream number.
   reg ar_valid_reg;
   reg [3:0] ar_id_reg;
   reg [AXI_AW-1:0] ar_addr_reg;
@@ -867,7 +870,9 @@ module tmx_dma_rd #(
     end
   end
 
-  wire [STREAMS-1:0] pick = b_first ? (4'b0001 << SB) : fewest;
+  wire [STREAMS-1:0] serial_pick = ready_stream[SS] ? (4'b0001 << SS) : (4'b0001 << SP);
+  wire serial_first = ready_stream[SS] || ready_stream[SP];
+  wire [STREAMS-1:0] pick = serial_first ? serial_pick : (b_first ? (4'b0001 << SB) : fewest);
 
   assign burst_grant = data_open ? pick : {STREAMS{1'b0}};
   assign s_dsc_ready = grant_cmd;
