@@ -104,7 +104,11 @@ writes ``ceil(bytes / 32)`` lines per row and fills the tail of the last line
 with zeros. For A it reports each completed group of ``LANES`` rows in order
 (``m_ld_agrp``), for B it reports the completed tile (``m_ld_bdone``), and for
 parameters it streams one record per column on ``m_prm_*`` and then reports
-``m_ld_pdone``. A line counts as written when tmx_spm accepts it.
+``m_ld_pdone``. A line counts as written when tmx_spm accepts it. Each
+realigner holds the two commands whose bursts have started, and its fill moves
+on to the second command's beats while the lines of the first are still being
+cut, so back-to-back commands keep read data at full rate and ``rready`` drops
+only for a refused scratchpad line.
 
 For each half tmx_seq keeps a B-complete flag and an A row-group count.
 Sub-tile row ``ti`` of a half may issue once B is complete and more than
@@ -163,12 +167,137 @@ write ports, which no step uses during that time. The first update of each
 entry then carries ``T_INIT`` with ``T_INITSEL`` = ``INIT_PRIOR`` and starts
 from the stored value.
 
+Convolution and attention walks
+-------------------------------
+
+tmx_cmd turns a CONV descriptor into a GEMM over ``batch·OH·OW`` output pixels.
+Between the descriptor beat and the extension record it works out the row
+count, ``K = R·S·Cp`` and the image strides ``IH·a_row_stride`` and
+``IH·sa_stride`` on one shift-add multiplier that takes one multiplier bit per
+cycle, so a convolution descriptor spends about 50 cycles in decode. A row
+count above 2^24 − 1 rejects the descriptor before its record is read. The
+results travel to tmx_seq in ``J_M``, ``J_K``, ``J_CV_IMG`` and ``J_CV_SIMG``.
+
+The load walker of tmx_seq walks every job in (batch, block row, block column)
+order with the chunks innermost. For attention jobs it adds the six batch
+strides (A, B, D and their scales) to the base addresses after the last block
+of an entry, so no address needs a multiply. The keys of ATTN_QK are a plain
+Bᵀ array that moves by ``BLK·b_stride`` per block column and by
+``CHUNK_BYTES`` per chunk.
+
+A B operand stored K×N (``b_kn`` and the values of ATTN_PV) is loaded with
+``LF_TRANS`` set. The command of block column ``n0`` and chunk ``k0`` names
+the first source byte ``B + k0·b_stride + n0·esize``, the K rows of the
+chunk as ``L_ROWS`` (up to 512 for FP4), the column bytes of the tile as
+``L_BYTES`` and ``b_stride`` as the row stride. Its scales come with
+``LD_SCALE_B`` and ``LF_TRANS`` from ``SB + (k0/32)·sb_stride + n0``, with one
+row per 32-element block of K and one byte per column. tmx_seq sends these
+commands already, and the read path that turns them into Bᵀ lines is the
+missing part named above.
+
+For a convolution tmx_seq_conv keeps the output pixel ``(b, oy, ox)`` where
+the current block row starts and the tap ``(r, s)`` and channel offset where
+the current chunk starts, all as counters. At job start two restoring
+divisions of eight cycles each split ``BLK`` into digits,
+``BLK = (db·OH + dy)·OW + dx``, and the next block row is then one add and one
+compare per digit over two cycles. After each chunk the channel offset grows
+by the chunk's 32-element blocks, and the tap walk takes off ``Cp/32`` once
+per cycle until the offset lies inside a tap, which takes at most
+``CHUNK_BYTES/16`` cycles. The A load of the chunk waits for the walk. The
+``LD_A`` and ``LD_SCALE_A`` commands of a convolution carry ``LF_CONV`` and
+the fields below, and tmx_dma builds the im2col rows from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Field
+     - ``LD_A``
+     - ``LD_SCALE_A``
+   * - ``L_ADDR``
+     - input tensor X, no offset
+     - ``SA``, no offset
+   * - ``L_ROWS``, ``L_BYTES``
+     - pixels of the block row, K bytes of the chunk
+     - pixels of the block row, scale bytes of the chunk
+   * - ``L_STRIDE``
+     - ``a_row_stride``
+     - ``sa_stride``
+   * - ``L_CV_B``, ``L_CV_OY``, ``L_CV_OX``
+     - pixel of the block row's first row
+     - same
+   * - ``L_CV_R``, ``L_CV_S``, ``L_CV_C0``
+     - tap of the chunk's first byte and its byte offset in the tap
+     - same tap, offset in scale bytes
+   * - ``L_CV_PIX``, ``L_CV_CBYTES``
+     - ``C_in·esize``
+     - ``Cp/32``
+   * - ``L_CV_TBYTES``
+     - ``Cp·esize``
+     - ``Cp/32``
+   * - ``L_CV_IMG``
+     - ``IH·a_row_stride``
+     - ``IH·sa_stride``
+   * - geometry
+     - ``OH``, ``OW``, ``IH``, ``IW``, ``S``, strides, dilations, padding
+     - same
+
+Byte ``j`` of tap ``(r, s)`` in the row of pixel ``(b, oy, ox)`` comes from
+``L_ADDR + b·L_CV_IMG + iy·L_STRIDE + ix·L_CV_PIX + j``, with
+``iy = oy·SY + r·DY − PT`` and ``ix = ox·SX + s·DX − PL``, and is zero when
+the pixel lies outside the image or ``j`` is at least ``L_CV_CBYTES``. A row
+runs through its tap up to ``L_CV_TBYTES`` bytes and goes on with the next
+tap until it has ``L_BYTES`` bytes. For FP4 every byte count is half the
+element count, which is why an odd ``C_in`` is rejected.
+
+Convolution loads
+-----------------
+
+A load with ``LF_CONV`` (A data or A scales) does not walk rows with a
+stride. Its rows are output pixels, and the DMA builds each one from the input
+tensor by im2col with the fields above. The A scale load uses the same walk
+over the scale bytes.
+
+tmx_dma_rd_cv first computes the step sizes and the origin of the first
+pixel with a shift-add unit, about 20 to 80 cycles per command, so no signal
+is multiplied within a cycle. It then walks pixels in row order, ox wrapping
+into oy and oy into the image. Each address level has its own step: the next
+pixel adds ``SX·PIX``, the next output row adds ``SY·L_STRIDE`` to the start
+of the current output row, and the next image adds ``L_CV_IMG`` to the start
+of the current image. This three-level walk (pixel, row and image strides) is
+what the DMA has of 3D strides. Inside a row the walk goes tap by tap (``s``
+wrapping at ``S`` into ``r``) until ``L_BYTES`` bytes are produced. Every step
+gives one piece: ``CBYTES`` bytes read at the pixel's address for that tap, or
+zeros for a padded pixel and for the channel tail up to ``TBYTES``. Pieces
+that follow each other in memory, or are both zero, are merged into one, so a
+row of adjacent taps without a channel tail is read as one run.
+
+Read pieces go to the stream's burst generator as runs, and every piece goes
+in order to tmx_dma_rd_gather. The packer fills a 64-byte staging register
+from a two-beat window at any byte offset and writes two whole lines when it
+is full, and one or two zero-padded lines at each row end. Because it places
+bytes at any position, an FP4 tap of 16 bytes that starts in the middle of a
+line is merged with the previous tap's half inside the staging register, and
+every scratchpad write is still a whole line. Rows finish in order, so the
+A row-group reports keep their meaning.
+
+The packer is slower than the read port for short pieces (one piece per
+cycle), so while a stream runs an im2col walk its beats are reserved at issue
+like the scale stream's, with 16 beats of room on the A stream. The row walk
+and the im2col walk of a stream take turns: a command of the other kind waits
+until the stream is empty. The plain row walk has no plane stride. Its
+commands carry only a row stride, and rows at most 64 bytes apart are still
+read as their covering span.
+
 Transposed loads
 ----------------
 
 Loads whose source rows do not run along K (B stored K×N with ``b_kn``, and V
-in ATTN_PV) pass through a transposer, ``tmx_dma_rd_xpose``, on their way to
-the scratchpad. It works on square blocks of E lines of E elements, where E is
+in ATTN_PV) are meant to pass through a transposer, ``tmx_dma_rd_xpose``, on
+their way to the scratchpad. In this release the transposer is built and
+tested on its own testbench, but it is not connected, because the read path
+does not walk ``LF_TRANS`` loads yet and tmx_cmd rejects the jobs that need
+them. It works on square blocks of E lines of E elements, where E is
 64, 32 or 16 for 4-, 8- and 16-bit elements, so a block never exceeds 64 × 256
 bits. Input line i is K row i of the block, and output line j holds element j
 of every input line, which is one line of Bᵀ. The element width is taken with
@@ -267,6 +396,14 @@ serving older jobs. Once every older job has retired and the DMA reports
 ``quiet`` (nothing outstanding on AXI), tmx_cmd pulses ``flush``, sets the
 syndrome, halts the ring with its head at the failing job and raises the
 interrupt.
+
+A SEM_SIGNAL leaves the job slot of tmx_cmd for a register of its own, so
+later descriptors are still fetched while it waits. Once it is the oldest job
+in flight tmx_cmd offers the write on ``m_sem_*``, and it retires on
+``s_sem_done_valid``. A drain that stops the job withdraws the offer, and the
+DMA answers a stopped write with neither done nor error and keeps ``quiet``
+low while it is outstanding. A write error is reported like any store error of
+the job.
 
 A drain that stops a semaphore job before its address is issued drops the
 write, so the word is untouched. If the address is already out, the beat goes
