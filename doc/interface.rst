@@ -734,19 +734,20 @@ What this release executes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This release executes GEMM in every combination of the table below, with
-zero, bias or prior C start values, every activation and B stored as Bᵀ,
-ATTN_QK in the same combinations with zero or bias start values, and the
-FENCE, SEM_WAIT and SEM_SIGNAL jobs. CONV, ATTN_PV and ``b_kn`` are decoded
-and checked as specified above, but this release still rejects them. A
-SEM_WAIT poll is a single-beat read on the
+zero, bias or prior C start values and every activation, ATTN_QK in the same
+combinations with zero or bias start values, CONV in the same combinations
+with zero or bias start values, and the FENCE, SEM_WAIT and SEM_SIGNAL jobs.
+ATTN_PV and GEMM with ``b_kn`` set run with every operand pair of the table
+that has no MX operand. With an MX operand these two are rejected with
+``ERR_FORMAT`` in this release, because the load of B scales stored along K
+is not built. A SEM_WAIT poll is a single-beat read on the
 descriptor stream (AXI ID 0) of the 64-byte beat that holds the word, and a
 read error on a poll fails the job like one on a descriptor. With its fence
 bit set, the first poll waits until every earlier job has retired. Every
 other descriptor is rejected before any of its memory traffic, with the first
 matching code of this list:
 
-#. ``ERR_OPCODE``: the reserved opcodes 7 to 15, and in this release CONV
-   and ATTN_PV.
+#. ``ERR_OPCODE``: the reserved opcodes 7 to 15.
 #. ``ERR_SHAPE`` for SEM_WAIT and SEM_SIGNAL: a semaphore address that is
    not 4-byte aligned. The format fields of word 0 are not checked for
    FENCE, SEM_WAIT and SEM_SIGNAL.
@@ -755,7 +756,8 @@ matching code of this list:
    in the table; an INT8 pair with an accumulation other than INT32; any
    other pair with an accumulation other than FP32 or FP16 or with INT32 or
    INT8 output; leaky ReLU with INT32 or INT8 output; prior C with a job other
-   than GEMM; in this release, ``b_kn`` set on a GEMM.
+   than GEMM; in this release, an MX ``fmt_a`` or ``fmt_b`` on ATTN_PV or on
+   a GEMM with ``b_kn`` set.
 #. ``ERR_SHAPE``: a zero dimension (``M``, ``N`` or ``K``, for attention also
    ``batch``, for CONV the fields listed in its section), ``d_stride`` below
    the row length, which is ``N·esize`` (``C_out·esize`` for CONV) and

@@ -21,9 +21,13 @@ module tmx_cmd_decode #(
   // Opcodes and layouts that this release executes. The checks below cover
   // every job type, and an opcode joins this list once its loads, stores and
   // semaphore writes run in tmx_dma.
-  localparam [15:0] OPS_RUN = (16'd1 << OP_GEMM) | (16'd1 << OP_ATTN_QK) | (16'd1 << OP_FENCE) |
-      (16'd1 << OP_SEM_WAIT) | (16'd1 << OP_SEM_SIGNAL);
-  localparam BKN_RUN = 1'b0;
+  localparam [15:0] OPS_RUN = (16'd1 << OP_GEMM) | (16'd1 << OP_CONV) | (16'd1 << OP_ATTN_QK) |
+      (16'd1 << OP_ATTN_PV) | (16'd1 << OP_FENCE) | (16'd1 << OP_SEM_WAIT) | (16'd1 << OP_SEM_SIGNAL);
+  localparam BKN_RUN = 1'b1;
+
+  // MX operands of a B stored K x N need transposed scale loads, which
+  // tmx_dma does not run yet, so this release rejects them with ERR_FORMAT.
+  localparam MX_NN_RUN = 1'b0;
 
   input wire [DESC_W-1:0] desc;
   input wire [JOB_W-1:0] job;
@@ -106,7 +110,9 @@ module tmx_cmd_decode #(
   wire act_ok = (act <= ACT_CLAMP) || ((act == ACT_LEAKY) && !out_int);
   wire init_ok = (init == INIT_ZERO) || (init == INIT_BIAS) || ((init == INIT_PRIOR) && is_gemm);
   wire bkn_ok = !(is_gemm && b_kn) || BKN_RUN;
-  wire format_ok = (int8_ok || float_ok) && out_known && act_ok && init_ok && bkn_ok;
+  wire trans_b = (is_gemm && b_kn) || (opcode == OP_ATTN_PV);
+  wire mx_nn_ok = !((a_mx || b_mx) && trans_b) || MX_NN_RUN;
+  wire format_ok = (int8_ok || float_ok) && out_known && act_ok && init_ok && bkn_ok && mx_nn_ok;
 
   // Output row bytes: columns times the element size, two MXFP4 elements per byte
   wire [DIM_W-1:0] cols = is_conv ? conv_cout : dim_n;
