@@ -191,9 +191,8 @@ the first source byte ``B + k0·b_stride + n0·esize``, the K rows of the
 chunk as ``L_ROWS`` (up to 512 for FP4), the column bytes of the tile as
 ``L_BYTES`` and ``b_stride`` as the row stride. Its scales come with
 ``LD_SCALE_B`` and ``LF_TRANS`` from ``SB + (k0/32)·sb_stride + n0``, with one
-row per 32-element block of K and one byte per column. tmx_seq sends these
-commands already, and the read path that turns them into Bᵀ lines is the
-missing part named above.
+row per 32-element block of K and one byte per column. tmx_dma turns them into
+Bᵀ lines as described under Transposed loads, except the scale loads.
 
 For a convolution tmx_seq_conv keeps the output pixel ``(b, oy, ox)`` where
 the current block row starts and the tap ``(r, s)`` and channel offset where
@@ -292,12 +291,30 @@ read as their covering span.
 Transposed loads
 ----------------
 
-Loads whose source rows do not run along K (B stored K×N with ``b_kn``, and V
-in ATTN_PV) are meant to pass through a transposer, ``tmx_dma_rd_xpose``, on
-their way to the scratchpad. In this release the transposer is built and
-tested on its own testbench, but it is not connected, because the read path
-does not walk ``LF_TRANS`` loads yet and tmx_cmd rejects the jobs that need
-them. It works on square blocks of E lines of E elements, where E is
+A B load with ``LF_TRANS`` reads a source whose rows run along K (B stored
+K×N, or V in P·V). The command gives the first K row and column of the tile,
+the K rows (``L_ROWS``, up to 512 for FP4), the column bytes per row
+(``L_BYTES``), the row stride, the element width (``L_CV_PIX[1:0]``, 0 for
+FP4, 1 for 8-bit and 2 for 16-bit) and the column count (``L_CV_CBYTES``),
+and every other ``L_CV_*`` field is zero. The intake cuts it into one plain
+row walk per 32-byte column group, and per half of K past 256 rows, column
+group first. Each of those reads 32 bytes of every K row, so the stream's
+realigner gives one line per K row.
+
+tmx_dma_rd_tr feeds those lines to the transposer, ``tmx_dma_rd_xpose``, in
+blocks of E rows and pads the last block of a group with zero lines. Output
+line j of a block is the K slice of column ``group·E + j``, and it goes to
+the B scratchpad port as that Bᵀ row's line. Columns past the tile width are
+dropped, so the spare FP4 nibble of an odd width is never written. Plain B
+lines that follow a transposed load wait until the transposer is empty, so B
+lines reach the port in command order, and the B tile is reported complete
+with its last written line. The transposer takes one line a cycle, which is
+slower than two-line beats arrive, so the B stream reserves its 16 beats of
+queue while a transposed load is issued or drains. Transposed B-scale loads
+(``LD_SCALE_B`` with ``LF_TRANS``) are not built, which is why MX operands
+on ATTN_PV and ``b_kn`` are rejected.
+
+The transposer works on square blocks of E lines of E elements, where E is
 64, 32 or 16 for 4-, 8- and 16-bit elements, so a block never exceeds 64 × 256
 bits. Input line i is K row i of the block, and output line j holds element j
 of every input line, which is one line of Bᵀ. The element width is taken with
