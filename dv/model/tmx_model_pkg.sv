@@ -1241,7 +1241,6 @@ package tmx_model_pkg;
       release_opcodes[OP_ATTN_PV] = 1'b1;
       release_b_kn = 1'b1;
       release_plain_only = '0;
-      release_plain_only[OP_CONV] = 1'b1;
       release_plain_only[OP_ATTN_PV] = 1'b1;
       release_b_kn_plain_only = 1'b1;
       full_acceptance = 1'b0;

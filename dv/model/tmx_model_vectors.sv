@@ -772,7 +772,7 @@ module tmx_model_vectors;
       errors += expect_code(model, desc, ERR_SHAPE, "semaphore at a misaligned address");
     end
 
-    // This release, which runs CONV, ATTN_PV and b_kn with non-MX operands only
+    // This release, which runs ATTN_PV and b_kn with non-MX operands only
     model.full_acceptance = 1'b0;
     desc = good_conv();
     errors += expect_code(model, desc, ERR_NONE, "INT8 conv in this release");
@@ -783,12 +783,14 @@ module tmx_model_vectors;
     desc.fmt_b = FMT_MXE5M2;
     desc.acc = ACC_FP32;
     desc.fmt_d = OUT_FP32;
-    errors += expect_code(model, desc, ERR_FORMAT, "MX conv in this release");
+    errors += expect_code(model, desc, ERR_NONE, "MX conv in this release");
     desc.stride_y = 0;
-    errors += expect_code(model, desc, ERR_FORMAT, "MX conv with zero stride in this release");
-    desc.fmt_a = FMT_E4M3;
-    desc.fmt_b = FMT_E5M2;
-    errors += expect_code(model, desc, ERR_SHAPE, "FP8 conv with zero stride in this release");
+    errors += expect_code(model, desc, ERR_SHAPE, "MX conv with zero stride in this release");
+    desc = good_attention(OP_ATTN_PV);
+    desc.fmt_a = FMT_MXE4M3;
+    desc.fmt_b = FMT_MXE4M3;
+    desc.k = 0;
+    errors += expect_code(model, desc, ERR_FORMAT, "MX ATTN_PV with zero K in this release");
     desc = good_attention(OP_ATTN_PV);
     errors += expect_code(model, desc, ERR_NONE, "FP8 ATTN_PV in this release");
     desc.fmt_a = FMT_MXE4M3;
