@@ -27,9 +27,19 @@ class tmx_nn_tests extends tmx_fp_tests;
 
   // Job kinds
 
-  static function tmx_pair_e random_pair(int int8_percent);
+  // formats: any, plain (no MX operand) or mx (MX operands only)
+  static function tmx_pair_e random_pair(int int8_percent, string formats = "any");
     int roll = $urandom_range(99);
+    if (formats == "mx") return $urandom_range(1) ? PAIR_MX8 : PAIR_MXFP4;
     if (roll < int8_percent) return PAIR_INT8;
+    if (formats == "plain") begin
+      case ($urandom_range(3))
+        0: return PAIR_FP8;
+        1: return PAIR_FP4;
+        2: return PAIR_FP16;
+        default: return PAIR_BF16;
+      endcase
+    end
     case ($urandom_range(5))
       0: return PAIR_FP8;
       1: return PAIR_MX8;
@@ -176,12 +186,15 @@ class tmx_nn_tests extends tmx_fp_tests;
   endtask
 
   // Random convolution, attention and K x N GEMM jobs. +KIND picks one kind,
-  // or mix (no K x N B) and mixkn (K x N B only) with plain GEMMs between
+  // or mix (no K x N B) and mixkn (K x N B only) with plain GEMMs between.
+  // +FORMATS (any, plain or mx) limits the operands of CONV, ATTN_PV and b_kn.
   task automatic test_nn_random();
     int batches;
     string kind;
+    string formats;
     if (!$value$plusargs("BATCHES=%d", batches)) batches = 4;
     if (!$value$plusargs("KIND=%s", kind)) kind = "mix";
+    if (!$value$plusargs("FORMATS=%s", formats)) formats = "any";
     memory_mode_from_plusargs();
     full_semantics();
     start(6);
@@ -205,10 +218,10 @@ class tmx_nn_tests extends tmx_fp_tests;
           endcase
         end
         case (this_kind)
-          "conv": jobs.push_back(random_conv(random_pair(35)));
+          "conv": jobs.push_back(random_conv(random_pair(35, formats)));
           "qk": jobs.push_back(random_attention(OP_ATTN_QK, random_pair(30)));
-          "pv": jobs.push_back(random_attention(OP_ATTN_PV, random_pair(30)));
-          "bkn": jobs.push_back(random_bkn(random_pair(30)));
+          "pv": jobs.push_back(random_attention(OP_ATTN_PV, random_pair(30, formats)));
+          "bkn": jobs.push_back(random_bkn(random_pair(30, formats)));
           "gemm": jobs.push_back(env.random_fp_job());
           default: tmx_report::error($sformatf("unknown job kind %s", this_kind));
         endcase
@@ -304,7 +317,7 @@ class tmx_nn_tests extends tmx_fp_tests;
       job.fmt_d = OUT_INT32;
       set_matrix(job, 1, env.blk + 3, env.blk + 17, env.chunk_bytes + 30);
       jobs.push_back(job);
-      job = nn_job(OP_GEMM, PAIR_MXFP4);
+      job = nn_job(OP_GEMM, PAIR_FP4);
       set_matrix(job, 1, 33, 71, 4 * env.chunk_bytes + 64);
       jobs.push_back(job);
       nn_batch("directed K x N", jobs);
@@ -317,7 +330,7 @@ class tmx_nn_tests extends tmx_fp_tests;
       job.init = INIT_BIAS;
       set_conv(job, 2, 10, 9, 40, 37, 3, 3, 1, 1, 1, 1, 1, 1);
       jobs.push_back(job);
-      job = nn_job(OP_CONV, PAIR_MX8);
+      job = nn_job(OP_CONV, PAIR_FP8);
       set_conv(job, 1, 7, 7, 48, 20, 3, 3, 2, 2, 1, 1, 1, 1);
       jobs.push_back(job);
       nn_batch("directed conv", jobs);
@@ -769,12 +782,15 @@ class tmx_nn_tests extends tmx_fp_tests;
     end
   endtask
 
-  // Each descriptor that the full specification rejects halts the ring at itself
+  // Each descriptor that the full specification rejects halts the ring at
+  // itself. With +RELEASE the kinds are this release's MX rejects instead, and
+  // the model's release list gives the expected code.
   task automatic test_reject_nn();
-    full_semantics();
+    bit release_list = $test$plusargs("RELEASE");
+    if (!release_list) full_semantics();
     memory_mode_from_plusargs();
     start(6);
-    for (int kind = 0; kind < 7; kind++) begin
+    for (int kind = release_list ? 7 : 0; kind < (release_list ? 10 : 7); kind++) begin
       tmx_gemm_job jobs[$];
       tmx_gemm_job bad;
       tmx_ring_result expected;
@@ -819,11 +835,29 @@ class tmx_nn_tests extends tmx_fp_tests;
           bad = conv;
           code = ERR_SHAPE;
         end
-        default: begin
+        6: begin
           tmx_nn_job conv = nn_job(OP_CONV, PAIR_INT8);
           set_conv(conv, 1, 6, 6, 8, 5, 3, 3, 1, 1, 1, 1, 1, 1);
           bad = conv;
           code = ERR_SHAPE;
+        end
+        7: begin
+          tmx_nn_job conv = nn_job(OP_CONV, PAIR_MX8);
+          set_conv(conv, 1, 5, 5, 40, 6, 3, 3, 1, 1, 1, 1, 1, 1);
+          bad = conv;
+          code = ERR_FORMAT;
+        end
+        8: begin
+          tmx_nn_job kn = nn_job(OP_GEMM, PAIR_MXFP4);
+          set_matrix(kn, 1, 9, 12, 70);
+          bad = kn;
+          code = ERR_FORMAT;
+        end
+        default: begin
+          tmx_nn_job attention = nn_job(OP_ATTN_PV, PAIR_MX8);
+          set_matrix(attention, 2, 7, 9, 40);
+          bad = attention;
+          code = ERR_FORMAT;
         end
       endcase
       bad.irq = 1'b0;
