@@ -315,6 +315,7 @@ class tmx_nn_tests extends tmx_fp_tests;
       jobs.push_back(job);
       job = nn_job(OP_GEMM, PAIR_INT8);
       job.fmt_d = OUT_INT32;
+      job.act = ACT_NONE;
       set_matrix(job, 1, env.blk + 3, env.blk + 17, env.chunk_bytes + 30);
       jobs.push_back(job);
       job = nn_job(OP_GEMM, PAIR_FP4);
@@ -328,6 +329,7 @@ class tmx_nn_tests extends tmx_fp_tests;
       tmx_nn_job job = nn_job(OP_CONV, PAIR_INT8);
       job.fmt_d = OUT_INT8;
       job.init = INIT_BIAS;
+      job.act = ACT_RELU;
       set_conv(job, 2, 10, 9, 40, 37, 3, 3, 1, 1, 1, 1, 1, 1);
       jobs.push_back(job);
       job = nn_job(OP_CONV, PAIR_FP8);
@@ -401,6 +403,7 @@ class tmx_nn_tests extends tmx_fp_tests;
     job = nn_job(OP_GEMM, PAIR_INT8);
     job.fmt_d = OUT_INT32;
     job.init = INIT_ZERO;
+    job.act = ACT_NONE;
     set_matrix(job, 1, 8, columns, depth);
     rate_job(job, "transposed B rate");
     report_rate("load_rate_transposed_b", 2, longint'(columns) * depth);
@@ -421,6 +424,7 @@ class tmx_nn_tests extends tmx_fp_tests;
     job = nn_job(OP_CONV, PAIR_INT8);
     job.fmt_d = OUT_INT32;
     job.init = INIT_ZERO;
+    job.act = ACT_NONE;
     set_conv(job, 1, side, side, 64, 8, 3, 3, 1, 1, 1, 1, 1, 1);
     rate_job(job, "im2col A rate");
     report_rate("load_rate_im2col_a", 1, longint'(job.m) * job.k);
@@ -788,9 +792,17 @@ class tmx_nn_tests extends tmx_fp_tests;
   task automatic test_reject_nn();
     bit release_list = $test$plusargs("RELEASE");
     if (!release_list) full_semantics();
+    // This release runs CONV in every format, and ATTN_PV and b_kn without MX operands
+    if (release_list) begin
+      env.model.release_opcodes[OP_CONV] = 1'b1;
+      env.model.release_opcodes[OP_ATTN_PV] = 1'b1;
+      env.model.release_plain_only[OP_ATTN_PV] = 1'b1;
+      env.model.release_b_kn = 1'b1;
+      env.model.release_b_kn_plain_only = 1'b1;
+    end
     memory_mode_from_plusargs();
     start(6);
-    for (int kind = release_list ? 7 : 0; kind < (release_list ? 10 : 7); kind++) begin
+    for (int kind = release_list ? 8 : 0; kind < (release_list ? 10 : 7); kind++) begin
       tmx_gemm_job jobs[$];
       tmx_gemm_job bad;
       tmx_ring_result expected;

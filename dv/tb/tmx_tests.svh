@@ -453,14 +453,14 @@ class tmx_tests;
       jobs.push_back(shaped(9, 11, 70, OUT_INT32));
       bad = shaped(6, 6, 33, OUT_INT8);
       case (kind)
-        0: bad.opcode = OP_ATTN_PV;
+        0: bad.opcode = 12;
         1: bad.opcode = 7;
         2: bad.fmt_a = FMT_E4M3;
         3: bad.fmt_d = 10;
         4: bad.init = 3;
         5: bad.act = ACT_LEAKY;
         6: bad.acc = ACC_FP32;
-        8: bad.b_kn = 1'b1;
+        8: bad.fmt_a = 9;
         9: begin
           bad.fmt_a = FMT_E5M2;
           bad.fmt_b = FMT_E4M3;
