@@ -124,7 +124,9 @@ First review
      - Banks scale as ``4·LANES``, so the layout build has 8 banks of 64 ×
        256 bits, one macro each.
      - ``make elab`` checks that each of the 8 banks maps to one
-       ``fakeram7_64x256`` macro; ``make pnr`` not run
+       ``fakeram7_64x256`` macro. ``make pnr`` of the layout build was not
+       run, because its 975,806 cells do not fit this machine (README,
+       Measured results)
 
 Second review
 -------------
@@ -173,7 +175,8 @@ were accepted.
        filled with zeros. Weights and their scales are packed the same way,
        and activation scales are fetched with the same im2col walk. The rule
        is in the interface specification and the test plan.
-     - Planned in the test plan (convolution not built)
+     - ``conv_mxfp8_3x3_c48`` (both builds), ``nn_conv_random_a``,
+       ``un_conv_mx`` (DMA unit testbench)
    * - 5
      - When an A group is zero the lane skips it, but the B operands still
        change every step and keep the multipliers switching.

@@ -137,6 +137,51 @@ Top-level tests
      - The zero-skip and idle energy targets, operands held on stalls, and
        SRAM sleep and wake
 
+   * - ``nn_conv_random_a``, ``nn_conv_random_b``
+     - layout
+     - Random convolutions in every operand format: kernels 1 to 5, strides
+       and dilations 1 to 3, padding up to the kernel size, channel counts
+       that are not multiples of 32, batches of up to 3 images, and output
+       rows and columns that lie wholly in the padding
+   * - ``nn_qk_random``, ``nn_pv_random``, ``nn_bkn_random``
+     - layout
+     - Batched ATTN_QK and ATTN_PV products with batch strides on every
+       operand and scale tensor, and GEMMs with B stored K×N (ragged K, odd
+       FP4 widths)
+   * - ``nn_mix_random``, ``nn_mix_kn_random``, ``nn_directed`` (and
+       ``_kn``)
+     - both
+     - Convolution, attention, K×N and plain GEMM jobs mixed in one ring,
+       and directed cases at each build's block size
+   * - ``xcheck_conv_int8``, ``xcheck_gemm_bkn_int8``
+     - layout
+     - Strided, dilated and padded INT8 convolutions against onnxruntime
+       ConvInteger, and K×N INT8 GEMMs against MatMulInteger, bit for bit
+   * - ``conv_mxfp8_3x3_c48`` (and ``_ship``)
+     - both
+     - A 3×3 MXE4M3 convolution over 48 channels with different A scales per
+       pixel and channel block, then MXE5M2 weights with BF16 output (second
+       review, case 4)
+   * - ``reject_nn``
+     - layout
+     - The rejects of the new job types, each without any operand read of
+       the rejected job, and a restart
+   * - ``fence_long_write``
+     - layout
+     - A job behind a fence reads the previous job's output while write
+       responses come 400 to 600 cycles late
+   * - ``sem_producer_consumer``, ``sem_wait_abort``, ``sem_signal_slverr``,
+       ``sem_signal_abort``, ``sem_wait_qchannel``
+     - layout
+     - Producer and consumer jobs coordinated with the testbench acting as a
+       second engine, an aborted SEM_WAIT, SLVERR and DECERR on a semaphore
+       write, an abort while a SEM_SIGNAL waits, and Q-channel requests
+       denied while a SEM_WAIT polls
+   * - ``load_rate_trans_b``, ``load_rate_im2col_a``
+     - shipped
+     - Load rates of a transposed B and an im2col A, next to the packed B
+       and row-major A of the same shape
+
 Unit tests
 ----------
 
@@ -156,14 +201,25 @@ KB boundaries, unaligned rows, span reads, row merging, MX scale stores and
 error drains. ``make test`` also runs the reference model alone through the
 Python cross-check.
 
+The DMA testbench also checks im2col loads (``un_conv``, ``un_conv_fp4``,
+``un_conv_16``, ``un_conv_mx``, ``un_conv_slverr``, ``un_conv_decerr``),
+transposed loads (``un_trans``, ``un_trans_fp4``, ``un_trans_8``,
+``un_trans_16``) and semaphore writes (``sem_basic``, ``sem_slverr``,
+``sem_decerr``, ``sem_abort``) against expected lines and bytes computed from
+the interface specification's definitions, and measures the load rates
+(``un_conv_rate``, ``un_conv_rate_c16``, ``un_trans_rate``). The transposer
+has a testbench of its own (``dv/unit/xpose``) that compares every output
+line with a plain transpose under back-pressure, flush and reset. ``make
+test-model`` runs random convolutions, K×N GEMMs and attention batches
+through the model alone, with every INT8 one compared with ConvInteger or
+MatMulInteger and the floating-point ones through the exact-arithmetic check.
+
 Planned cases
 -------------
 
 These cases wait for features that are not built:
 
-* A 3×3 MXFP8 convolution with 48 input channels and different scales for
-  channels 0 to 31 and 32 to 47, checked against a model that applies one
-  scale per channel block of each tap (second review, case 4).
-* ConvInteger and transposed-B MatMulInteger cross-checks, attention batches
-  and SEM_SIGNAL.
-* ``make pnr`` on the layout build (finding 12).
+* MX operands on ATTN_PV and K×N GEMMs, which need the transposed B scale
+  load.
+* ``make pnr`` on the layout build (finding 12), which does not fit this
+  machine.
