@@ -19,11 +19,15 @@ UNIT_BUILD = {
     "post": ["build"],
     "dma": ["{b}/unit/dma/wr/Vtb", "{b}/unit/dma/unit/Vtb", "{b}/unit/dma/layout/Vtb"],
 }
-# The lane bench runs the layout build alone for mutants: it holds the same
-# 32-multiplier lanes and single lanes of 32, 4 and 2 multipliers, and the
-# shipped array takes several times longer to compile.
+# The lane and accumulator benches run the layout build alone for mutants:
+# the lane bench holds the same 32-multiplier lanes and single lanes of 32, 4
+# and 2 multipliers, every accumulator row is killed in the layout build, and
+# the shipped-size benches take several times longer to compile. The DMA
+# bench stops at its first failing test, since one failure is the kill.
 UNIT_ARGS = {
     "lane": ["CONFIGS=layout"],
+    "acc": ["CONFIGS=layout"],
+    "dma": ["STOP_AT_FAIL=1"],
 }
 TIMEOUT = 1500
 

@@ -52,7 +52,8 @@ run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
 	  elif [ -n "$$reason" ]; then known=$$((known+1)); \
 	    echo "KNOWN FAIL $$bench $$name seed $$seed ($$reason)"; \
 	  else fail=$$((fail+1)); echo "FAIL $$bench $$name seed $$seed ($$log)"; \
-	    grep -m5 "ERROR\|Assertion\|violation\|%Error" $$log; fi; \
+	    grep -m5 "ERROR\|Assertion\|violation\|%Error" $$log; \
+	    if [ -n "$(STOP_AT_FAIL)" ]; then break; fi; fi; \
 	done; \
 	echo "$$pass passed, $$known known failures, $$fail failed"; test $$fail -eq 0
 
