@@ -909,7 +909,8 @@ module tmx_seq_sva #(
 
   a_load_scale_b_address :
   assert property (@(posedge clk) disable iff (!live)
-      ld_scale_b |-> !ld_conv && (ld_trans == job_trans) && (ld_addr == sb_expect));
+      ld_scale_b |-> !ld_conv && (ld_trans == job_trans) && (ld_addr == sb_expect))
+    else $display("DBG ld_addr %h sb_expect %h walk_c %0d walk_bj %0d batch %0d conv %b trans %b %b k0 %0d n0 %0d job_sb %h chunk %h blk %h", ld_addr, sb_expect, walk_c, walk_bj, walk_batch, ld_conv, ld_trans, job_trans, k0, n0, job_sb, job_sb_chunk, job_sb_blk);
 
   // A transposed B tile has the chunk's K rows and the block's column bytes
   wire u64_t k_left = job_k - k0;
