@@ -796,9 +796,11 @@ module tmx_seq_sva #(
   int job_fmt;
   int job_fmt_d;
   bit job_bkn;
+  bit [JOB_W-1:0] job_id;
 
   always_ff @(posedge clk) begin
     if (s_job_valid && s_job_ready) begin
+      job_id <= s_job_data[J_JOB+:JOB_W];
       job_a <= u64_t'(s_job_data[J_A_ADDR+:AXI_AW]);
       job_b <= u64_t'(s_job_data[J_B_ADDR+:AXI_AW]);
       job_d <= u64_t'(s_job_data[J_D_ADDR+:AXI_AW]);
@@ -864,6 +866,10 @@ module tmx_seq_sva #(
   wire u64_t m0 = walk_bi * u64_t'(BLK);
   wire u64_t addr_mask = (u64_t'(1) << AXI_AW) - 1;
 
+  // The last command of a job can still wait for the DMA after the walker
+  // has taken the next job, so the job fields below apply to its own loads only
+  wire ld_this_job = m_ld_cmd[L_JOB+:JOB_W] == job_id;
+
   function automatic u64_t col_bytes(u64_t cols, int fmt);
     if ((fmt == FMT_FP4) || (fmt == FMT_MXFP4)) return (cols + 1) / 2;
     if (fmt_is_wide(FMT_W'(fmt))) return 2 * cols;
@@ -895,22 +901,22 @@ module tmx_seq_sva #(
 
   a_load_a_address :
   assert property (@(posedge clk) disable iff (!live)
-      ld_tile_a |-> (ld_conv == job_conv) && !ld_trans &&
+      (ld_tile_a && ld_this_job) |-> (ld_conv == job_conv) && !ld_trans &&
       (ld_addr == (job_conv ? job_a : a_expect)));
 
   a_load_b_address :
   assert property (@(posedge clk) disable iff (!live)
-      ld_tile_b |-> (ld_trans == job_trans) && !ld_conv && (ld_addr == b_expect) &&
+      (ld_tile_b && ld_this_job) |-> (ld_trans == job_trans) && !ld_conv && (ld_addr == b_expect) &&
       (!ld_trans || !m_ld_cmd[L_FLAGS+LF_NIBBLE]));
 
   a_load_scale_a_address :
   assert property (@(posedge clk) disable iff (!live)
-      ld_scale_a |-> !ld_trans && (ld_conv == job_conv) && (ld_addr == (job_conv ? job_sa : sa_expect)));
+      (ld_scale_a && ld_this_job) |-> !ld_trans && (ld_conv == job_conv) &&
+      (ld_addr == (job_conv ? job_sa : sa_expect)));
 
   a_load_scale_b_address :
   assert property (@(posedge clk) disable iff (!live)
-      ld_scale_b |-> !ld_conv && (ld_trans == job_trans) && (ld_addr == sb_expect))
-    else $display("DBG ld_addr %h sb_expect %h walk_c %0d walk_bj %0d batch %0d conv %b trans %b %b k0 %0d n0 %0d job_sb %h chunk %h blk %h", ld_addr, sb_expect, walk_c, walk_bj, walk_batch, ld_conv, ld_trans, job_trans, k0, n0, job_sb, job_sb_chunk, job_sb_blk);
+      (ld_scale_b && ld_this_job) |-> !ld_conv && (ld_trans == job_trans) && (ld_addr == sb_expect));
 
   // A transposed B tile has the chunk's K rows and the block's column bytes
   wire u64_t k_left = job_k - k0;
@@ -918,14 +924,14 @@ module tmx_seq_sva #(
 
   a_load_trans_shape :
   assert property (@(posedge clk) disable iff (!live)
-      (ld_tile_b && ld_trans) |->
+      (ld_tile_b && ld_trans && ld_this_job) |->
       (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == k_rows) &&
       (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == col_bytes(walk_cols, job_fmt)) &&
       (u64_t'(m_ld_cmd[L_STRIDE+:32]) == job_b_stride));
 
   a_load_trans_scale_shape :
   assert property (@(posedge clk) disable iff (!live)
-      (ld_scale_b && ld_trans) |->
+      (ld_scale_b && ld_trans && ld_this_job) |->
       (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == (k_rows + 31) / 32) &&
       (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == walk_cols));
 
@@ -945,7 +951,7 @@ module tmx_seq_sva #(
 
   a_conv_position :
   assert property (@(posedge clk) disable iff (!live)
-      ((ld_tile_a || ld_scale_a) && ld_conv) |->
+      ((ld_tile_a || ld_scale_a) && ld_conv && ld_this_job) |->
       (cv_ox < cv_ow) && (cv_oy < cv_oh) && (((cv_b * cv_oh + cv_oy) * cv_ow + cv_ox) == m0) &&
       (u64_t'(m_ld_cmd[L_CV_S+:GEO_W]) < u64_t'(m_ld_cmd[L_CV_KS+:GEO_W])) &&
       (cv_c0 < cv_tbytes) && (cv_cbytes <= cv_tbytes) && (cv_tap * cv_tbytes + cv_c0 == cv_start));
@@ -956,7 +962,7 @@ module tmx_seq_sva #(
 
   a_trans_fields :
   assert property (@(posedge clk) disable iff (!live)
-      (m_ld_valid && ld_trans) |->
+      (m_ld_valid && ld_trans && ld_this_job) |->
       (u64_t'(m_ld_cmd[L_CV_PIX+:CVB_W]) == (job_fp4 ? 0 : job_wide ? 2 : 1)) &&
       (u64_t'(m_ld_cmd[L_CV_CBYTES+:CVB_W]) == walk_cols));
 
