@@ -137,9 +137,10 @@ Top-level tests
      - The zero-skip and idle energy targets, operands held on stalls, and
        SRAM sleep and wake
 
-   * - ``nn_conv_random_a``, ``nn_conv_random_b``
+   * - ``nn_conv_random_a``, ``nn_conv_random_b``, ``nn_conv_mx_random``
      - layout
-     - Random convolutions in every operand format: kernels 1 to 5, strides
+     - Random convolutions in the plain formats and, in the third, the MX
+       formats: kernels 1 to 5, strides
        and dilations 1 to 3, padding up to the kernel size, channel counts
        that are not multiples of 32, batches of up to 3 images, and output
        rows and columns that lie wholly in the padding
@@ -147,7 +148,8 @@ Top-level tests
      - layout
      - Batched ATTN_QK and ATTN_PV products with batch strides on every
        operand and scale tensor, and GEMMs with B stored K×N (ragged K, odd
-       FP4 widths)
+       FP4 widths). ``nn_pv_mx_random`` and ``nn_bkn_mx_random`` hold the MX
+       cases, which this release rejects
    * - ``nn_mix_random``, ``nn_mix_kn_random``, ``nn_directed`` (and
        ``_kn``)
      - both
@@ -162,9 +164,10 @@ Top-level tests
      - A 3×3 MXE4M3 convolution over 48 channels with different A scales per
        pixel and channel block, then MXE5M2 weights with BF16 output (second
        review, case 4)
-   * - ``reject_nn``
+   * - ``reject_nn``, ``reject_mx_release``
      - layout
-     - The rejects of the new job types, each without any operand read of
+     - The rejects of the new job types, and this release's reject of MX
+       operands on ATTN_PV and K×N GEMMs, each without any operand read of
        the rejected job, and a restart
    * - ``fence_long_write``
      - layout
