@@ -125,6 +125,48 @@ struct tmx_desc {
   uint32_t misc;        /* C[7:0] clamp_lo[15:8] clamp_hi[23:16], signed */
 };
 
+/* CONV descriptor, 64 bytes. A is the NHWC input tensor and B the packed
+   weights; every kernel tap starts on a 32-element boundary of K. */
+struct tmx_conv_desc {
+  uint32_t ctrl;        /* as struct tmx_desc; b_kn ignored */
+  uint32_t ohw;         /* OH[15:0] OW[31:16] */
+  uint32_t ihw;         /* IH[15:0] IW[31:16] */
+  uint32_t a_lo;        /* input tensor */
+  uint32_t b_lo;
+  uint32_t d_lo;
+  uint32_t p_lo;
+  uint32_t hi;          /* A[7:0] B[15:8] D[23:16] P[31:24] address bits 39:32 */
+  uint32_t a_row_stride; /* bytes between input rows */
+  uint32_t b_stride;
+  uint32_t d_stride;    /* bytes between output pixels */
+  uint32_t b_blk_stride;
+  uint32_t b_chunk_stride;
+  uint32_t channels;    /* C_in[15:0] C_out[31:16] */
+  uint32_t geometry;    /* R[3:0] S[7:4] stride_y[11:8] stride_x[15:12]
+                           dil_y[19:16] dil_x[23:20] pad_top[27:24] pad_left[31:28] */
+  uint32_t misc;        /* batch[7:0] clamp_lo[15:8] clamp_hi[23:16] */
+};
+
+/* ATTN_QK and ATTN_PV descriptor, 64 bytes */
+struct tmx_attn_desc {
+  uint32_t ctrl;        /* as struct tmx_desc; b_kn ignored */
+  uint32_t mn;          /* M[15:0] N[31:16] */
+  uint32_t kb;          /* K[23:0] batch[31:24] */
+  uint32_t a_lo;
+  uint32_t b_lo;        /* keys (QK, one row per key) or values (PV, K x N) */
+  uint32_t d_lo;
+  uint32_t p_lo;
+  uint32_t hi;
+  uint32_t a_stride;
+  uint32_t b_stride;    /* bytes between rows of B as stored */
+  uint32_t d_stride;
+  uint32_t a_batch_stride;
+  uint32_t b_batch_stride;
+  uint32_t d_batch_stride;
+  uint32_t reserved;
+  uint32_t misc;        /* clamp_lo[15:8] clamp_hi[23:16] */
+};
+
 /* Extension record, 64 bytes at P - 64, read by jobs with an MX operand or
    output, a floating-point output or leaky ReLU. P needs no alignment. */
 struct tmx_ext {
