@@ -118,6 +118,14 @@ def check(archive, work_root, row):
     return "survived"
 
 
+def check_and_clean(archive, work_root, row):
+    # a mutant's copy and its builds take about half a gigabyte; only the log stays
+    try:
+        return check(archive, work_root, row)
+    finally:
+        shutil.rmtree(work_root / row["id"] / "src", ignore_errors=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
@@ -143,7 +151,7 @@ def main():
                              capture_output=True, check=True).stdout
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = dict(zip([row["id"] for row in rows],
-                           pool.map(lambda row: check(archive, work_root, row), rows)))
+                           pool.map(lambda row: check_and_clean(archive, work_root, row), rows)))
     report = ["id\tunit\tresult"]
     bad = 0
     for row in rows:
