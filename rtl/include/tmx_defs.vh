@@ -263,6 +263,12 @@ localparam integer L_CV_TBYTES = L_CV_CBYTES + CVB_W;  // CVB_W
 localparam integer L_CV_IMG = L_CV_TBYTES + CVB_W;  // AXI_AW
 localparam integer LCMD_W = L_CV_IMG + AXI_AW;
 
+// Plane fields of a load without LF_CONV or LF_TRANS, zero for a single
+// plane. Row i of the transfer starts at L_ADDR + (i / L_PL_ROWS) *
+// L_PL_STRIDE + (i % L_PL_ROWS) * L_STRIDE, computed by counters.
+localparam integer L_PL_ROWS = L_CV_OY;  // LROWS_W
+localparam integer L_PL_STRIDE = L_CV_IMG;  // AXI_AW
+
 // DMA store command, one per block
 localparam integer S_JOB = 0;
 localparam integer S_ADDR = S_JOB + JOB_W;
