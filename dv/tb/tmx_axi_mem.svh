@@ -82,6 +82,21 @@ class tmx_axi_mem;
   bit drain_expected = 1'b0;
   int empty_beats;
 
+  // Regions of stopped jobs. Once stop_cycle is set (by the test, or at the
+  // first error response while stop_armed), an address first presented more
+  // than stop_window cycles later, or a W beat with strobes set, must not
+  // touch them. The window covers the report to tmx_cmd and its drain signal.
+  addr_t stop_low[$];
+  addr_t stop_high[$];
+  string stop_label[$];
+  bit stop_armed = 1'b0;
+  longint stop_cycle = -1;
+  int stop_window = 8;
+  longint ar_valid_since;
+  longint aw_valid_since;
+  int late_reads;
+  int late_writes;
+
   // Address ranges that no read may touch, with a label each
   addr_t watch_low[$];
   addr_t watch_high[$];
@@ -331,6 +346,7 @@ class tmx_axi_mem;
                != ar_payload)
         fail($sformatf("AR payload changed while waiting (addr %h)", vif.araddr));
     end
+    if (vif.arvalid && !ar_pending) ar_valid_since = now;
     ar_pending = vif.arvalid && !vif.arready;
     ar_payload = {
       vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache, vif.arprot
@@ -352,6 +368,7 @@ class tmx_axi_mem;
       r_wait = 0;
     end
     if (vif.rvalid && vif.rready) begin
+      if (vif.rresp != 2'b00 && stop_armed && stop_cycle < 0) stop_cycle = now;
       read_beats++;
       id_beats[vif.rid]++;
       id_last_r[vif.rid] = now;
@@ -378,6 +395,7 @@ class tmx_axi_mem;
                != aw_payload)
         fail($sformatf("AW payload changed while waiting (addr %h)", vif.awaddr));
     end
+    if (vif.awvalid && !aw_pending) aw_valid_since = now;
     aw_pending = vif.awvalid && !vif.awready;
     aw_payload = {
       vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache, vif.awprot
@@ -406,6 +424,7 @@ class tmx_axi_mem;
 
     // Write response
     if (vif.bvalid && vif.bready) begin
+      if (vif.bresp != 2'b00 && stop_armed && stop_cycle < 0) stop_cycle = now;
       outstanding_writes--;
       if (current_resp != null)
         foreach (current_resp.lines[i])
@@ -428,6 +447,7 @@ class tmx_axi_mem;
       if (vif.araddr <= watch_high[i] && last >= watch_low[i])
         fail($sformatf("read %h len %0d touches %s", vif.araddr, vif.arlen, watch_label[i]));
     end
+    if (stopped(vif.araddr, 64 * (int'(vif.arlen) + 1), ar_valid_since, "read")) late_reads++;
     burst.id = vif.arid;
     burst.address = vif.araddr;
     burst.len = int'(vif.arlen);
@@ -464,6 +484,7 @@ class tmx_axi_mem;
     tmx_write_burst burst = new();
     check_address("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache,
                   vif.awprot);
+    if (stopped(vif.awaddr, 64 * (int'(vif.awlen) + 1), aw_valid_since, "write")) late_writes++;
     burst.id = vif.awid;
     burst.address = vif.awaddr;
     burst.len = int'(vif.awlen);
@@ -500,6 +521,7 @@ class tmx_axi_mem;
              burst.address,
              burst.len
              ));
+      if (beat.strobe != 0 && stopped(beat_address, 64, now, "W beat")) late_writes++;
       if (beat.strobe == 0) begin
         empty_beats++;
         if (!drain_expected)
@@ -596,6 +618,41 @@ class tmx_axi_mem;
       next_bid = current_resp.id;
       next_bresp = current_resp.resp;
     end
+  endfunction
+
+  function bit stopped(addr_t address, int bytes, longint since, string what);
+    addr_t last = address + addr_t'(bytes) - 1;
+    if (stop_cycle < 0 || since <= stop_cycle + stop_window) return 1'b0;
+    foreach (stop_low[i]) begin
+      if (address <= stop_high[i] && last >= stop_low[i]) begin
+        fail($sformatf(
+             "%s %h at cycle %0d touches %s, %0d cycles after the stop at %0d",
+             what,
+             address,
+             since,
+             stop_label[i],
+             since - stop_cycle,
+             stop_cycle
+             ));
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void stop_region(addr_t low, longint unsigned bytes, string label);
+    if (bytes == 0) return;
+    stop_low.push_back(low);
+    stop_high.push_back(low + addr_t'(bytes) - 1);
+    stop_label.push_back(label);
+  endfunction
+
+  function void stop_clear();
+    stop_low.delete();
+    stop_high.delete();
+    stop_label.delete();
+    stop_armed = 1'b0;
+    stop_cycle = -1;
   endfunction
 
   function void watch(addr_t low, longint unsigned bytes, string label);

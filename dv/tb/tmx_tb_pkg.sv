@@ -16,4 +16,5 @@ package tmx_tb_pkg;
   `include "tmx_tests.svh"
   `include "tmx_fp_tests.svh"
   `include "tmx_nn_tests.svh"
+  `include "tmx_load_tests.svh"
 endpackage

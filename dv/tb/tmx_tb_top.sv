@@ -130,7 +130,7 @@ module tmx_tb_top #(
   endfunction
 
   tmx_env   env;
-  tmx_nn_tests tests;
+  tmx_load_tests tests;
 
   initial begin
     string name;
