@@ -9,7 +9,8 @@ SEEDS ?= 1 2 3
 SHIP_SEEDS ?= 3
 
 MODEL_DIR := $(BUILD)/model
-MODEL_SOURCES := dv/model/tmx_model_pkg.sv dv/model/tmx_model_vectors.sv
+MODEL_SOURCES := dv/model/tmx_model_pkg.sv dv/model/tmx_load_model_pkg.sv \
+	dv/model/tmx_load_check_pkg.sv dv/model/tmx_model_vectors.sv
 
 .PHONY: run
 
@@ -26,5 +27,6 @@ run: $(MODEL_DIR)/obj/Vtmx_model_vectors
 
 $(MODEL_DIR)/obj/Vtmx_model_vectors: $(MODEL_SOURCES) dv/model/model.mk
 	@mkdir -p $(MODEL_DIR)
-	$(VERILATOR) --binary -j 2 -Wno-fatal --top-module tmx_model_vectors --Mdir $(MODEL_DIR)/obj \
+	$(VERILATOR) --binary -j 2 -Wno-fatal -Irtl/include --top-module tmx_model_vectors \
+	  --Mdir $(MODEL_DIR)/obj \
 	  $(MODEL_SOURCES) > $(MODEL_DIR)/build.log 2>&1 || { tail -40 $(MODEL_DIR)/build.log; exit 1; }

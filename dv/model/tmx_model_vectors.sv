@@ -141,10 +141,19 @@ module tmx_model_vectors;
         default: model.image.write_word(record + 40'd4, random_fp32(100, 150));
       endcase
     end
-    for (int i = 0; i < 2048; i++)
-    model.image.write_word(desc.c + addr_t'(4 * i), (desc.acc == ACC_FP16) ?
-                               {16'($urandom) & 16'hBFFF, 16'($urandom) & 16'hBFFF} :
-                               random_fp32(100, 150));
+    for (int i = 0; i < 2048; i++) begin
+      bit [31:0] word = (desc.acc == ACC_FP16) ?
+          {16'($urandom) & 16'hBFFF, 16'($urandom) & 16'hBFFF} : random_fp32(100, 150);
+
+      // Infinite and NaN start values now and then
+      if (with_specials && $urandom_range(0, 99) < 2) begin
+        bit [31:0] special = (desc.acc == ACC_FP16) ? 32'h7C00 : 32'h7F80_0000;
+        if ($urandom_range(0, 1)) special = (desc.acc == ACC_FP16) ? 32'h7E01 : 32'hFFC0_0001;
+        if ($urandom_range(0, 1)) special ^= (desc.acc == ACC_FP16) ? 32'h8000 : 32'h8000_0000;
+        word = (desc.acc == ACC_FP16) ? {word[31:16], special[15:0]} : special;
+      end
+      model.image.write_word(desc.c + addr_t'(4 * i), word);
+    end
 
     model.compute(desc, 0, 1'b0);
   endtask
@@ -903,6 +912,10 @@ module tmx_model_vectors;
 
   initial begin
     tmx_model model;
+    tmx_load_check_pkg::tmx_load_check_base load_check;
+    tmx_load_check_pkg::tmx_load_check #(2, 16) layout_check;
+    tmx_load_check_pkg::tmx_load_check #(8, 128) ship_check;
+    int load_jobs = 40;
     int lanes = 2;
     int spm_kb = 16;
     int jobs = 40;
@@ -920,6 +933,7 @@ module tmx_model_vectors;
     void'($value$plusargs("VECTORS=%s", int8_path));
     void'($value$plusargs("LANES=%d", lanes));
     void'($value$plusargs("SPM_KB=%d", spm_kb));
+    void'($value$plusargs("LOADJOBS=%d", load_jobs));
     void'($urandom(seed));
     model = new(lanes, spm_kb);
     $display("model of the %0d-lane build with %0d KB, block %0d, chunk %0d bytes", lanes, spm_kb,
@@ -933,6 +947,18 @@ module tmx_model_vectors;
     errors += decode_table(model);
     errors += conv_worked_example(model);
     $display("reject table, SEM_SIGNAL, decode table and worked convolution: %0d errors", errors);
+
+    // DMA load commands against the operand accessors
+    if (lanes == 2 && spm_kb == 16) begin
+      layout_check = new;
+      load_check = layout_check;
+    end else if (lanes == 8 && spm_kb == 128) begin
+      ship_check = new;
+      load_check = ship_check;
+    end else begin
+      $fatal(1, "no load model for %0d lanes and %0d KB", lanes, spm_kb);
+    end
+    errors += load_check.run(model, load_jobs);
 
     model.fp_dump_fd = $fopen(path, "w");
     for (int job = 0; job < jobs; job++) one_job(model, job);
