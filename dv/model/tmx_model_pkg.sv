@@ -1586,6 +1586,18 @@ package tmx_model_pkg;
         $fwrite(fp_dump_fd, "\np %0d %h %h %0d %0d\n", col, scale[col], bias[col], mult[col],
                 shift[col]);
       end
+
+      // Prior C rows as raw bytes, so the Python check finds each element itself
+      if (desc.init == INIT_PRIOR) begin
+        int unsigned row_length = desc.n * ((desc.acc == ACC_FP16) ? 2 : 4);
+        for (int unsigned row = 0; row < desc.m; row++) begin
+          addr_t row_address = desc.c + addr_t'(longint'(row) * desc.c_stride);
+          $fwrite(fp_dump_fd, "cr %0d", row);
+          for (int unsigned i = 0; i < row_length; i++)
+          $fwrite(fp_dump_fd, " %h", image.read_byte(row_address + addr_t'(i)));
+          $fwrite(fp_dump_fd, "\n");
+        end
+      end
     endfunction
 
     // Convolution input straight from the NHWC image, with its pixel scales,

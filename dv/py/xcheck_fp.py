@@ -313,7 +313,7 @@ def read_jobs(path):
                 job["x"][(int(words[1]), int(words[2]))] = int(words[3], 16)
             elif tag == "cgeo" and len(words) == 15:
                 job["cgeo"] = [int(x) for x in words[1:]]
-            elif tag in ("xr", "xs"):
+            elif tag in ("xr", "xs", "cr"):
                 job.setdefault(tag, {})[int(words[1])] = [int(x, 16) for x in words[2:]]
             else:
                 raise ValueError(f"{path}:{position}: unparsed line {' '.join(words)!r}")
@@ -330,6 +330,7 @@ def check_element(job, row, col, start, acc, trace, counts):
         expected = (start + total) & 0xFFFFFFFF
         if expected != acc:
             raise Mismatch(f"[{row}][{col}] INT32 accumulator {acc:08x}, exact sum gives {expected:08x}")
+        counts["integer"] += 1
         return
 
     terms = 8 if fmt_a in (7, 8) else 32
@@ -337,11 +338,21 @@ def check_element(job, row, col, start, acc, trace, counts):
     groups = header["groups"]
     if len(trace) != groups:
         raise Mismatch(f"[{row}][{col}] {len(trace)} group sums, expected {groups}")
+    # Exact value, error bound and special class after every group. The
+    # class follows IEEE rules from the exact group classes, and an overflow to
+    # infinity must be possible (and is required) by the bound of its prefix.
+    unit, underflow, top = (Fraction(1, 2 ** 11), Fraction(1, 2 ** 25), 15) if mode == ACC_FP16 else \
+        (Fraction(1, 2 ** 24), Fraction(1, 2 ** 150), 127)
+    threshold = (2 - unit) * Fraction(2) ** top
+    start_nan, start_inf, start_negative = acc_is(start, mode)
+    expected_class = "nan" if start_nan else ("-inf" if start_negative else "+inf") if start_inf else "finite"
+    c = acc_fraction(start, mode) if expected_class == "finite" else 0
     value = start
-    exact = 0
+    exact = c
     truncation = 0
     magnitudes = 0
-    finite = True
+    steps = 0
+    overflow = False
     for g in range(groups):
         first = g * terms
         a_values = [decode(bits, fmt_a) for bits in a_row[first:first + terms]]
@@ -359,32 +370,57 @@ def check_element(job, row, col, start, acc, trace, counts):
             error = abs(sum_value - sum(products))
             if error > (len(products) - 1) * place or (len(products) > 1 and error == (len(products) - 1) * place):
                 raise Mismatch(f"[{row}][{col}] group {g}: truncation error {float(error)} beyond the bound")
-            exact += sum(products)
-            truncation += (len(products) - 1) * place
-            magnitudes += abs(sum_value)
-        if spc != SPC_FINITE:
-            finite = False
         value = acc_add(value, spc, mantissa, exponent, mode)
         if value != got[3]:
             raise Mismatch(f"[{row}][{col}] group {g}: model accumulator {got[3]:08x}, softfloat {value:08x}")
-        if acc_is(value, mode)[0] or acc_is(value, mode)[1]:
-            finite = False
         counts["roundings"] += 1
+
+        if spc == SPC_NAN:
+            expected_class = "nan"
+        elif spc in (SPC_PINF, SPC_NINF):
+            sign = "-inf" if spc == SPC_NINF else "+inf"
+            if expected_class == "finite":
+                expected_class = sign
+            elif expected_class != sign:
+                expected_class = "nan"
+        elif expected_class == "finite" and products:
+            exact += sum(products)
+            truncation += (len(products) - 1) * place
+            magnitudes += abs(Fraction(mantissa) * Fraction(2) ** exponent)
+            steps += 1
+            gamma = steps * unit / (1 - steps * unit)
+            bound = truncation + gamma * (abs(c) + magnitudes) + steps * underflow
+            nan, infinite, negative = acc_is(value, mode)
+            if nan:
+                raise Mismatch(f"[{row}][{col}] group {g}: NaN from finite operands")
+            if infinite:
+                if abs(exact) + bound < threshold or (abs(exact) > bound and negative != (exact < 0)):
+                    raise Mismatch(f"[{row}][{col}] group {g}: overflow to infinity, but the exact "
+                                   f"{float(exact)} lies within {float(bound)} of no overflow")
+                expected_class = "-inf" if negative else "+inf"
+                overflow = True
+            else:
+                if abs(exact) - bound >= threshold:
+                    raise Mismatch(f"[{row}][{col}] group {g}: finite {float(acc_fraction(value, mode))} "
+                                   f"where the exact {float(exact)} overflows")
+                if abs(acc_fraction(value, mode) - exact) > bound:
+                    raise Mismatch(f"[{row}][{col}] group {g}: accumulator {float(acc_fraction(value, mode))} "
+                                   f"is more than {float(bound)} from the exact {float(exact)}")
     if value != acc:
         raise Mismatch(f"[{row}][{col}] final accumulator {acc:08x}, trace ends at {value:08x}")
 
-    # Forward error bound of the accumulator
-    start_nan, start_inf, _ = acc_is(start, mode)
-    if finite and not start_nan and not start_inf:
-        unit, underflow = (Fraction(1, 2 ** 11), Fraction(1, 2 ** 25)) if mode == ACC_FP16 else \
-            (Fraction(1, 2 ** 24), Fraction(1, 2 ** 150))
-        gamma = groups * unit / (1 - groups * unit)
-        c = acc_fraction(start, mode)
-        bound = truncation + gamma * (abs(c) + magnitudes) + groups * underflow
-        if abs(acc_fraction(acc, mode) - (c + exact)) > bound:
-            raise Mismatch(f"[{row}][{col}] accumulator {float(acc_fraction(acc, mode))} is more than "
-                           f"{float(bound)} from the exact {float(c + exact)}")
+    nan, infinite, negative = acc_is(acc, mode)
+    got_class = "nan" if nan else ("-inf" if negative else "+inf") if infinite else "finite"
+    if got_class != expected_class:
+        raise Mismatch(f"[{row}][{col}] accumulator {acc:08x} is {got_class}, the exact classes give {expected_class}")
+    if nan and acc != start and acc != (NAN_FP16 if mode == ACC_FP16 else NAN_FP32):
+        raise Mismatch(f"[{row}][{col}] NaN accumulator {acc:08x} is not the canonical NaN")
+    if got_class == "finite":
         counts["bounds"] += 1
+    elif overflow:
+        counts["overflows"] += 1
+    else:
+        counts["specials"] += 1
 
 
 def check_im2col(job, counts):
@@ -431,7 +467,8 @@ def check_im2col(job, counts):
     counts["im2col"] += 1
 
 
-def check_start(header, row, col, start, bias):
+def check_start(job, row, col, start, bias, counts):
+    header = job["header"]
     if header["init"] == 0:
         expected = 0
     elif header["init"] == 1:
@@ -439,7 +476,12 @@ def check_start(header, row, col, start, bias):
         if header["acc"] == ACC_FP16:
             expected = NAN_FP16 if is_nan32(bias) else raw(sf.f32_to_f16(f32(bias)))
     else:
-        return
+        # Prior C element n of the row, csize bytes little-endian, taken as is
+        size = 2 if header["acc"] == ACC_FP16 else 4
+        if row not in job.get("cr", {}) or len(job["cr"][row]) != header["n"] * size:
+            raise Mismatch(f"[{row}][{col}] prior C start without its C row")
+        expected = int.from_bytes(bytes(job["cr"][row][col * size:(col + 1) * size]), "little")
+        counts["prior"] += 1
     if expected != start:
         raise Mismatch(f"[{row}][{col}] start value {start:08x}, expected {expected:08x}")
 
@@ -455,7 +497,7 @@ def check_job(job, counts):
     for row, col, start, acc, y, out, trace in job["e"]:
         check_element(job, row, col, start, acc, trace, counts)
         scale, bias, _, _ = job["p"][col]
-        check_start(header, row, col, start, bias)
+        check_start(job, row, col, start, bias, counts)
         expected_y = activate(acc, header["acc"], header["act"], scale, header["clamp_lo_f"],
                               header["clamp_hi_f"], header["leaky"])
         if expected_y != y:
@@ -498,12 +540,48 @@ def self_test():
     assert acc_add(0x3F800000, SPC_FINITE, (1 << 24) + 1, -48, ACC_FP32) == 0x3F800001
 
 
+def outcome_self_test():
+    """The bound and class checks must refuse a wrong accumulator even where
+    the softfloat replay agrees with it, so replay them with a faulty adder."""
+    global acc_add
+    header = {"acc": ACC_FP32, "k": 8, "fmt_a": 7, "fmt_b": 7, "groups": 1}
+    job = {"header": header, "a": {0: [0x3C00] + [0] * 7}, "b": {0: [0x7BFF] + [0] * 7},
+           "sa": {0: [127]}, "sb": {0: [127]}}
+    counts = {"groups": 0, "roundings": 0, "bounds": 0, "overflows": 0, "specials": 0, "integer": 0}
+    good = acc_add
+    cases = [
+        (0x3F800000, lambda acc, spc, s, x, mode: 0x7F800000, "overflow to infinity"),
+        (0x3F800000, lambda acc, spc, s, x, mode: 0x477FF000, "more than"),
+        (0x7F7FFFFF, lambda acc, spc, s, x, mode: 0x7FC00000, "NaN from finite"),
+        (0x7F800000, lambda acc, spc, s, x, mode: 0x7F7FFFFF, "the exact classes give +inf"),
+    ]
+    try:
+        for start, faulty, reason in cases:
+            acc_add = faulty
+            spc, mantissa, exponent, _, _ = group_sum([decode(0x3C00, 7)] + [Fraction(0)] * 7,
+                                                      [decode(0x7BFF, 7)] + [Fraction(0)] * 7, 127, 127, 32)
+            value = faulty(start, spc, mantissa, exponent, ACC_FP32)
+            try:
+                check_element(job, 0, 0, start, value, [(spc, mantissa, exponent, value)], counts)
+            except Mismatch as problem:
+                assert reason in str(problem), str(problem)
+            else:
+                raise AssertionError(f"faulty accumulator {value:08x} from {start:08x} passed")
+    finally:
+        acc_add = good
+    # 1 + 65504 is exact in FP32
+    check_element(job, 0, 0, 0x3F800000, 0x477FE100, [(SPC_FINITE, 0x7FF00000, -15, 0x477FE100)], counts)
+    assert counts["bounds"] == 1
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: xcheck_fp.py VECTORS")
         return 2
     self_test()
-    counts = {"jobs": 0, "outputs": 0, "groups": 0, "roundings": 0, "bounds": 0, "im2col": 0}
+    outcome_self_test()
+    counts = {"jobs": 0, "outputs": 0, "groups": 0, "roundings": 0, "bounds": 0, "overflows": 0,
+              "specials": 0, "integer": 0, "prior": 0, "im2col": 0}
     failures = 0
     for job in read_jobs(sys.argv[1]):
         counts["jobs"] += 1
@@ -518,7 +596,9 @@ def main():
         print("no floating-point jobs in the vector file")
         return 1
     print(f"xcheck_fp: {counts['jobs']} jobs, {counts['outputs']} outputs, {counts['groups']} group sums, "
-          f"{counts['roundings']} accumulator roundings, {counts['bounds']} error bounds, "
+          f"{counts['roundings']} accumulator roundings, {counts['bounds']} finite results within the "
+          f"error bound, {counts['overflows']} overflows and {counts['specials']} specials from the exact "
+          f"classes, {counts['integer']} exact integer sums, {counts['prior']} prior C start values, "
           f"{counts['im2col']} convolution inputs, {failures} mismatched")
     return 1 if failures else 0
 
