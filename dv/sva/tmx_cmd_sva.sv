@@ -26,9 +26,11 @@ module tmx_cmd_sva (
     count,
     retire,
     head_write,
-    rsp_wait,
+    rsp_pending,
     job_fence,
     ext_phase,
+    ext_two,
+    ext_sent,
     sem_phase,
     sem_poll,
     calc_phase,
@@ -75,9 +77,11 @@ module tmx_cmd_sva (
   input wire [2:0] count;
   input wire retire;
   input wire head_write;
-  input wire rsp_wait;
+  input wire [1:0] rsp_pending;
   input wire job_fence;
   input wire ext_phase;
+  input wire ext_two;
+  input wire ext_sent;
   input wire sem_phase;
   input wire sem_poll;
   input wire calc_phase;
@@ -116,13 +120,24 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire |-> !(drain_active && oldest_job == drain_job));
 
-  // Descriptor requests, one outstanding
+  // Descriptor requests, one outstanding except the second beat of a record
+  wire rsp_wait = rsp_pending != 2'd0;
+
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_dsc_valid && !m_dsc_ready |=> m_dsc_valid && $stable(
       m_dsc_addr
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !(m_dsc_valid && rsp_wait));
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_pending <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_dsc_valid && rsp_wait |-> ext_phase && ext_two && ext_sent && rsp_pending == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_pending == 2'd2 |-> ext_phase && ext_two && ext_sent);
   assert property (@(posedge clk) disable iff (!rst_n) s_dsc_valid |-> rsp_wait);
+
+  // The second beat of a record follows its first at the next 64-byte line
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_dsc_valid && !$past(ext_sent) && ext_sent && ext_phase |->
+                   m_dsc_addr == $past(m_dsc_addr) + AXI_AW'(64) && $past(m_dsc_valid && m_dsc_ready));
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
   ) && !ext_phase && !sem_phase |-> $past(
@@ -262,9 +277,11 @@ bind tmx_cmd tmx_cmd_sva #(
     .count       (count_reg),
     .retire      (retire),
     .head_write  (head_write),
-    .rsp_wait    (rsp_wait_reg),
+    .rsp_pending (rsp_pending_reg),
     .job_fence   (job_fence_reg),
     .ext_phase   (ext_phase_reg),
+    .ext_two     (ext_two_reg),
+    .ext_sent    (ext_sent_reg),
     .sem_phase   (sem_phase_reg),
     .sem_poll    (sem_poll),
     .calc_phase  (calc_phase_reg),

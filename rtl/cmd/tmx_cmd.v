@@ -143,7 +143,7 @@ module tmx_cmd #(
 
   // Descriptor fetch
   reg                req_valid_reg;
-  reg                rsp_wait_reg;
+  reg  [        1:0] rsp_pending_reg;
   reg  [ AXI_AW-1:0] dsc_addr_reg;
   reg  [  JOB_W-1:0] fetch_job_reg;
 
@@ -151,6 +151,7 @@ module tmx_cmd #(
   reg                ext_phase_reg;
   reg                ext_beat_reg;
   reg                ext_two_reg;
+  reg                ext_sent_reg;
   reg  [        5:0] ext_shift_reg;
   reg  [ DESC_W-1:0] ext_low_reg;
 
@@ -261,7 +262,8 @@ module tmx_cmd #(
   wire [JOB_W-1:0] oldest_after = retire ? oldest_reg + 1'b1 : oldest_reg;
 
   // Drain completion
-  wire fetch_busy = req_valid_reg || rsp_wait_reg || ext_phase_reg || sem_phase_reg || calc_phase_reg;
+  wire rsp_wait = rsp_pending_reg != 2'd0;
+  wire fetch_busy = req_valid_reg || rsp_wait || ext_phase_reg || sem_phase_reg || calc_phase_reg;
   wire older_retired = (count_reg == {COUNT_W{1'b0}}) || oldest_blocked;
   wire drain_done = draining_reg && older_retired && !fetch_busy && dma_quiet;
 
@@ -271,7 +273,7 @@ module tmx_cmd #(
   wire abort_draining = draining_reg && drain_abort_reg;
   wire take_dma_err = err_in_window && err_older && !abort_draining && !ctl_abort && !drain_done;
 
-  wire rsp_take = s_dsc_valid && rsp_wait_reg;
+  wire rsp_take = s_dsc_valid && rsp_wait;
   wire rsp_error = s_dsc_resp[1];
   wire [ERR_W-1:0] rsp_code =
       rsp_error ? ((s_dsc_resp == AXI_RESP_DECERR) ? ERR_RD_DECERR : ERR_RD_SLVERR) : reject_code;
@@ -282,11 +284,24 @@ module tmx_cmd #(
   wire dsc_ok = rsp_keep && dsc_phase && !rsp_fail;
   wire sem_start = dsc_ok && decoded_sem_wait;
   wire ext_ok = rsp_keep && ext_phase_reg && !rsp_error;
-  wire ext_more = ext_ok && !ext_beat_reg && ext_two_reg;
-  wire ext_end = ext_ok && !ext_more;
 
-  // The record sits at P - 64 with no alignment, so it may span two beats. A
-  // convolution reads it after its products, from the P it keeps.
+  // The record sits at P - 64 with no alignment, so it may span two beats. We
+  // request the second beat as soon as the first is accepted, which keeps the
+  // fetch time independent of where the record lies. No second request goes
+  // out once a drain has begun, so then the first response ends the phase.
+  // A convolution reads its record after its products, from the P it keeps.
+  wire ext_req_more = req_valid_reg && m_dsc_ready && ext_phase_reg && ext_two_reg &&
+      !ext_sent_reg && !draining_reg && !drain_start;
+  wire ext_last = rsp_take && ext_phase_reg && (ext_beat_reg || !ext_two_reg || !ext_sent_reg);
+  wire ext_low = ext_ok && !ext_last;
+  wire ext_end = ext_ok && ext_last;
+
+  // A failing first beat of two answers after the second request has moved
+  // the address on
+  wire rsp_early = ext_phase_reg && ext_sent_reg && !ext_beat_reg;
+  wire [AXI_AW-1:0] rsp_addr = rsp_early ?
+      dsc_addr_reg - {{(AXI_AW - 7) {1'b0}}, 7'd64} : dsc_addr_reg;
+
   wire [AXI_AW-1:0] p_addr = calc_phase_reg ? job_data_reg[J_P_ADDR+:AXI_AW] :
       {s_dsc_data[D_P_HI+:8], s_dsc_data[D_P_LO+:32]};
   wire [AXI_AW-1:0] ext_addr = p_addr - {{(AXI_AW - 7) {1'b0}}, 7'd64};
@@ -447,7 +462,7 @@ module tmx_cmd #(
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
-      rsp_wait_reg <= 1'b0;
+      rsp_pending_reg <= 2'd0;
       ext_phase_reg <= 1'b0;
       sem_phase_reg <= 1'b0;
       sem_waiting_reg <= 1'b0;
@@ -466,19 +481,16 @@ module tmx_cmd #(
       end else if (calc_fail || calc_img_done || calc_simg_done || draining_reg) begin
         calc_phase_reg <= 1'b0;
       end
-      if (launch || ext_start || ext_more || sem_poll) begin
+      if (launch || ext_start || ext_req_more || sem_poll) begin
         req_valid_reg <= 1'b1;
       end else if (m_dsc_ready) begin
         req_valid_reg <= 1'b0;
       end
-      if (req_valid_reg && m_dsc_ready) begin
-        rsp_wait_reg <= 1'b1;
-      end else if (s_dsc_valid) begin
-        rsp_wait_reg <= 1'b0;
-      end
+      rsp_pending_reg <= rsp_pending_reg + {1'b0, req_valid_reg && m_dsc_ready} -
+          {1'b0, s_dsc_valid && rsp_wait};
       if (ext_start) begin
         ext_phase_reg <= 1'b1;
-      end else if (rsp_take && ext_phase_reg && !ext_more) begin
+      end else if (ext_last) begin
         ext_phase_reg <= 1'b0;
       end
       if (sem_start) begin
@@ -518,21 +530,39 @@ module tmx_cmd #(
       fetch_job_reg <= oldest_reg + count_job;
     end else if (ext_start) begin
       dsc_addr_reg <= ext_first;
-    end else if (ext_more) begin
+    end else if (ext_req_more) begin
       dsc_addr_reg <= ext_second;
     end else if (sem_poll) begin
       dsc_addr_reg <= sem_addr_reg;
     end
     if (ext_start) begin
-      ext_beat_reg  <= 1'b0;
-      ext_two_reg   <= ext_addr[5:0] != 6'd0;
       ext_shift_reg <= ext_addr[5:0];
-    end else if (ext_more) begin
-      ext_beat_reg <= 1'b1;
-      ext_low_reg  <= s_dsc_data;
+    end
+    if (ext_low) begin
+      ext_low_reg <= s_dsc_data;
     end
     if (dsc_ok) begin
       irq_flag_reg[fetch_job_reg] <= decoded_irq;
+    end
+  end
+
+  // Extension record beats
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ext_two_reg  <= 1'b0;
+      ext_sent_reg <= 1'b0;
+      ext_beat_reg <= 1'b0;
+    end else if (ext_start) begin
+      ext_two_reg  <= ext_addr[5:0] != 6'd0;
+      ext_sent_reg <= 1'b0;
+      ext_beat_reg <= 1'b0;
+    end else begin
+      if (ext_req_more) begin
+        ext_sent_reg <= 1'b1;
+      end
+      if (rsp_take && ext_phase_reg) begin
+        ext_beat_reg <= 1'b1;
+      end
     end
   end
 
@@ -667,7 +697,7 @@ module tmx_cmd #(
         drain_abort_reg <= 1'b0;
         drain_job_reg   <= fetch_job_reg;
         drain_code_reg  <= calc_fail ? ERR_SHAPE : rsp_code;
-        drain_addr_reg  <= dsc_addr_reg;
+        drain_addr_reg  <= rsp_addr;
       end
     end
   end
