@@ -767,8 +767,13 @@ matching code of this list:
 The extension record is read only after the descriptor has passed these
 checks, and only when an operand or the output is an MX format, ``fmt_d`` is
 a floating-point format or ``act`` is leaky ReLU. ``P − 64`` is taken modulo
-2^40 and needs no alignment. A read error on the record fails the job like
-one on its descriptor, with the address of the failing beat.
+2^40 and needs no alignment. The record is read on AXI ID 0 with one
+single-beat read of each 64-byte beat it touches. When it spans two beats,
+the second read is issued right after the first is accepted, without waiting
+for its data, so the placement of the record does not change the fetch time.
+A read error on the record fails the job like one on its descriptor, with the
+address of the failing beat. An error on the first of two beats is reported
+with that beat's address even when the second beat returns without error.
 
 The accepted combinations are these.
 
@@ -929,7 +934,8 @@ non-cacheable, bufferable) and ``axprot`` is ``0b000``.
      - Stream
    * - 0
      - read
-     - Descriptors (one beat each) and semaphore polls
+     - Descriptors, extension records and semaphore polls, in single-beat
+       bursts
    * - 1
      - read
      - A (or the input tensor of a convolution)
@@ -941,7 +947,7 @@ non-cacheable, bufferable) and ``axprot`` is ``0b000``.
      - MX scales
    * - 4
      - read
-     - Parameters, extension records and prior C
+     - Parameters and prior C
    * - 8
      - write
      - Output D and its MX scales
