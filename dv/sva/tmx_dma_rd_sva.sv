@@ -175,10 +175,16 @@ module tmx_dma_rd_sva #(
   assert property (s_ld_valid |-> ld_kind <= 3'd5)
   else $error("unknown load kind");
   a_ld_scale :
-  assert property (s_ld_valid && (ld_kind >= 3'd4) |->
+  assert property (s_ld_valid && (ld_kind >= 3'd4) && !ld_flags[3] |->
                    (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= (ld_flags[1] ? 2 * SLICES : SLICES)))
   else $error("scale load larger than the scale store of one tile");
+  a_ld_scale_trans :
+  assert property (s_ld_valid && (ld_kind >= 3'd4) && ld_flags[3] |->
+                   (ld_kind == 3'd5) && (ld_rows >= 10'd1) &&
+                   (ld_rows <= (ld_flags[1] ? 2 * SLICES : SLICES)) && (ld_bytes >= 12'd1) &&
+                   (ld_bytes <= BLK))
+  else $error("transposed scale load larger than the scale store of one tile");
   a_ld_prior :
   assert property (s_ld_valid && (ld_kind == 3'd3) |->
                    (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&

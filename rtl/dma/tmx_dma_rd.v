@@ -189,9 +189,11 @@ module tmx_dma_rd #(
   localparam integer X_BYTES = X_TAIL + 6;
   localparam integer X_STRIDE = X_BYTES + LBYTES_W;
   localparam integer X_BEATS = X_STRIDE + 32;  // beats of a span
-  localparam integer X_MODE = X_BEATS + 16;  // scale pair and operand, or prior C and c16
-  localparam integer X_NIBBLE = X_MODE + 2;  // zero the high nibble of each row's last byte
-  localparam integer XCMD_W = X_NIBBLE + 1;
+  localparam integer X_MODE = X_BEATS + 16;  // scale pair, operand and transpose, or prior C and c16
+  localparam integer X_NIBBLE = X_MODE + 3;  // zero the high nibble of each row's last byte
+  localparam integer X_ROW0 = X_NIBBLE + 1;  // number of the first row
+  localparam integer X_FINAL = X_ROW0 + 8;  // last part of its load command
+  localparam integer XCMD_W = X_FINAL + 1;
 
   // im2col pieces and runs
   localparam integer PIECE_W = LBYTES_W + 6 + 1 + 8 + 1 + 1 + 2 + 1 + JOB_W;
@@ -202,7 +204,7 @@ module tmx_dma_rd #(
   localparam integer RUN_W = RUN_JOB + JOB_W;
 
   // Line entry of data, row, slice, bytes, row end, last, job, half and mode
-  localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1 + 2;
+  localparam integer ENT_W = LINE_W + 8 + 7 + 6 + 1 + 1 + JOB_W + 1 + 3;
   localparam integer INFO_W = JOB_W + AXI_AW;
 
   // Command intake
@@ -230,10 +232,30 @@ module tmx_dma_rd #(
   wire [AXI_AW-1:0] tr_addr = ld_cmd_reg[L_ADDR+:AXI_AW] + {32'd0, tr_group_reg, 5'd0} +
       (tr_khalf_reg ? {ld_cmd_reg[L_STRIDE+:32], 8'd0} : {AXI_AW{1'b0}});
 
-  wire [AXI_AW-1:0] ld_addr = ld_trans ? tr_addr : ld_cmd_reg[L_ADDR+:AXI_AW];
-  wire [LROWS_W-1:0] ld_rows = ld_trans ? tr_rows : ld_cmd_reg[L_ROWS+:LROWS_W];
-  wire [LBYTES_W-1:0] ld_bytes = !ld_trans ? ld_cmd_reg[L_BYTES+:LBYTES_W] :
-      ((tr_rest > 12'd32) ? 12'd32 : tr_rest);
+  // A plain load with planes goes out as one part per plane, and a
+  // transposed B-scale load as one part per group of LANES columns. The
+  // scale rows of a group are numbered {group, K block}, so the scale writer
+  // finds both in the row number.
+  localparam integer SCL_ROW_SH = $clog2(2 * SLICES);
+  localparam [7:0] SCL_ROW_STEP = 8'd1 << SCL_ROW_SH;
+  reg [AXI_AW-1:0] part_addr_reg;
+  reg [7:0] part_row_reg;
+  reg [LROWS_W-1:0] part_rows_reg;  // rows left, this part included
+  reg [LBYTES_W-1:0] part_cols_reg;  // column bytes left, this part included
+
+  wire [LROWS_W-1:0] pl_rows = ld_cmd_reg[L_PL_ROWS+:LROWS_W];
+  wire ld_plane = !ld_flags[LF_CONV] && !ld_flags[LF_TRANS] && (pl_rows != {LROWS_W{1'b0}});
+  wire ld_sc_trans = (ld_kind == LD_SCALE_B) && ld_flags[LF_TRANS];
+  wire plane_last = (part_rows_reg <= pl_rows);
+  wire sc_trans_last = (part_cols_reg <= LANES[LBYTES_W-1:0]);
+  wire part_last = ld_plane ? plane_last : (!ld_sc_trans || sc_trans_last);
+  wire [LROWS_W-1:0] part_rows = (ld_plane && !plane_last) ? pl_rows : part_rows_reg;
+  wire [LBYTES_W-1:0] part_cols = sc_trans_last ? part_cols_reg : LANES[LBYTES_W-1:0];
+
+  wire [AXI_AW-1:0] ld_addr = ld_trans ? tr_addr : part_addr_reg;
+  wire [LROWS_W-1:0] ld_rows = ld_trans ? tr_rows : part_rows;
+  wire [LBYTES_W-1:0] ld_bytes = ld_trans ? ((tr_rest > 12'd32) ? 12'd32 : tr_rest) :
+      (ld_sc_trans ? part_cols : ld_cmd_reg[L_BYTES+:LBYTES_W]);
 
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
   wire [JOB_W-1:0] ld_age = ld_job - oldest_job;
@@ -256,13 +278,15 @@ module tmx_dma_rd #(
   wire [20:0] span_len = {15'd0, ld_addr[5:0]} + span_rows + {9'd0, ld_bytes};
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
-  wire [1:0] ld_mode = ld_scale ? {ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
-      {ld_prior && ld_flags[LF_C16], ld_prior || ld_trans};
+  wire [2:0] ld_mode = ld_scale ? {ld_sc_trans, ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
+      {1'b0, ld_prior && ld_flags[LF_C16], ld_prior || ld_trans};
 
   wire ld_nibble = ((ld_kind == LD_A) || (ld_kind == LD_B)) && ld_flags[LF_NIBBLE];
   wire ld_conv = ((ld_kind == LD_A) || (ld_kind == LD_SCALE_A)) && ld_flags[LF_CONV];
 
   wire [XCMD_W-1:0] ld_ext = {
+    part_last,
+    part_row_reg,
     ld_nibble,
     ld_mode,
     span_beats,
@@ -288,7 +312,8 @@ module tmx_dma_rd #(
   wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
   wire tr_room;
   wire route_go = |(route_to & (ld_conv ? conv_room : route_room)) && (!ld_trans || tr_room);
-  wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_trans || tr_last)));
+  wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_trans || tr_last) && part_last));
+  wire part_next = ld_valid_reg && !route_drop && route_go && !part_last;
   wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv && route_go) ?
       route_to : {STREAMS{1'b0}};
   wire tr_push = ld_valid_reg && !route_drop && ld_trans && route_go;
@@ -322,6 +347,31 @@ module tmx_dma_rd #(
   always @(posedge clk) begin
     if (s_ld_ready && s_ld_valid) begin
       ld_cmd_reg <= s_ld_cmd;
+    end
+  end
+
+  // Part walk, loaded with each command
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      part_addr_reg <= {AXI_AW{1'b0}};
+      part_row_reg  <= 8'd0;
+      part_rows_reg <= {LROWS_W{1'b0}};
+      part_cols_reg <= {LBYTES_W{1'b0}};
+    end else if (s_ld_ready && s_ld_valid) begin
+      part_addr_reg <= s_ld_cmd[L_ADDR+:AXI_AW];
+      part_row_reg  <= 8'd0;
+      part_rows_reg <= s_ld_cmd[L_ROWS+:LROWS_W];
+      part_cols_reg <= s_ld_cmd[L_BYTES+:LBYTES_W];
+    end else if (part_next) begin
+      if (ld_plane) begin
+        part_addr_reg <= part_addr_reg + ld_cmd_reg[L_PL_STRIDE+:AXI_AW];
+        part_row_reg  <= part_row_reg + pl_rows[7:0];
+        part_rows_reg <= part_rows_reg - pl_rows;
+      end else begin
+        part_addr_reg <= part_addr_reg + {{(AXI_AW - 8) {1'b0}}, LANES[7:0]};
+        part_row_reg  <= part_row_reg + SCL_ROW_STEP;
+        part_cols_reg <= part_cols_reg - LANES[LBYTES_W-1:0];
+      end
     end
   end
 
@@ -425,7 +475,7 @@ module tmx_dma_rd #(
       wire [                 1:0] cut_last;
       wire [           JOB_W-1:0] cut_job;
       wire                        cut_half;
-      wire [                 1:0] cut_mode;
+      wire [                 2:0] cut_mode;
       wire                        line_room;
       wire                        cmd_room;
       wire                        agen_valid;
@@ -449,7 +499,7 @@ module tmx_dma_rd #(
       wire [                 1:0] align_last;
       wire [           JOB_W-1:0] align_job;
       wire                        align_half;
-      wire [                 1:0] align_mode;
+      wire [                 2:0] align_mode;
       wire [                 1:0] cmd_count_unused;
       wire [$clog2(INFO_DEPTH):0] info_fill;
       wire [$clog2(BEAT_DEPTH):0] beat_count;
@@ -552,8 +602,10 @@ module tmx_dma_rd #(
           .s_cmd_ready   (start_ready),
           .s_cmd_job     (cmd_data[X_JOB+:JOB_W]),
           .s_cmd_half    (cmd_data[X_HALF]),
-          .s_cmd_mode    (cmd_data[X_MODE+:2]),
+          .s_cmd_mode    (cmd_data[X_MODE+:3]),
           .s_cmd_nibble  (cmd_data[X_NIBBLE]),
+          .s_cmd_row0    (cmd_data[X_ROW0+:8]),
+          .s_cmd_final   (cmd_data[X_FINAL]),
           .s_cmd_span    (cmd_data[X_SPAN]),
           .s_cmd_offset  (cmd_data[X_ADDR+:6]),
           .s_cmd_rows_m1 (cmd_data[X_ROWS+:8]),
@@ -634,7 +686,7 @@ module tmx_dma_rd #(
             .flush  (flush),
             .s_valid(conv_push[s]),
             .s_ready(cv_room),
-            .s_data ({ld_mode, ld_cmd_reg}),
+            .s_data ({ld_mode[1:0], ld_cmd_reg}),
             .m_valid(cv_cmd_valid),
             .m_ready(cv_cmd_ready),
             .m_data (cv_cmd_data),
@@ -766,7 +818,7 @@ module tmx_dma_rd #(
         assign cut_last = mode_reg ? gather_last : align_last;
         assign cut_job = mode_reg ? gather_job : align_job;
         assign cut_half = mode_reg ? gather_half : align_half;
-        assign cut_mode = mode_reg ? gather_mode : align_mode;
+        assign cut_mode = mode_reg ? {1'b0, gather_mode} : align_mode;
       end else begin : g_plain
         assign conv_mode[s] = 1'b0;
         assign conv_room[s] = 1'b0;
@@ -1029,8 +1081,8 @@ module tmx_dma_rd #(
       .count(tr_desc_count_unused)
   );
 
-  wire b_head_trans = line_data[SB][ENT_W-2];
-  wire b_next_trans = line_data[SB][2*ENT_W-2];
+  wire b_head_trans = line_data[SB][ENT_W-3];
+  wire b_next_trans = line_data[SB][2*ENT_W-3];
   wire b_plain = !tr_busy && !b_head_trans;
 
   tmx_dma_rd_tr #(
@@ -1092,7 +1144,7 @@ module tmx_dma_rd #(
   // mode of its head line picks the consumer
   wire prm_pop;
   wire pc_pop;
-  wire p_prior = line_data[SP][ENT_W-2];
+  wire p_prior = line_data[SP][ENT_W-3];
   assign line_pop[SP] = {1'b0, prm_pop || pc_pop};
 
   tmx_dma_rd_prm #(

@@ -23,6 +23,8 @@ module tmx_dma_rd_align #(
     s_cmd_half,
     s_cmd_mode,
     s_cmd_nibble,
+    s_cmd_row0,
+    s_cmd_final,
     s_cmd_span,
     s_cmd_offset,
     s_cmd_rows_m1,
@@ -62,8 +64,10 @@ module tmx_dma_rd_align #(
   output wire s_cmd_ready;
   input wire [JOB_W-1:0] s_cmd_job;
   input wire s_cmd_half;
-  input wire [1:0] s_cmd_mode;
+  input wire [2:0] s_cmd_mode;
   input wire s_cmd_nibble;
+  input wire [7:0] s_cmd_row0;
+  input wire s_cmd_final;
   input wire s_cmd_span;
   input wire [5:0] s_cmd_offset;
   input wire [7:0] s_cmd_rows_m1;
@@ -87,7 +91,7 @@ module tmx_dma_rd_align #(
   output wire [1:0] m_line_last;
   output wire [JOB_W-1:0] m_line_job;
   output wire m_line_half;
-  output wire [1:0] m_line_mode;
+  output wire [2:0] m_line_mode;
   output wire idle;
 
   localparam integer OFF_W = 16;
@@ -138,7 +142,10 @@ module tmx_dma_rd_align #(
   localparam integer Q_SPAN = Q_OFFSET + 6;
   localparam integer Q_NIBBLE = Q_SPAN + 1;
   localparam integer Q_MODE = Q_NIBBLE + 1;
-  localparam integer Q_HALF = Q_MODE + 2;
+  localparam integer Q_ROW0 = Q_MODE + 3;
+  localparam integer Q_ROWLAST = Q_ROW0 + 8;
+  localparam integer Q_FINAL = Q_ROWLAST + 8;
+  localparam integer Q_HALF = Q_FINAL + 1;
   localparam integer Q_JOB = Q_HALF + 1;
   localparam integer Q_W = Q_JOB + JOB_W;
 
@@ -151,11 +158,13 @@ module tmx_dma_rd_align #(
   wire cmd_valid = queue_valid_reg[0];
   wire [JOB_W-1:0] cmd_job = entry0[Q_JOB+:JOB_W];
   wire cmd_half = entry0[Q_HALF];
-  wire [1:0] cmd_mode = entry0[Q_MODE+:2];
+  wire [2:0] cmd_mode = entry0[Q_MODE+:3];
   wire cmd_nibble = entry0[Q_NIBBLE];
+  wire [7:0] cmd_row0 = entry0[Q_ROW0+:8];
+  wire [7:0] cmd_row_last = entry0[Q_ROWLAST+:8];
+  wire cmd_final = entry0[Q_FINAL];
   wire cmd_span = entry0[Q_SPAN];
   wire [5:0] cmd_offset = entry0[Q_OFFSET+:6];
-  wire [7:0] cmd_rows_m1 = entry0[Q_ROWS+:8];
   wire [6:0] cmd_lines_m1 = entry0[Q_LINES+:7];
   wire [5:0] cmd_tail = entry0[Q_TAIL+:6];
   wire [15:0] cmd_stride = entry0[Q_STRIDE+:16];
@@ -179,9 +188,15 @@ module tmx_dma_rd_align #(
     end
   end
 
+  // Rows are numbered from the part's first row, and only the last part of
+  // a load command marks its last line
+  wire [7:0] push_row_last = s_cmd_row0 + s_cmd_rows_m1;
   wire [Q_W-1:0] push_entry = {
     s_cmd_job,
     s_cmd_half,
+    s_cmd_final,
+    push_row_last,
+    s_cmd_row0,
     s_cmd_mode,
     s_cmd_nibble,
     s_cmd_span,
@@ -226,7 +241,7 @@ module tmx_dma_rd_align #(
   wire [AXI_DW-1:0] win1 = slot_reg[head_plus1];
 
   // Line A
-  wire last_row = (row_reg == cmd_rows_m1);
+  wire last_row = (row_reg == cmd_row_last);
   wire a_rowend = (line_reg == cmd_lines_m1);
   wire [5:0] a_bytes = a_rowend ? cmd_tail : 6'd32;
   wire [OFF_W-1:0] a_stop = start_reg + {10'd0, a_bytes};
@@ -251,7 +266,7 @@ module tmx_dma_rd_align #(
   wire emit_a = run && a_fit && out_room;
   wire emit_b = (PAIRS > 1) && emit_a && b_exists && b_fit;
   wire a_last = a_rowend && last_row;
-  wire b_last = b_rowend && (b_inrow ? last_row : (row_plus1 == cmd_rows_m1));
+  wire b_last = b_rowend && (b_inrow ? last_row : (row_plus1 == cmd_row_last));
 
   // Cursor after this cycle's lines
   reg [ROW_W-1:0] row_next;
@@ -278,7 +293,7 @@ module tmx_dma_rd_align #(
           start_sel = START_NEXT1_LINE;
           next1_sel = NEXT_NEXT2;
           next2_sel = NEXT_STRIDE;
-        end else if (row_plus1 != cmd_rows_m1) begin
+        end else if (row_plus1 != cmd_row_last) begin
           row_next  = row_plus2;
           line_next = 7'd0;
           start_sel = START_NEXT2;
@@ -388,6 +403,7 @@ module tmx_dma_rd_align #(
 
   // Cursor of the next command, taken up when the current one ends
   wire [5:0] chain_offset = entry1[Q_OFFSET+:6];
+  wire [7:0] chain_row0 = entry1[Q_ROW0+:8];
   wire [OFF_W-1:0] chain_stride = entry1[Q_STRIDE+:16];
   wire [OFF_W-1:0] chain_stride2 = {chain_stride[OFF_W-2:0], 1'b0};
 
@@ -429,14 +445,14 @@ module tmx_dma_rd_align #(
       // Line cursor
       if (begin_cmd) begin
         started_reg <= 1'b1;
-        row_reg     <= {ROW_W{1'b0}};
+        row_reg     <= cmd_row0;
         line_reg    <= {IDX_W{1'b0}};
         start_reg   <= {10'd0, cmd_offset};
         next1_reg   <= {10'd0, cmd_offset} + cmd_stride;
         next2_reg   <= {10'd0, cmd_offset} + stride2;
       end else if (run && cmd_done) begin
         started_reg <= queue_valid_reg[1];
-        row_reg     <= {ROW_W{1'b0}};
+        row_reg     <= chain_row0;
         line_reg    <= {IDX_W{1'b0}};
         start_reg   <= {10'd0, chain_offset};
         next1_reg   <= {10'd0, chain_offset} + chain_stride;
@@ -518,7 +534,7 @@ module tmx_dma_rd_align #(
   assign m_line_slice  = {b_inrow ? line_plus1 : 7'd0, line_reg};
   assign m_line_bytes  = {b_bytes, a_bytes};
   assign m_line_rowend = {b_rowend, a_rowend};
-  assign m_line_last   = {b_last, a_last};
+  assign m_line_last   = {b_last, a_last} & {2{cmd_final}};
   assign m_line_job    = cmd_job;
   assign m_line_half   = cmd_half;
   assign m_line_mode   = cmd_mode;

@@ -2,7 +2,9 @@
 // bytes of one row, and we gather LANES rows into one of two group buffers
 // while the other goes out on the ssw port, one scale store line per K slice.
 // Rows of the group that the command does not reach and bytes past its row
-// length are written as zeros. The last line of a command pulses sdone.
+// length are written as zeros. A transposed B-scale load instead brings one
+// line per K block with the bytes of the group's LANES columns, which we
+// scatter into the same buffer layout. The last line of a command pulses sdone.
 module tmx_dma_rd_scl #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -64,10 +66,15 @@ module tmx_dma_rd_scl #(
   localparam integer E_MODE = E_HALF + 1;
   localparam integer M_PAIR = 0;
   localparam integer M_OPB = 1;
+  localparam integer M_TRANS = 2;
 
   // Scale bytes of one row in a chunk, two per slice at most
   localparam integer ROW_W = 16 * SLICES;
   localparam integer LAST_SLICE = SLICES - 1;
+
+  // Transposed rows are numbered {group, K block}
+  localparam integer BLOCKS = 2 * SLICES;
+  localparam integer BLOCK_W = $clog2(BLOCKS);
 
   reg [ROW_W*LANES-1:0] rows_reg[0:1];
   reg [LANES-1:0] loaded_reg[0:1];
@@ -92,14 +99,22 @@ module tmx_dma_rd_scl #(
 
   // Fill
   wire [7:0] head_row = s_data[E_ROW+:8];
+  wire head_trans = s_data[E_MODE+M_TRANS];
   wire [LANE_W-1:0] head_lane = head_row[LANE_W-1:0];
-  wire [SUB_W-1:0] head_grp = head_row[LANE_W+:SUB_W];
-  wire unused_row = ^head_row[7:LANE_W+SUB_W];
-  wire head_first = (s_data[E_SLICE+:7] == 7'd0);
-  wire head_close = s_data[E_LAST] || (s_data[E_ROWEND] && (head_lane == LANES[LANE_W-1:0] - 1'b1));
+  wire [BLOCK_W-1:0] head_block = head_row[BLOCK_W-1:0];
+  wire [SUB_W-1:0] head_grp = head_trans ? head_row[BLOCK_W+:SUB_W] : head_row[LANE_W+:SUB_W];
+  wire unused_row = ^head_row;
+  wire head_first = head_trans ? (head_block == {BLOCK_W{1'b0}}) : (s_data[E_SLICE+:7] == 7'd0);
+  wire head_close = s_data[E_LAST] ||
+      (!head_trans && s_data[E_ROWEND] && (head_lane == LANES[LANE_W-1:0] - 1'b1));
   wire can_fill = !full_reg[fill_sel_reg];
-  wire fill = s_valid && !head_killed && can_fill;
-  assign s_pop = s_valid && (head_killed || can_fill);
+
+  // A transposed group ends where the next one begins, so its buffer closes
+  // when the first block of the next group arrives, and that line waits
+  wire head_break = s_valid && !head_killed && can_fill && head_trans && head_first &&
+      (loaded_reg[fill_sel_reg] != {LANES{1'b0}});
+  wire fill = s_valid && !head_killed && can_fill && !head_break;
+  assign s_pop = s_valid && (head_killed || (can_fill && !head_break));
 
   // Emit
   wire emit_full = full_reg[emit_sel_reg];
@@ -171,27 +186,39 @@ module tmx_dma_rd_scl #(
       end
 
       if (fill && head_first) begin
-        loaded_reg[fill_sel_reg][head_lane] <= 1'b1;
-        half_reg[fill_sel_reg]              <= s_data[E_HALF];
-        op_reg[fill_sel_reg]                <= s_data[E_MODE+M_OPB];
-        pair_reg[fill_sel_reg]              <= s_data[E_MODE+M_PAIR];
-        grp_reg[fill_sel_reg]               <= head_grp;
-        job_reg[fill_sel_reg]               <= s_data[E_JOB+:JOB_W];
+        if (head_trans) begin
+          loaded_reg[fill_sel_reg] <= {LANES{1'b1}};
+        end else begin
+          loaded_reg[fill_sel_reg][head_lane] <= 1'b1;
+        end
+        half_reg[fill_sel_reg] <= s_data[E_HALF];
+        op_reg[fill_sel_reg]   <= s_data[E_MODE+M_OPB];
+        pair_reg[fill_sel_reg] <= s_data[E_MODE+M_PAIR];
+        grp_reg[fill_sel_reg]  <= head_grp;
+        job_reg[fill_sel_reg]  <= s_data[E_JOB+:JOB_W];
       end
-      if (fill && head_close) begin
+      if ((fill && head_close) || head_break) begin
         full_reg[fill_sel_reg] <= 1'b1;
-        end_reg[fill_sel_reg]  <= s_data[E_LAST];
+        end_reg[fill_sel_reg]  <= fill && s_data[E_LAST];
         fill_sel_reg           <= !fill_sel_reg;
       end
     end
   end
 
-  // Row bytes need no reset, the loaded marks cover them
+  // Row bytes need no reset, the loaded marks cover them. The first block
+  // of a transposed group clears the blocks after it.
   integer row;
+  integer block;
   always @(posedge clk) begin
     for (row = 0; row < LANES; row = row + 1) begin
-      if (fill && head_first && (head_lane == row[LANE_W-1:0])) begin
+      if (fill && !head_trans && head_first && (head_lane == row[LANE_W-1:0])) begin
         rows_reg[fill_sel_reg][ROW_W*row+:ROW_W] <= s_data[E_DATA+:ROW_W];
+      end
+      for (block = 0; block < BLOCKS; block = block + 1) begin
+        if (fill && head_trans && (head_first || (head_block == block[BLOCK_W-1:0]))) begin
+          rows_reg[fill_sel_reg][ROW_W*row+8*block+:8] <=
+              (head_block == block[BLOCK_W-1:0]) ? s_data[E_DATA+8*row+:8] : 8'd0;
+        end
       end
     end
   end

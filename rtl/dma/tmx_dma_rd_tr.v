@@ -194,7 +194,7 @@ module tmx_dma_rd_tr #(
   assign m_valid = xp_m_valid && in_tile;
   assign xp_m_ready = !in_tile || m_pop;
   assign m_data = {
-    2'b00,
+    3'b000,
     head[B_HALF],
     head[B_JOB+:JOB_W],
     last_line,

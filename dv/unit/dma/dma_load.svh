@@ -32,6 +32,17 @@ class ld_load;
   int cv_pix, cv_cbytes, cv_tbytes;
   addr_t cv_img;
   bit cv_beats[addr_t];
+  bit beat_set;  // cv_beats lists every beat the load may read
+
+  // Planes of a plain load: row i starts at address + (i / pl_rows) *
+  // pl_stride + (i % pl_rows) * stride, and pl_rows 0 is one plane
+  int pl_rows;
+  addr_t pl_stride;
+
+  // Transposed B scales (b_kn layout): rows are the K blocks of the chunk
+  // and bytes the columns, the scale of K block j and column n at address +
+  // j * stride + n
+  bit tr_scale;
 
   // Transposed B load: source rows run along K, tr_k of them, each holding
   // tr_cols columns of 4, 8 or 16 bits (width code 0, 1, 2). The destination
@@ -83,9 +94,41 @@ class ld_load;
         last = first + addr_t'(stride);
       for (addr_t b = first >> 6; b <= last >> 6; b++) cv_beats[b] = 1;
     end
+    beat_set = 1;
+  endfunction
+
+  // Beats of plain rows and of the gap to the next row of the same plane
+  // when the rows are at most 64 bytes apart. Rows of a transposed scale
+  // load hold all of its columns.
+  function void mark_row_beats();
+    for (int r = 0; r < rows; r++) begin
+      addr_t first = row_address(r);
+      addr_t last = first + addr_t'(bytes) - 1;
+      bit same_plane = (pl_rows == 0) || ((r + 1) % pl_rows != 0);
+      if (r + 1 < rows && same_plane && stride >= bytes && stride - bytes <= 64)
+        last = row_address(r + 1);
+      for (addr_t b = first >> 6; b <= last >> 6; b++) cv_beats[b] = 1;
+    end
+    beat_set = 1;
+  endfunction
+
+  // Scale store line of column group g and slice l for transposed scales
+  function bit [255:0] trans_scale_line(dma_mem mem, int lanes, int group, int slice);
+    bit [255:0] line = 0;
+    int first = flags[1] ? 2 * slice : slice;
+    for (int i = 0; i < lanes; i++) begin
+      int column = group * lanes + i;
+      if (column >= bytes) continue;
+      if (first < rows) line[16*i+:8] = mem.peek(row_address(first) + addr_t'(column));
+      if (flags[1] && first + 1 < rows)
+        line[16*i+8+:8] = mem.peek(row_address(first + 1) + addr_t'(column));
+    end
+    return line;
   endfunction
 
   function addr_t row_address(int row);
+    if (pl_rows > 0)
+      return address + addr_t'(row / pl_rows) * pl_stride + addr_t'(row % pl_rows) * stride;
     return address + addr_t'(row) * stride;
   endfunction
 
@@ -123,6 +166,7 @@ class ld_load;
     addr_t at;
     for (int r = 0; r < rows; r++)
     for (int d = 0; d < bytes; d++) if (source(r, d, at)) cv_beats[at>>6] = 1;
+    beat_set = 1;
   endfunction
 
   function int lines();
@@ -235,7 +279,7 @@ class dma_load;
 
   function bit in_load(ld_load load, addr_t beat);
     addr_t last;
-    if (load.conv || load.trans) return load.cv_beats.exists(beat >> 6);
+    if (load.beat_set) return load.cv_beats.exists(beat >> 6);
     last = load.row_address(load.rows - 1) + addr_t'(load.bytes) - 1;
     return beat + 63 >= load.address && beat <= last;
   endfunction
@@ -271,6 +315,7 @@ class dma_load;
   function bit [255:0] expected_scale_line(ld_load load, int group, int slice);
     bit [255:0] line = 0;
     bit pair = load.flags[1];
+    if (load.tr_scale) return load.trans_scale_line(mem, lanes, group, slice);
     for (int i = 0; i < lanes; i++) begin
       int row = group * lanes + i;
       int first = pair ? 2 * slice : slice;
@@ -283,6 +328,7 @@ class dma_load;
   endfunction
 
   function int scale_groups(ld_load load);
+    if (load.tr_scale) return (load.bytes + lanes - 1) / lanes;
     return (load.rows + lanes - 1) / lanes;
   endfunction
 
@@ -297,7 +343,7 @@ class dma_load;
   function bit beat_allowed(addr_t beat);
     foreach (loads[i]) begin
       ld_load load = loads[i];
-      if (load.conv || load.trans) begin
+      if (load.beat_set) begin
         if (load.cv_beats.exists(beat >> 6)) return 1;
         continue;
       end
@@ -328,6 +374,14 @@ class dma_load;
       value[58+:12] = 12'(load.tr_col_bytes());
       value[264+:18] = 18'(load.tr_width);
       value[282+:18] = 18'(load.tr_cols);
+    end
+    if (load.tr_scale) begin
+      value[264+:18] = load.flags[1] ? 18'd0 : 18'd1;
+      value[282+:18] = 18'(load.bytes);
+    end
+    if (load.pl_rows > 0) begin
+      value[114+:10] = 10'(load.pl_rows);
+      value[318+:40] = load.pl_stride;
     end
     if (load.conv) begin
       value[106+:8] = 8'(load.cv_b);

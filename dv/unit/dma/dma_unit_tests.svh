@@ -6,6 +6,10 @@ class unit_tests extends store_tests;
   int blk = 128;
   int chunk_bytes = 256;
   bit nibbles;
+  // Share of random plain loads given several planes, and MX jobs whose B
+  // tiles and B scales are stored K x N
+  int plane_pct;
+  bit trans_b;
 
   function new(virtual tb_dma_if vif, dma_mem mem, dma_store store, dma_load load);
     super.new(vif, mem, store);
@@ -30,6 +34,30 @@ class unit_tests extends store_tests;
     else address += $urandom_range(4095);
     tile = load.add_load(seq, kind, half, address, rows, bytes, stride);
     tile.flags[0] = nibbles && ($urandom_range(1) == 0);
+    random_planes(tile);
+  endfunction
+
+  // Planes for a plain load, by plane_pct: a plane is 1 to rows + 2 rows,
+  // and planes follow each other back to back (so rows stay contiguous
+  // across the edge), with an unaligned gap, or at any distance
+  function void random_planes(ld_load tile);
+    if ($urandom_range(99) >= plane_pct) return;
+    tile.pl_rows = $urandom_range(tile.rows + 2, 1);
+    case ($urandom_range(3))
+      0: tile.pl_stride = addr_t'(tile.pl_rows) * tile.stride;
+      1: tile.pl_stride = addr_t'(tile.pl_rows) * tile.stride + addr_t'($urandom_range(5000, 1));
+      default: tile.pl_stride = addr_t'($urandom_range(20000, tile.bytes));
+    endcase
+    tile.mark_row_beats();
+  endfunction
+
+  function ld_load add_planes(int seq, int kind, bit half, addr_t address, int rows, int bytes,
+                              int unsigned stride, int pl_rows, addr_t pl_stride);
+    ld_load tile = load.add_load(seq, kind, half, address, rows, bytes, stride);
+    tile.pl_rows = pl_rows;
+    tile.pl_stride = pl_stride;
+    tile.mark_row_beats();
+    return tile;
   endfunction
 
   function void random_params(int seq, bit parity);
@@ -98,7 +126,36 @@ class unit_tests extends store_tests;
       4: stride = full * $urandom_range(8, 1);
       default: stride = bytes + $urandom_range(3000, 65);
     endcase
-    void'(add_scale(seq, kind, half, address, rows, bytes, stride, pair));
+    if (trans_b && kind == KIND_SCALE_B) begin
+      void'(random_trans_scale(seq, half, pair));
+      return;
+    end
+    random_planes(add_scale(seq, kind, half, address, rows, bytes, stride, pair));
+  endfunction
+
+  // Transposed B scales: K blocks of the chunk as rows, one byte per column
+  function ld_load add_trans_scale(int seq, bit half, addr_t address, int columns, int blocks,
+                                   int unsigned stride, bit pair);
+    ld_load scale = add_scale(seq, KIND_SCALE_B, half, address, blocks, columns, stride, pair);
+    scale.flags[3] = 1;
+    scale.tr_scale = 1;
+    scale.mark_row_beats();
+    return scale;
+  endfunction
+
+  function ld_load random_trans_scale(int seq, bit half, bit pair);
+    int full = pair ? 2 * chunk_bytes / 32 : chunk_bytes / 32;
+    int blocks = ($urandom_range(2) == 0) ? $urandom_range(full, 1) : full;
+    int columns = ($urandom_range(2) == 0) ? $urandom_range(blk, 1) : blk;
+    int unsigned stride;
+    addr_t address = region_base() + $urandom_range(4095);
+    case ($urandom_range(4))
+      0: stride = columns;
+      1: stride = columns + $urandom_range(64, 1);
+      2: stride = $urandom_range(70, 1);
+      default: stride = columns + $urandom_range(5000, 65);
+    endcase
+    return add_trans_scale(seq, half, address, columns, blocks, stride, pair);
   endfunction
 
   function void random_prior(int seq);
@@ -110,6 +167,7 @@ class unit_tests extends store_tests;
     addr_t address = region_base() + $urandom_range(4095);
     ld_load prior = load.add_load(seq, KIND_PRIOR, 0, address, rows, bytes, stride);
     prior.flags[0] = c16;
+    random_planes(prior);
   endfunction
 
   // MX jobs: tiles with both scale sets per chunk, some with a prior C and
@@ -122,7 +180,8 @@ class unit_tests extends store_tests;
       if ($urandom_range(1) == 0) random_params(seq, seq[0]);
       for (int c = 0; c < chunks; c++) begin
         random_tile(seq, KIND_A, chunk[0]);
-        random_tile(seq, KIND_B, chunk[0]);
+        if (trans_b) void'(add_trans(seq, chunk[0], $urandom_range(1) ? 0 : 1));
+        else random_tile(seq, KIND_B, chunk[0]);
         random_scale(seq, KIND_SCALE_A, chunk[0]);
         random_scale(seq, KIND_SCALE_B, chunk[0]);
         chunk++;
@@ -485,6 +544,96 @@ class unit_tests extends store_tests;
              bytes, load.last_line_cycle - load.first_cmd_cycle,
              real'(bytes) / real'(load.last_line_cycle - load.first_cmd_cycle));
     finish_checks("trans rate");
+  endtask
+
+  // Transposed B scales in every read shape, between plain scale loads and
+  // B tiles of both layouts on the same half
+  task test_scale_trans();
+    int slices = chunk_bytes / 32;
+    int seq = 0;
+    // 8-bit and FP4 pairs over a whole tile, rows too far apart for a span
+    void'(add_trans_scale(seq, 0, region_base() + 3, blk, slices, 4096 + 17, 0));
+    void'(add_trans_scale(seq, 1, region_base(), blk, 2 * slices, 2 * blk, 1));
+    seq++;
+    // Ragged width and K: a partial last group, odd block counts with pairs
+    void'(add_trans_scale(seq, 0, region_base() + 61, 2 * load.lanes + 3, 3, 300, 1));
+    void'(add_trans_scale(seq, 1, region_base() + 7, load.lanes - 1, 1, 40, 0));
+    seq++;
+    void'(add_trans_scale(seq, 0, region_base() + 130, blk - 1, 2 * slices - 1, blk + 5, 1));
+    void'(add_trans_scale(seq, 1, region_base(), 1, slices, 1, 0));
+    seq++;
+    // Rows close enough for a span, and a span across a 4 KB boundary
+    void'(add_trans_scale(seq, 0, region_base() + 9, load.lanes + 1, slices, load.lanes + 40, 0));
+    void'(add_trans_scale(seq, 1, region_base() + 4096 - 100, blk, 2 * slices, blk + 64, 1));
+    seq++;
+    // Every row in its own page
+    void'(add_trans_scale(seq, 0, region_base() + 4096 - 3, blk / 2 + 1, slices, 4096, 1));
+    seq++;
+    // Next to plain scales and B tiles of both layouts
+    for (int c = 0; c < 10; c++) begin
+      bit pair = $urandom_range(1);
+      if ($urandom_range(1)) void'(add_trans(seq, chunk[0], pair ? 0 : 1));
+      else random_tile(seq, KIND_B, chunk[0]);
+      random_scale(seq, KIND_SCALE_A, chunk[0]);
+      if ($urandom_range(2) == 0) random_scale(seq, KIND_SCALE_B, chunk[0]);
+      else void'(random_trans_scale(seq, chunk[0], pair));
+      chunk++;
+      seq++;
+    end
+    wait_done("scale trans");
+    finish_checks("scale trans");
+  endtask
+
+  // Plain loads of every stream in several planes
+  task test_plane();
+    int slices = chunk_bytes / 32;
+    int seq = 0;
+    addr_t base;
+    ld_load tile;
+    // Ragged last plane, unaligned plane stride, rows read one by one
+    void'(add_planes(seq, KIND_A, 0, region_base() + 5, blk, chunk_bytes, chunk_bytes + 100, 3,
+                     addr_t'(5000)));
+    void'(add_planes(seq, KIND_B, 0, region_base() + 33, blk - 1, 40, 40, 5, addr_t'(333)));
+    void'(add_planes(seq, KIND_SCALE_A, 0, region_base() + 1, blk, slices, 32, 7, addr_t'(1001)));
+    tile = add_planes(seq, KIND_SCALE_B, 0, region_base() + 2, blk, 2 * slices, 2 * slices, 4,
+                      addr_t'(77));
+    tile.flags[1] = 1;
+    seq++;
+    // Planes back to back, so rows stay contiguous across each edge
+    void'(add_planes(seq, KIND_A, 1, region_base() + 17, blk, 48, 48, 4, addr_t'(4 * 48)));
+    void'(add_planes(seq, KIND_B, 1, region_base(), blk, chunk_bytes, chunk_bytes, 8,
+                     addr_t'(8 * chunk_bytes)));
+    seq++;
+    // A plane edge on a 4 KB boundary: plane 1 starts 10 bytes before it
+    base = region_base();
+    void'(add_planes(seq, KIND_A, 0, base + 4096 - 10 - 2000, 20, 100, 100, 10, addr_t'(2000)));
+    base = region_base();
+    void'(add_planes(seq, KIND_B, 0, base + 4096 - 3 - 700, 9, 70, 80, 3, addr_t'(700)));
+    base = region_base();
+    void'(add_planes(seq, KIND_SCALE_B, 0, base + 4096 - 5 - 64, 2 * load.lanes + 1, slices,
+                     slices, load.lanes, addr_t'(64)));
+    seq++;
+    // Planes of one row, and one plane larger than the load
+    void'(add_planes(seq, KIND_A, 1, region_base() + 9, blk / 2, 33, 33, 1, addr_t'(4097)));
+    void'(add_planes(seq, KIND_B, 1, region_base() + 9, blk, 65, 70, blk + 1, addr_t'(12345)));
+    seq++;
+    // Prior C in planes of 16-bit and 32-bit values, and parameters whose
+    // single row is one plane
+    void'(add_planes(seq, KIND_PRIOR, 0, region_base() + 6, blk, 4 * blk, 4 * blk + 4, 6,
+                     addr_t'(6 * (4 * blk + 4) + 44)));
+    seq++;
+    tile = add_planes(seq, KIND_PRIOR, 0, region_base() + 40, blk - 3, 2 * blk - 6, 2 * blk, 9,
+                      addr_t'(3000));
+    tile.flags[0] = 1;
+    void'(add_planes(seq, KIND_PARAM, 0, region_base() + 16, 1, 16 * blk, 16 * blk, 1,
+                     addr_t'(99)));
+    seq++;
+    // Random plain loads, most of them in planes
+    plane_pct = 70;
+    nibbles = 1;
+    mx_jobs(seq, 6);
+    wait_done("plane");
+    finish_checks("plane");
   endtask
 
   task test_mx_mixed(int jobs);

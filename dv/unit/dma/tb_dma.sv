@@ -209,6 +209,28 @@ module tb_dma #(
       "un_rready": tests.test_rready(0);
       "un_rready_throttled": tests.test_rready(1);
       "un_scale_slverr": tests.test_read_error(2'b10, KIND_SCALE_B);
+      "un_scale_trans": tests.test_scale_trans();
+      "un_mx_trans": begin
+        tests.trans_b = 1;
+        tests.test_mx_mixed(8);
+      end
+      "un_scale_trans_slverr": begin
+        tests.trans_b = 1;
+        tests.test_read_error(2'b10, KIND_SCALE_B);
+      end
+      "un_plane": tests.test_plane();
+      "un_plane_mixed": begin
+        tests.plane_pct = 60;
+        tests.test_mixed(8);
+      end
+      "un_plane_decerr": begin
+        tests.plane_pct = 100;
+        tests.test_read_error(2'b11);
+      end
+      "un_plane_prior_slverr": begin
+        tests.plane_pct = 100;
+        tests.test_read_error(2'b10, KIND_PRIOR);
+      end
       "un_prior_decerr": tests.test_read_error(2'b11, KIND_PRIOR);
       default: store.fail({"unknown test ", name});
     endcase
