@@ -451,3 +451,49 @@ bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (
     .s_beat_ready   (s_beat_ready),
     .out_room       (out_room)
 );
+
+// Scale writer: the K blocks of a transposed group fill one buffer in order
+module tmx_dma_rd_scl_sva #(
+    parameter integer SUB_W = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire fill,
+    input wire head_trans,
+    input wire head_first,
+    input wire head_break,
+    input wire started,
+    input wire [SUB_W-1:0] fill_grp,
+    input wire [SUB_W-1:0] head_grp
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  a_trans_group :
+  assert property (fill && head_trans && !head_first |-> started && (fill_grp == head_grp))
+  else $error("transposed scale block joins a buffer of another group");
+  a_trans_break :
+  assert property (head_break |-> head_trans && head_first && started && !fill)
+  else $error("scale buffer closed without the next group's first block");
+  c_trans_break :
+  cover property (head_break);
+
+endmodule
+
+bind tmx_dma_rd_scl tmx_dma_rd_scl_sva #(
+    .SUB_W(SUB_W)
+) u_tmx_dma_rd_scl_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .fill      (fill),
+    .head_trans(head_trans),
+    .head_first(head_first),
+    .head_break(head_break),
+    .started   (loaded_reg[fill_sel_reg] != {LANES{1'b0}}),
+    .fill_grp  (grp_reg[fill_sel_reg]),
+    .head_grp  (head_grp)
+);
