@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-acc synth-lane synth-units sta-unit pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit pnr clean
 
 all: lint elab test
 
@@ -87,38 +87,56 @@ FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 # OpenSTA times the stitched netlists. The shipped build's lanes are timed
 # as a Liberty model of the lane netlist, and the lane's own paths on that
 # netlist. Pick the layout build with SYN_LANES=2 SYN_SPM_KB=16.
+#
+# The blocks are independent targets, so make -j3 synth JOBS=1 runs three
+# of them side by side, largest first. Each Yosys run is held to SYN_VMEM_KB
+# of virtual memory, because the shipped tmx_dma and tmx_post take several
+# GB each and the machine is shared.
 SYN_LANES ?= 8
 SYN_SPM_KB ?= 128
+SYN_VMEM_KB ?= 9000000
 SYN_LANE_VIEW ?= $(if $(filter 8,$(SYN_LANES)),model,netlist)
 SYN_BUILD = l$(SYN_LANES)_s$(SYN_SPM_KB)
 SYN_UNITS_TOP := csr cmd seq dma spm unpack array acc post pmu
-SYN_BLOCKS := lane acc_lane top array csr cmd seq pmu spm unpack acc dma post
+SYN_BLOCKS := dma post acc lane unpack array spm top cmd seq acc_lane csr pmu
 SYN_NETLIST = $(BUILD)/flow/results/asap7/tmx_$(1)_$(SYN_BUILD)/base/1_2_yosys.v
 SYN_REPORT = $(BUILD)/flow/synth_$(SYN_BUILD)
 SYN_STA_NETLISTS = $(foreach b,$(if $(filter model,$(SYN_LANE_VIEW)),,lane) acc_lane $(SYN_UNITS_TOP) top,$(call SYN_NETLIST,$(b)))
 SYN_STA_MODELS = $(if $(filter model,$(SYN_LANE_VIEW)),$(SYN_REPORT)/tmx_lane.lib)
+SYN_BLOCK_TARGETS := $(SYN_BLOCKS:%=synth-block-%)
+SYN_STA_TARGETS := synth-sta-lane synth-sta-acc-lane synth-sta-top
+
+.PHONY: $(SYN_BLOCK_TARGETS) $(SYN_STA_TARGETS)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(SYN_REPORT) && mkdir -p $(SYN_REPORT) && date +%s > $(SYN_REPORT)/start
-	@for b in $(SYN_BLOCKS); do \
-	  $(MAKE) synth-block SYN_BLOCK=$$b || exit 1; \
-	done
+	$(MAKE) $(SYN_BLOCK_TARGETS)
+	$(MAKE) $(SYN_STA_TARGETS)
+	$(PYTHON) syn/summary.py --lanes $(SYN_LANES) --spm-kb $(SYN_SPM_KB) \
+	  --view $(SYN_LANE_VIEW) --logs $(BUILD)/flow/logs/asap7 --blocks $(SYN_BLOCKS) --report $(SYN_REPORT)
+
+$(SYN_BLOCK_TARGETS): synth-block-%:
+	$(MAKE) synth-block SYN_BLOCK=$*
+
+synth-sta-lane:
 	NETLIST=$(call SYN_NETLIST,lane) TOP=tmx_lane \
 	  sta -no_splash -exit syn/sta_unit.tcl > $(SYN_REPORT)/lane_sta.log
+
+synth-sta-acc-lane:
 	NETLIST=$(call SYN_NETLIST,acc_lane) TOP=tmx_acc_lane \
 	  sta -no_splash -exit syn/sta_unit.tcl > $(SYN_REPORT)/acc_lane_sta.log
+
+synth-sta-top:
 	$(if $(SYN_STA_MODELS),NETLIST=$(call SYN_NETLIST,lane) MODEL=$(SYN_STA_MODELS) \
 	  sta -no_splash -exit syn/lane_model.tcl > $(SYN_REPORT)/lane_model.log)
 	NETLISTS="$(SYN_STA_NETLISTS)" MODELS="$(SYN_STA_MODELS)" \
 	  sta -no_splash -exit syn/sta_top.tcl > $(SYN_REPORT)/sta.log
-	$(PYTHON) syn/summary.py --lanes $(SYN_LANES) --spm-kb $(SYN_SPM_KB) \
-	  --view $(SYN_LANE_VIEW) --logs $(BUILD)/flow/logs/asap7 --blocks $(SYN_BLOCKS) --report $(SYN_REPORT)
 
 # One block of the whole-build synthesis. Only the netlist is made, because
 # the flow's database step cannot link a top level of blackboxes.
 synth-block:
-	$(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_$(SYN_BLOCK) DESIGN_NICKNAME=tmx_$(SYN_BLOCK)_$(SYN_BUILD) \
+	ulimit -v $(SYN_VMEM_KB) && $(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_$(SYN_BLOCK) DESIGN_NICKNAME=tmx_$(SYN_BLOCK)_$(SYN_BUILD) \
 	  VERILOG_TOP_PARAMS="LANES $(SYN_LANES) SPM_KB $(SYN_SPM_KB)" \
 	  SYNTH_BLACKBOXES="$(if $(filter top,$(SYN_BLOCK)),$(SYN_UNITS_TOP:%=tmx_%),$(if $(filter array,$(SYN_BLOCK)),tmx_lane,$(if $(filter acc,$(SYN_BLOCK)),tmx_acc_lane)))" \
 	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox.tcl \
@@ -127,15 +145,23 @@ synth-block:
 # tmx_acc alone, its accumulator lanes synthesized once and stitched back in
 synth-acc:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) synth-block SYN_BLOCK=acc_lane
-	$(MAKE) synth-block SYN_BLOCK=acc
-	EXTRA_NETLISTS=$(call SYN_NETLIST,acc_lane) NETLIST=$(call SYN_NETLIST,acc) TOP=tmx_acc \
-	  sta -no_splash -exit syn/sta_unit.tcl > $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log
-	@! grep -q "black box" $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log \
-	  || { echo "tmx_acc: a module is missing, see $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log"; exit 1; }
-	@grep -q "slack (MET)" $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log && ! grep -q "VIOLATED" $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log \
-	  || { echo "tmx_acc: timing not met, see $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log"; exit 1; }
-	@echo "tmx_acc: $$(grep -m1 '^worst slack' $(BUILD)/flow/tmx_acc_$(SYN_BUILD)_sta.log)"
+	$(MAKE) synth-block-acc_lane synth-block-acc
+	$(MAKE) sta-block SYN_BLOCK=acc
+
+# Slow-corner timing of one block of make synth out of context, with the
+# lane or accumulator lane netlist that tmx_array or tmx_acc instantiates
+SYN_BLOCK_PARTS = $(if $(filter array,$(SYN_BLOCK)),lane,$(if $(filter acc,$(SYN_BLOCK)),acc_lane))
+SYN_BLOCK_STA = $(BUILD)/flow/tmx_$(SYN_BLOCK)_$(SYN_BUILD)_sta.log
+
+sta-block:
+	$(if $(SYN_BLOCK_PARTS),EXTRA_NETLISTS=$(call SYN_NETLIST,$(SYN_BLOCK_PARTS))) \
+	  NETLIST=$(call SYN_NETLIST,$(SYN_BLOCK)) TOP=tmx_$(SYN_BLOCK) \
+	  sta -no_splash -exit syn/sta_unit.tcl > $(SYN_BLOCK_STA)
+	@! grep -q "black box" $(SYN_BLOCK_STA) \
+	  || { echo "tmx_$(SYN_BLOCK): a module is missing, see $(SYN_BLOCK_STA)"; exit 1; }
+	@grep -q "slack (MET)" $(SYN_BLOCK_STA) && ! grep -q "VIOLATED" $(SYN_BLOCK_STA) \
+	  || { echo "tmx_$(SYN_BLOCK): timing not met, see $(SYN_BLOCK_STA)"; exit 1; }
+	@echo "tmx_$(SYN_BLOCK): $$(grep -m1 '^worst slack' $(SYN_BLOCK_STA))"
 
 # One shipped-build lane alone, then its slow-corner timing
 synth-lane:
