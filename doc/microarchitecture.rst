@@ -108,7 +108,10 @@ parameters it streams one record per column on ``m_prm_*`` and then reports
 realigner holds the two commands whose bursts have started, and its fill moves
 on to the second command's beats while the lines of the first are still being
 cut, so back-to-back commands keep read data at full rate and ``rready`` drops
-only for a refused scratchpad line.
+only for a refused scratchpad line. With ``LF_NIBBLE``, which only plain
+``LD_A`` and ``LD_B`` loads carry, bits 7:4 of the last byte of every row are
+written as zero. A parameter load is one row of 16-byte records, record n for
+column n.
 
 For each half tmx_seq keeps a B-complete flag and an A row-group count.
 Sub-tile row ``ti`` of a half may issue once B is complete and more than
@@ -130,8 +133,10 @@ chunk and the row stride, with ``LF_PAIR`` set for FP4, whose K slices hold two
 32-element blocks. The DMA reads them on the scale stream (AXI ID 3), gathers
 ``LANES`` rows and writes scale store lines on the ``ssw`` port: half, operand,
 row group, slice and one ``SCL_LINE_W``-bit line laid out as
-``rtl/include/tmx_defs.vh`` describes. Slices past the end of K are written
-as zeros without a read. Scale rows are read as one covering span whenever
+``rtl/include/tmx_defs.vh`` describes. Every row group of a scale load
+writes all ``SLICES`` slices, and the bytes of rows past the command's row
+count and of blocks past its scale bytes are zero. Slices past the end of K
+are written as zeros without a read. Scale rows are read as one covering span whenever
 the row stride is at most 64 bytes more than the row, which covers the
 row-major A scales and the packed B scales, and otherwise one read per row.
 The scale stream reserves up to 16 beats at issue. When every line of one scale command is accepted the
@@ -192,7 +197,7 @@ chunk as ``L_ROWS`` (up to 512 for FP4), the column bytes of the tile as
 ``L_BYTES`` and ``b_stride`` as the row stride. Its scales come with
 ``LD_SCALE_B`` and ``LF_TRANS`` from ``SB + (k0/32)·sb_stride + n0``, with one
 row per 32-element block of K and one byte per column. tmx_dma turns them into
-Bᵀ lines as described under Transposed loads, except the scale loads.
+Bᵀ lines as described under Transposed loads.
 
 For a convolution tmx_seq_conv keeps the output pixel ``(b, oy, ox)`` where
 the current block row starts and the tap ``(r, s)`` and channel offset where
@@ -284,9 +289,30 @@ The packer is slower than the read port for short pieces (one piece per
 cycle), so while a stream runs an im2col walk its beats are reserved at issue
 like the scale stream's, with 16 beats of room on the A stream. The row walk
 and the im2col walk of a stream take turns: a command of the other kind waits
-until the stream is empty. The plain row walk has no plane stride. Its
-commands carry only a row stride, and rows at most 64 bytes apart are still
-read as their covering span.
+until the stream is empty.
+
+Plane stride
+------------
+
+A plain load (neither ``LF_CONV`` nor ``LF_TRANS``) on any read stream can
+name planes. Row ``i`` starts at ``L_ADDR + (i div L_PL_ROWS)·L_PL_STRIDE +
+(i mod L_PL_ROWS)·L_STRIDE``, and ``L_PL_ROWS = 0`` is one plane. The command
+intake cuts such a load into one row walk per plane with counters: each
+plane adds ``L_PL_STRIDE`` to the plane address and ``L_PL_ROWS`` to the
+number of its first row, and the last plane takes the rows that are left.
+Inside a plane, contiguous rows still merge and rows at most 64 bytes apart
+are still read as their covering span. Rows of two planes never share a
+burst or a span, even when the planes happen to be contiguous, so a plane
+edge costs at most one extra burst. Every part keeps the destination row
+numbers of the whole load and only the last part marks the load's last
+line, so row-group reports, done pulses and scale groups are the same as
+for one plane. A part takes one cycle at the intake.
+
+Every tile that tmx_seq loads lies in one plane of its descriptor's memory
+layout in both builds (a Bᵀ tile is exactly one ``BLK`` block column, attention
+blocks never span two batch entries, and convolution images are stepped by
+the im2col walk), so tmx_seq sends ``L_PL_ROWS = 0`` on every plain load and
+the plane walk is exercised by the DMA testbench only.
 
 Transposed loads
 ----------------
@@ -310,9 +336,25 @@ lines that follow a transposed load wait until the transposer is empty, so B
 lines reach the port in command order, and the B tile is reported complete
 with its last written line. The transposer takes one line a cycle, which is
 slower than two-line beats arrive, so the B stream reserves its 16 beats of
-queue while a transposed load is issued or drains. Transposed B-scale loads
-(``LD_SCALE_B`` with ``LF_TRANS``) are not built, which is why MX operands
-on ATTN_PV and ``b_kn`` are rejected.
+queue while a transposed load is issued or drains.
+
+A transposed B-scale load (``LD_SCALE_B`` with ``LF_TRANS``) names the
+32-element K blocks of the chunk as rows (``L_ROWS``, up to ``SLICES``, or
+``2·SLICES`` with ``LF_PAIR``), the columns of the tile as bytes
+(``L_BYTES``, one scale byte each) and ``sb_stride`` as the row stride. The
+intake cuts it into one row walk per group of ``LANES`` columns, which
+reads ``LANES`` bytes of every K block row, and numbers the rows of group
+``g`` as ``g·2·SLICES + j`` for block ``j``. The scale writer puts byte
+``i`` of the line for block ``j`` where the plain load would put block ``j``
+of row ``i`` of the group, and the first block of a group clears the blocks
+after it. The scale store lines are therefore exactly those of a plain
+``LD_SCALE_B`` with the same scales, and tmx_unpack and the array see no
+difference. A group buffer closes when the first block of the next group
+arrives, or with the load's last line, which costs one cycle per group.
+When ``sb_stride`` is more than ``LANES + 64`` bytes every block row of every
+group is its own single-beat read, which is 256 reads for a full MXFP4 tile
+of the shipped build, and the scale stream's first place in read
+arbitration lets it hold most read slots meanwhile.
 
 The transposer works on square blocks of E lines of E elements, where E is
 64, 32 or 16 for 4-, 8- and 16-bit elements, so a block never exceeds 64 × 256
@@ -398,6 +440,20 @@ wait for it. Its response is matched on its own ID, since AXI does not order
 responses of different IDs. An OKAY or EXOKAY response raises
 ``m_sem_done_valid``, and SLVERR or DECERR is reported like a store error of
 that job, with the 64-byte beat address.
+
+Descriptor fetch
+----------------
+
+tmx_cmd reads one descriptor at a time on the command stream and checks it in
+the cycle its beat arrives, so a rejected descriptor issues no other read. A
+job that needs its extension record then reads the one or two 64-byte beats
+that hold P − 64 as single-beat reads on the same ID. When the record spans
+two beats, the second read is requested in the cycle after the first is
+accepted, not after its data returns, so the descriptor phase costs two read
+latencies wherever the record lies. A drain that starts between the two
+requests holds the second one back, and the first response then ends the
+phase. A read error on the first beat is reported with that beat's address,
+which tmx_cmd recovers by taking 64 from the address of the second request.
 
 Jobs, errors and flush
 ----------------------
