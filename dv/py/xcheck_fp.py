@@ -595,6 +595,10 @@ def main():
     if counts["jobs"] == 0:
         print("no floating-point jobs in the vector file")
         return 1
+    classified = counts["bounds"] + counts["overflows"] + counts["specials"] + counts["integer"]
+    if failures == 0 and classified != counts["outputs"]:
+        print(f"{counts['outputs'] - classified} outputs left without a bound or class check")
+        failures += 1
     print(f"xcheck_fp: {counts['jobs']} jobs, {counts['outputs']} outputs, {counts['groups']} group sums, "
           f"{counts['roundings']} accumulator roundings, {counts['bounds']} finite results within the "
           f"error bound, {counts['overflows']} overflows and {counts['specials']} specials from the exact "
