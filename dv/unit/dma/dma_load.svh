@@ -24,6 +24,7 @@ class ld_load;
   int records;
   bit done;
   longint stop_cycle = -1;
+  dma_ref_load ref_load;
 
   // im2col geometry of an LF_CONV load, in the units of the load command
   bit conv;
@@ -32,7 +33,6 @@ class ld_load;
   int cv_pix, cv_cbytes, cv_tbytes;
   addr_t cv_img;
   bit cv_beats[addr_t];
-  bit beat_set;  // cv_beats lists every beat the load may read
 
   // Planes of a plain load: row i starts at address + (i / pl_rows) *
   // pl_stride + (i % pl_rows) * stride, and pl_rows 0 is one plane
@@ -58,73 +58,6 @@ class ld_load;
     return (tr_width == 0) ? 64 : (tr_width == 1 ? 32 : 16);
   endfunction
 
-  // Line of Bt column n and K slice l from the b_kn layout of the interface
-  // specification: element k of column n at B + k*stride + n*esize
-  function bit [255:0] trans_line(dma_mem mem, int column, int slice);
-    bit [255:0] line = 0;
-    int e = tr_elems();
-    for (int i = 0; i < e; i++) begin
-      int k = slice * e + i;
-      addr_t row = address + addr_t'(k) * stride;
-      bit [7:0] value;
-      if (k >= tr_k) continue;
-      case (tr_width)
-        0: begin
-          value = mem.peek(row + addr_t'(column / 2));
-          line[4*i+:4] = column[0] ? value[7:4] : value[3:0];
-        end
-        1: line[8*i+:8] = mem.peek(row + addr_t'(column));
-        default: begin
-          line[16*i+:8]   = mem.peek(row + addr_t'(2 * column));
-          line[16*i+8+:8] = mem.peek(row + addr_t'(2 * column + 1));
-        end
-      endcase
-    end
-    return line;
-  endfunction
-
-  // Source beats, with the gap to the next row when rows are at most 64
-  // bytes apart
-  function void mark_trans_beats();
-    int bytes_per_row = tr_col_bytes();
-    for (int k = 0; k < tr_k; k++) begin
-      addr_t first = address + addr_t'(k) * stride;
-      addr_t last = first + addr_t'(bytes_per_row) - 1;
-      if (k + 1 < tr_k && stride >= bytes_per_row && stride - bytes_per_row <= 64)
-        last = first + addr_t'(stride);
-      for (addr_t b = first >> 6; b <= last >> 6; b++) cv_beats[b] = 1;
-    end
-    beat_set = 1;
-  endfunction
-
-  // Beats of plain rows and of the gap to the next row of the same plane
-  // when the rows are at most 64 bytes apart. Rows of a transposed scale
-  // load hold all of its columns.
-  function void mark_row_beats();
-    for (int r = 0; r < rows; r++) begin
-      addr_t first = row_address(r);
-      addr_t last = first + addr_t'(bytes) - 1;
-      bit same_plane = (pl_rows == 0) || ((r + 1) % pl_rows != 0);
-      if (r + 1 < rows && same_plane && stride >= bytes && stride - bytes <= 64)
-        last = row_address(r + 1);
-      for (addr_t b = first >> 6; b <= last >> 6; b++) cv_beats[b] = 1;
-    end
-    beat_set = 1;
-  endfunction
-
-  // Scale store line of column group g and slice l for transposed scales
-  function bit [255:0] trans_scale_line(dma_mem mem, int lanes, int group, int slice);
-    bit [255:0] line = 0;
-    int first = flags[1] ? 2 * slice : slice;
-    for (int i = 0; i < lanes; i++) begin
-      int column = group * lanes + i;
-      if (column >= bytes) continue;
-      if (first < rows) line[16*i+:8] = mem.peek(row_address(first) + addr_t'(column));
-      if (flags[1] && first + 1 < rows)
-        line[16*i+8+:8] = mem.peek(row_address(first + 1) + addr_t'(column));
-    end
-    return line;
-  endfunction
 
   function addr_t row_address(int row);
     if (pl_rows > 0)
@@ -166,7 +99,6 @@ class ld_load;
     addr_t at;
     for (int r = 0; r < rows; r++)
     for (int d = 0; d < bytes; d++) if (source(r, d, at)) cv_beats[at>>6] = 1;
-    beat_set = 1;
   endfunction
 
   function int lines();
@@ -193,6 +125,7 @@ class dma_load;
   int slice_w;
 
   ld_load loads[$];
+  dma_ref reference;
   int cmd_index;
   ld_load active[4];
   ld_load active_param[2];
@@ -278,10 +211,7 @@ class dma_load;
   endfunction
 
   function bit in_load(ld_load load, addr_t beat);
-    addr_t last;
-    if (load.beat_set) return load.cv_beats.exists(beat >> 6);
-    last = load.row_address(load.rows - 1) + addr_t'(load.bytes) - 1;
-    return beat + 63 >= load.address && beat <= last;
+    return reference.beat_allowed(load.ref_load, beat);
   endfunction
 
   function bit pending(int seq);
@@ -294,69 +224,25 @@ class dma_load;
     return dsc_done == dsc_queue.size();
   endfunction
 
-  // Expected scratchpad line: 32 bytes of the row, zeros past its end
-  function bit [255:0] expected_line(ld_load load, int row, int slice);
-    bit [255:0] line = 0;
-    if (load.trans) return load.trans_line(mem, row, slice);
-    for (int b = 0; b < 32; b++) begin
-      int offset = slice * 32 + b;
-      addr_t at;
-      if (load.source(row, offset, at)) line[8*b+:8] = mem.peek(at);
-      // Odd-length FP4 rows: the spare nibble of the last byte is written as zero
-      if (offset == load.bytes - 1 && load.flags[0] && (load.kind == KIND_A || load.kind == KIND_B))
-        line[8*b+4+:4] = 0;
-    end
-    return line;
-  endfunction
-
-  // Scale store line of row group g and slice l, from the layout of the MX
-  // scale store: row r of the group at bits 16*(r mod LANES), the slice's first
-  // block scale in the low byte and, for FP4 pairs, the second in the high byte
-  function bit [255:0] expected_scale_line(ld_load load, int group, int slice);
-    bit [255:0] line = 0;
-    bit pair = load.flags[1];
-    if (load.tr_scale) return load.trans_scale_line(mem, lanes, group, slice);
-    for (int i = 0; i < lanes; i++) begin
-      int row = group * lanes + i;
-      int first = pair ? 2 * slice : slice;
-      addr_t at;
-      if (row >= load.rows) continue;
-      if (load.source(row, first, at)) line[16*i+:8] = mem.peek(at);
-      if (pair && load.source(row, first + 1, at)) line[16*i+8+:8] = mem.peek(at);
-    end
-    return line;
-  endfunction
-
+  // Expected lines, records and readable beats come from the reference
+  // checker, which models the load commands from their specification
   function int scale_groups(ld_load load);
     if (load.tr_scale) return (load.bytes + lanes - 1) / lanes;
     return (load.rows + lanes - 1) / lanes;
   endfunction
 
-  function bit [127:0] expected_record(ld_load load, int column);
-    bit [127:0] record;
-    for (int b = 0; b < 16; b++) record[8*b+:8] = mem.peek(load.address + addr_t'(16 * column + b));
-    return record;
-  endfunction
-
-  // Reads may touch only the beats that hold bytes of a row, and the gap
-  // between rows of one load that are at most 64 bytes apart
-  function bit beat_allowed(addr_t beat);
-    foreach (loads[i]) begin
-      ld_load load = loads[i];
-      if (load.beat_set) begin
-        if (load.cv_beats.exists(beat >> 6)) return 1;
-        continue;
-      end
-      for (int r = 0; r < load.rows; r++) begin
-        addr_t start = load.row_address(r);
-        addr_t stop = start + addr_t'(load.bytes) - 1;
-        if (r + 1 < load.rows && load.stride >= load.bytes && load.stride - load.bytes <= 64)
-          stop = load.row_address(r + 1);
-        if (beat + 63 >= start && beat <= stop) return 1;
-      end
-    end
+  // Reads may touch only the beats that hold bytes of a load or descriptor
+  function bit reference_beat(addr_t beat);
+    foreach (loads[i]) if (reference.beat_allowed(loads[i].ref_load, beat)) return 1;
     foreach (dsc_queue[i]) if (dsc_queue[i][39:6] == beat[39:6]) return 1;
     return 0;
+  endfunction
+
+  function void reference_done(ld_load load, int first, int last);
+    string text;
+    if (load == null) return;
+    text = reference.missing_rows(load.ref_load, first, last);
+    if (text != "") fail({"reference: reported with ", text});
   endfunction
 
   function bit [511:0] command(ld_load load);
@@ -507,7 +393,8 @@ class dma_load;
     if (vif.arvalid && vif.arready) begin
       for (int k = 0; k <= vif.arlen; k++) begin
         addr_t beat = vif.araddr + addr_t'(64 * k);
-        if (!beat_allowed(beat)) fail($sformatf("read of beat %h holds no load byte", beat));
+        if (!reference_beat(beat))
+          fail($sformatf("reference: read of beat %h holds no byte of a load", beat));
       end
     end
 
@@ -526,6 +413,7 @@ class dma_load;
         );
       if (first_cmd_cycle < 0) first_cmd_cycle = cycle;
       loads[cmd_index].cmd_order = cmd_index;
+      loads[cmd_index].ref_load = reference.take_command(vif.ld_cmd);
       set_active(loads[cmd_index], loads[cmd_index]);
       cmd_index++;
     end
@@ -560,26 +448,15 @@ class dma_load;
         end else if (load.written.exists(row * 64 + slice)) begin
           fail($sformatf("job %0d line row %0d slice %0d written twice", load.job, row, slice));
         end else begin
-          bit [255:0] want = expected_line(load, row, slice);
+          string text = reference.check_line(load.ref_load, row, slice, data);
+          if (text != "")
+            fail($sformatf("job %0d kind %0d, reference: %s", load.job, load.kind, text));
           load.written[row*64+slice] = 1;
           if (stopped_for(load, late_line_limit)) begin
             late_lines++;
             if (late_lines == 1)
               fail($sformatf("line of stopped job %0d written late in the drain", load.job));
           end
-          if (data != want)
-            fail($sformatf(
-                 "job %0d kind %0d row %0d slice %0d (row at %h): got %h, expected %h",
-                 load.job,
-                 load.kind,
-                 row,
-                 slice,
-                 load.row_address(
-                     row
-                 ),
-                 data,
-                 want
-                 ));
         end
       end
     end
@@ -599,6 +476,7 @@ class dma_load;
         else if (!load.rows_written(first, last))
           fail($sformatf("job %0d: A rows %0d..%0d reported before written", load.job, first, last
                ));
+        reference_done(load, first, last);
         load.groups++;
         if (load.groups * lanes >= load.rows) complete(load);
       end
@@ -612,6 +490,7 @@ class dma_load;
       else if (!load.rows_written(0, load.rows - 1))
         fail($sformatf("job %0d: B reported before all lines were written", load.job));
       else complete(load);
+      reference_done(load, 0, 32'h7FFF_FFFF);
     end
 
     // Parameter records, then their done
@@ -620,12 +499,11 @@ class dma_load;
       if (load == null) begin
         fail($sformatf("parameter record for idle parity %0d", vif.prm_par));
       end else begin
-        bit [127:0] want = expected_record(load, load.records);
         int column = int'(vif.prm_col) & ((1 << blk_w) - 1);
+        string text = reference.check_line(load.ref_load, column, 0, 256'(vif.prm_data));
+        if (text != "") fail($sformatf("job %0d parameters, reference: %s", load.job, text));
         if (column != load.records)
           fail($sformatf("parameter column %0d, expected %0d", column, load.records));
-        if (vif.prm_data != want)
-          fail($sformatf("parameter column %0d: got %h, expected %h", column, vif.prm_data, want));
         load.records++;
       end
     end
@@ -637,6 +515,7 @@ class dma_load;
       else if (load.records != load.bytes / 16)
         fail($sformatf("parameter done after %0d of %0d records", load.records, load.bytes / 16));
       else complete(load);
+      reference_done(load, 0, 32'h7FFF_FFFF);
     end
 
     // Scale store lines
@@ -665,25 +544,18 @@ class dma_load;
         fail($sformatf(
              "job %0d scale line group %0d slice %0d written twice", load.job, group, slice));
       end else begin
-        bit [255:0] want = expected_scale_line(load, group, slice);
         bit [255:0] got = 0;
+        string text;
         for (int b = 0; b < 2 * lanes; b++) got[8*b+:8] = vif.ssw_data[8*b+:8];
+        text = reference.check_line(load.ref_load, group, slice, got);
+        if (text != "")
+          fail($sformatf("job %0d kind %0d scale line, reference: %s", load.job, load.kind, text));
         load.written[group*64+slice] = 1;
         if (stopped_for(load, late_line_limit)) begin
           late_lines++;
           if (late_lines == 1)
             fail($sformatf("scale line of stopped job %0d written late in the drain", load.job));
         end
-        if (got != want)
-          fail($sformatf(
-               "job %0d kind %0d scale group %0d slice %0d: got %h, expected %h",
-               load.job,
-               load.kind,
-               group,
-               slice,
-               got,
-               want
-               ));
       end
     end
     if (vif.sdone_valid) begin
@@ -698,6 +570,7 @@ class dma_load;
           load = candidate;
       end
       check_report(load, "scale done");
+      reference_done(load, 0, 32'h7FFF_FFFF);
       if (load == null) begin
         fail($sformatf("scale done for idle half %0d", vif.sdone_half));
       end else begin
@@ -733,20 +606,12 @@ class dma_load;
       end else if (load.written.exists(row * 64 + line)) begin
         fail($sformatf("job %0d prior C row %0d line %0d sent twice", load.job, row, line));
       end else begin
-        bit [255:0] want = expected_line(load, row, line);
+        string text = reference.check_line(load.ref_load, row, line, vif.pc_data);
+        if (text != "") fail($sformatf("job %0d prior C, reference: %s", load.job, text));
         load.written[row*64+line] = 1;
         if (vif.pc_c16 != load.flags[0])
           fail($sformatf(
                "job %0d prior C c16 %0d, expected %0d", load.job, vif.pc_c16, load.flags[0]));
-        if (vif.pc_data != want)
-          fail($sformatf(
-               "job %0d prior C row %0d line %0d: got %h, expected %h",
-               load.job,
-               row,
-               line,
-               vif.pc_data,
-               want
-               ));
       end
     end
     if (vif.cdone_valid) begin
@@ -757,6 +622,7 @@ class dma_load;
       else if (!load.rows_written(0, load.rows - 1))
         fail($sformatf("job %0d: prior C done before every line was sent", load.job));
       else complete(load);
+      reference_done(load, 0, 32'h7FFF_FFFF);
     end
 
     // Descriptors, in request order

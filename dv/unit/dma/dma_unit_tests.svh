@@ -48,7 +48,6 @@ class unit_tests extends store_tests;
       1: tile.pl_stride = addr_t'(tile.pl_rows) * tile.stride + addr_t'($urandom_range(5000, 1));
       default: tile.pl_stride = addr_t'($urandom_range(20000, tile.bytes));
     endcase
-    tile.mark_row_beats();
   endfunction
 
   function ld_load add_planes(int seq, int kind, bit half, addr_t address, int rows, int bytes,
@@ -56,7 +55,6 @@ class unit_tests extends store_tests;
     ld_load tile = load.add_load(seq, kind, half, address, rows, bytes, stride);
     tile.pl_rows = pl_rows;
     tile.pl_stride = pl_stride;
-    tile.mark_row_beats();
     return tile;
   endfunction
 
@@ -139,7 +137,6 @@ class unit_tests extends store_tests;
     ld_load scale = add_scale(seq, KIND_SCALE_B, half, address, blocks, columns, stride, pair);
     scale.flags[3] = 1;
     scale.tr_scale = 1;
-    scale.mark_row_beats();
     return scale;
   endfunction
 
@@ -502,7 +499,6 @@ class unit_tests extends store_tests;
       1: tile.stride = col_bytes + $urandom_range(64, 1);
       default: tile.stride = col_bytes + $urandom_range(3000, 65);
     endcase
-    tile.mark_trans_beats();
     return tile;
   endfunction
 
@@ -535,7 +531,6 @@ class unit_tests extends store_tests;
       tile.tr_k = chunk_bytes;
       tile.tr_cols = blk;
       tile.stride = 4 * blk;
-      tile.mark_trans_beats();
       bytes += tile.tr_k * tile.tr_col_bytes();
       chunk++;
     end

@@ -1,5 +1,6 @@
 // Whole-unit bench: tmx_dma with its read and write paths
 `include "dma_mem.svh"
+`include "dma_ref.svh"
 `include "dma_store.svh"
 `include "dma_load.svh"
 `include "dma_tests.svh"
@@ -133,6 +134,7 @@ module tb_dma #(
   sem_tests sem;
   dma_load load;
   unit_tests tests;
+  tmx_load_model_pkg::tmx_load_ref #(LANES, SPM_KB) load_model;
 
   initial begin
     string name;
@@ -142,6 +144,8 @@ module tb_dma #(
     store = new(bus, mem, SCMD_W);
     store.sout_bytes = SOUT_BYTES;
     load = new(bus, mem, store, LANES, BLK_W, SLICE_W);
+    load_model = new;
+    load.reference = new(load_model, mem);
     store.load = load;
     load.slices = SLICES;
     load.trace = $test$plusargs("trace");
@@ -236,6 +240,8 @@ module tb_dma #(
     endcase
     $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",
              name, load.loads.size(), load.lines_seen, load.reports, load.dsc_done, mem.peak_reads);
+    $display("%s: %0d lines checked against the reference model", name,
+             load.reference.lines_checked);
     $display("%s: %0d blocks stored, %0d write bursts, peak %0d writes in flight, %0d stall cycles",
              name, store.dones, mem.write_bursts, mem.peak_writes, store.stall_cycles);
     if (store.errors == 0) $display("RESULT PASS %s", name);

@@ -1,5 +1,6 @@
 // Write-path bench: tmx_dma_wr alone on the testbench memory
 `include "dma_mem.svh"
+`include "dma_ref.svh"
 `include "dma_store.svh"
 `include "dma_load.svh"
 `include "dma_tests.svh"
