@@ -92,7 +92,12 @@ Top-level tests
    * - ``xcheck_fp``
      - layout
      - The model's values of random floating-point jobs against ml-dtypes,
-       exact rational group sums and the error bound, and softfloat roundings
+       exact rational group sums and softfloat roundings. Every finite
+       accumulator is checked against the error bound after each group, and
+       every infinite or NaN accumulator against the class that the exact
+       group classes give, an overflow being accepted only where the bound of
+       its prefix reaches the overflow threshold. Prior C start values are
+       checked against the raw C rows
    * - ``fp_subnormal_groups``, ``fp_cancellation``, ``fp_specials``
      - layout
      - E4M3 and FP16 subnormals next to large operands, near-total
@@ -198,19 +203,50 @@ model's accumulation functions, with the bypass at 8, 9 and 10 steps, every
 rounding edge, prior C and masked-lane toggles. The post-processor testbench
 checks every output format, MX block and activation against the model's post
 functions at 16 elements per cycle. The DMA testbench has its own AXI memory
-with reordering between IDs, backpressure and injected errors, and checks
-every scratchpad and scale line, prior C line, report and memory byte for 4
+with reordering between IDs, backpressure and injected errors, and covers 4
 KB boundaries, unaligned rows, span reads, row merging, MX scale stores and
 error drains. ``make test`` also runs the reference model alone through the
 Python cross-check.
 
-The DMA testbench also checks im2col loads (``un_conv``, ``un_conv_fp4``,
+The expected scratchpad, scale store, prior C and parameter data of every
+DMA load come from the load model of the reference model, which turns a
+load command and the memory image into the lines the command must write
+and the beats its reads may touch. It was written from the load, MX scale,
+convolution and transposed load sections of the microarchitecture document
+and the load command fields of the shared header, without the DMA's own
+code. The testbench compares every line written, checks that each report
+comes after all the lines it covers, and rejects any read of a beat that
+holds no byte of a load. The semaphore writes (``sem_basic``,
+``sem_slverr``, ``sem_decerr``, ``sem_abort``) are checked against bytes
+computed in the testbench from the interface specification.
+
+``make test-model`` checks the load model itself. For random GEMM, K×N
+GEMM, attention and convolution jobs in every operand format it builds
+the A, B and scale load commands of each chunk as the microarchitecture
+document describes them and compares every line with the operand and
+scale accessors of the job model, which follow the interface
+specification's memory layouts. Worked cases with hand-written lines cover
+a three-plane walk, an odd-length FP4 row, transposed 4-, 8- and 16-bit
+elements, FP4 scale pairs, scale rows of a second row group, parameter
+records and an im2col row with padding.
+
+The DMA tests cover im2col loads (``un_conv``, ``un_conv_fp4``,
 ``un_conv_16``, ``un_conv_mx``, ``un_conv_slverr``, ``un_conv_decerr``),
 transposed loads (``un_trans``, ``un_trans_fp4``, ``un_trans_8``,
-``un_trans_16``) and semaphore writes (``sem_basic``, ``sem_slverr``,
-``sem_decerr``, ``sem_abort``) against expected lines and bytes computed from
-the interface specification's definitions, and measures the load rates
-(``un_conv_rate``, ``un_conv_rate_c16``, ``un_trans_rate``). The transposer
+``un_trans_16``), transposed B scales (``un_scale_trans``, ``un_mx_trans``,
+``un_scale_trans_slverr``) and plane loads on every stream (``un_plane``,
+``un_plane_mixed``, ``un_plane_decerr``, ``un_plane_prior_slverr``), and
+measure the load rates (``un_conv_rate``, ``un_conv_rate_c16``,
+``un_trans_rate``). ``un_scale_trans`` takes FP4 pairs and 8-bit scales over
+full and ragged widths (a partial last column group, one column, ``LANES``−1
+columns) and ragged K, with spans, a span across a 4 KB boundary and rows one
+page apart, mixed with plain scale loads and B tiles of both layouts.
+``un_plane`` loads A, B, both scale streams, prior C and parameters in planes
+with ragged last planes, unaligned plane strides, contiguous planes, planes
+of one row and a plane edge 10 bytes before a 4 KB boundary, and then runs
+random MX jobs with 70% of the plain loads in planes. The read errors hit the
+last row of a transposed scale load, of a plane A tile and of a plane prior
+C. The transposer
 has a testbench of its own (``dv/unit/xpose``) that compares every output
 line with a plain transpose under back-pressure, flush and reset. ``make
 test-model`` runs random convolutions, K×N GEMMs and attention batches
@@ -222,7 +258,5 @@ Planned cases
 
 These cases wait for features that are not built:
 
-* MX operands on ATTN_PV and K×N GEMMs, which need the transposed B scale
-  load.
 * ``make pnr`` on the layout build (finding 12), which does not fit this
   machine.
