@@ -18,16 +18,9 @@ module tmx_cmd_decode #(
 
   `include "tmx_defs.vh"
 
-  // Opcodes and layouts that this release executes. The checks below cover
-  // every job type, and an opcode joins this list once its loads, stores and
-  // semaphore writes run in tmx_dma.
+  // Defined opcodes, every other one is rejected with ERR_OPCODE
   localparam [15:0] OPS_RUN = (16'd1 << OP_GEMM) | (16'd1 << OP_CONV) | (16'd1 << OP_ATTN_QK) |
       (16'd1 << OP_ATTN_PV) | (16'd1 << OP_FENCE) | (16'd1 << OP_SEM_WAIT) | (16'd1 << OP_SEM_SIGNAL);
-  localparam BKN_RUN = 1'b1;
-
-  // MX operands of a B stored K x N need transposed scale loads, which
-  // tmx_dma does not run yet, so this release rejects them with ERR_FORMAT.
-  localparam MX_NN_RUN = 1'b0;
 
   input wire [DESC_W-1:0] desc;
   input wire [JOB_W-1:0] job;
@@ -109,10 +102,7 @@ module tmx_cmd_decode #(
   wire float_ok = pair_float && ((acc == ACC_FP32) || (acc == ACC_FP16)) && !out_int;
   wire act_ok = (act <= ACT_CLAMP) || ((act == ACT_LEAKY) && !out_int);
   wire init_ok = (init == INIT_ZERO) || (init == INIT_BIAS) || ((init == INIT_PRIOR) && is_gemm);
-  wire bkn_ok = !(is_gemm && b_kn) || BKN_RUN;
-  wire trans_b = (is_gemm && b_kn) || (opcode == OP_ATTN_PV);
-  wire mx_nn_ok = !((a_mx || b_mx) && trans_b) || MX_NN_RUN;
-  wire format_ok = (int8_ok || float_ok) && out_known && act_ok && init_ok && bkn_ok && mx_nn_ok;
+  wire format_ok = (int8_ok || float_ok) && out_known && act_ok && init_ok;
 
   // Output row bytes: columns times the element size, two MXFP4 elements per byte
   wire [DIM_W-1:0] cols = is_conv ? conv_cout : dim_n;
