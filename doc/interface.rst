@@ -712,7 +712,8 @@ leaky ReLU.
    * - 5 to 7
      - [31:0]
      - ``sb_stride``, ``sb_blk_stride``, ``sb_chunk_stride``
-     - B scale strides, used like the B strides
+     - B scale strides, used like the B strides. For B stored K×N only
+       ``sb_stride`` is used, as the bytes between scale rows
    * - 8
      - [31:0]
      - ``sd_stride``
@@ -733,14 +734,11 @@ leaky ReLU.
 What this release executes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This release executes GEMM in every combination of the table below, with
-zero, bias or prior C start values and every activation, ATTN_QK in the same
-combinations with zero or bias start values, CONV in the same combinations
-with zero or bias start values, and the FENCE, SEM_WAIT and SEM_SIGNAL jobs.
-ATTN_PV and GEMM with ``b_kn`` set run with every operand pair of the table
-that has no MX operand. With an MX operand these two are rejected with
-``ERR_FORMAT`` in this release, because the load of B scales stored along K
-is not built. A SEM_WAIT poll is a single-beat read on the
+This release executes GEMM, with B stored either way (``b_kn`` clear or
+set), in every combination of the table below with zero, bias or prior C
+start values and every activation. CONV, ATTN_QK and ATTN_PV run in the same
+combinations with zero or bias start values, and FENCE, SEM_WAIT and
+SEM_SIGNAL run as described above. A SEM_WAIT poll is a single-beat read on the
 descriptor stream (AXI ID 0) of the 64-byte beat that holds the word, and a
 read error on a poll fails the job like one on a descriptor. With its fence
 bit set, the first poll waits until every earlier job has retired. Every
@@ -756,8 +754,7 @@ matching code of this list:
    in the table; an INT8 pair with an accumulation other than INT32; any
    other pair with an accumulation other than FP32 or FP16 or with INT32 or
    INT8 output; leaky ReLU with INT32 or INT8 output; prior C with a job other
-   than GEMM; in this release, an MX ``fmt_a`` or ``fmt_b`` on ATTN_PV or on
-   a GEMM with ``b_kn`` set.
+   than GEMM.
 #. ``ERR_SHAPE``: a zero dimension (``M``, ``N`` or ``K``, for attention also
    ``batch``, for CONV the fields listed in its section), ``d_stride`` below
    the row length, which is ``N·esize`` (``C_out·esize`` for CONV) and
@@ -858,14 +855,18 @@ A and B and along N for D.
      - ``SB + (n mod BLK)·sb_stride + (n div BLK)·sb_blk_stride +
        (k div CE)·sb_chunk_stride + ((k mod CE) div 32)``, with ``CE`` the
        elements per chunk
+   * - B stored K×N
+     - ``SB + (k div 32)·sb_stride + n``
    * - D
      - ``SD + m·sd_stride + (n div 32)``
 
 For attention jobs the batch strides are added to every address. B stored
 K×N (``b_kn`` and the value matrix of ATTN_PV) keeps its scales blocked along
-K, at ``SB + (k div 32)·sb_stride + n``, and ``sb_blk_stride`` and
-``sb_chunk_stride`` are not used. The key scales of ATTN_QK follow the Bᵀ
-formula with the strides of the extension record. For convolutions the A scale of channel
+K, one row of ``N`` bytes per 32 elements of K, so ``sb_blk_stride`` and
+``sb_chunk_stride`` are not used. For example an MXFP4 V with ``K`` = 100
+and ``N`` = 40 has four scale rows of 40 bytes, ``sb_stride`` apart, and the
+last row scales K elements 96 to 99 only. The key scales of ATTN_QK follow
+the Bᵀ formula with the strides of the extension record. For convolutions the A scale of channel
 block ``cb`` of input pixel ``(b, iy, ix)`` sits at
 ``SA + (b·IH + iy)·sa_stride + ix·(Cp / 32) + cb``, and the DMA fetches it with
 the same im2col walk as the data.
