@@ -781,7 +781,7 @@ module tmx_model_vectors;
       errors += expect_code(model, desc, ERR_SHAPE, "semaphore at a misaligned address");
     end
 
-    // This release, which runs ATTN_PV and b_kn with non-MX operands only
+    // This release, which runs every job of the specification
     model.full_acceptance = 1'b0;
     desc = good_conv();
     errors += expect_code(model, desc, ERR_NONE, "INT8 conv in this release");
@@ -799,12 +799,12 @@ module tmx_model_vectors;
     desc.fmt_a = FMT_MXE4M3;
     desc.fmt_b = FMT_MXE4M3;
     desc.k = 0;
-    errors += expect_code(model, desc, ERR_FORMAT, "MX ATTN_PV with zero K in this release");
+    errors += expect_code(model, desc, ERR_SHAPE, "MX ATTN_PV with zero K in this release");
     desc = good_attention(OP_ATTN_PV);
     errors += expect_code(model, desc, ERR_NONE, "FP8 ATTN_PV in this release");
     desc.fmt_a = FMT_MXE4M3;
     desc.fmt_b = FMT_MXE4M3;
-    errors += expect_code(model, desc, ERR_FORMAT, "MX ATTN_PV in this release");
+    errors += expect_code(model, desc, ERR_NONE, "MX ATTN_PV in this release");
     desc = good_attention(OP_ATTN_QK);
     desc.fmt_a = FMT_MXE4M3;
     desc.fmt_b = FMT_MXE4M3;
@@ -816,7 +816,7 @@ module tmx_model_vectors;
     errors += expect_code(model, desc, ERR_NONE, "FP8 GEMM with b_kn in this release");
     desc.fmt_a = FMT_MXFP4;
     desc.fmt_b = FMT_MXFP4;
-    errors += expect_code(model, desc, ERR_FORMAT, "MXFP4 GEMM with b_kn in this release");
+    errors += expect_code(model, desc, ERR_NONE, "MXFP4 GEMM with b_kn in this release");
     desc.b_kn = 1'b0;
     errors += expect_code(model, desc, ERR_NONE, "MXFP4 GEMM without b_kn in this release");
     desc = new();
