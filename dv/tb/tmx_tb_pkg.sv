@@ -17,4 +17,5 @@ package tmx_tb_pkg;
   `include "tmx_fp_tests.svh"
   `include "tmx_nn_tests.svh"
   `include "tmx_load_tests.svh"
+  `include "tmx_energy_tests.svh"
 endpackage

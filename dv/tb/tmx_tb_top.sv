@@ -92,18 +92,6 @@ module tmx_tb_top #(
     end
   end
 
-  // Stall causes as the counters see them, probed inside the design. The CSR
-  // adds a cause one cycle after it, so a count taken while idle matches.
-  always @(posedge clk) begin
-    if (!ctl.rst_n) begin
-      ctl.stall_bank_seen <= 0;
-      ctl.stall_load_seen <= 0;
-    end else begin
-      if (dut.u_spm.stall_bank) ctl.stall_bank_seen <= ctl.stall_bank_seen + 1;
-      if (dut.u_seq.stall_load) ctl.stall_load_seen <= ctl.stall_load_seen + 1;
-    end
-  end
-
   // Port rules checked every cycle
 
   always @(negedge clk) begin
@@ -130,7 +118,7 @@ module tmx_tb_top #(
   endfunction
 
   tmx_env   env;
-  tmx_load_tests tests;
+  tmx_energy_tests tests;
 
   initial begin
     string name;
@@ -139,8 +127,6 @@ module tmx_tb_top #(
     ctl.test_en = 1'b0;
     ctl.cycle = 0;
     ctl.resets = 0;
-    ctl.stall_bank_seen = 0;
-    ctl.stall_load_seen = 0;
     axi.arready = 1'b0;
     axi.awready = 1'b0;
     axi.wready = 1'b0;

@@ -8,6 +8,9 @@ The test writes a manifest with one check per line:
                                                      signals named SKIP left out
   rose  NAME ram SIGNAL FILE                         SIGNAL rose in every RAM wrapper
   fell  NAME ram SIGNAL FILE                         SIGNAL fell in every RAM wrapper
+  held  NAME SCOPES SIGNALS SLOT_W QUAD FILE         bits of the comma list SIGNALS in slots
+                                                     s % QUAD != 0 (SLOT_W bits a slot) do not
+                                                     toggle, and those of the other slots do
 SCOPES is a comma list of instances under the top level (u_array,u_acc).
 SELECT is "regs" (signals named *_reg) or "all". With "all", a signal named
 clk that rises in every cycle of the window is the free-running clock and is
@@ -164,6 +167,35 @@ def check(words, cache):
         print(f"INFO {name}: {len(rams) - len(missing)} of {len(rams)} RAM wrappers went {direction}")
         result(name, len(rams) - len(missing), "RAMs", f"{len(rams)}", not missing)
         return not missing
+    if kind == "held":
+        scopes, signals, slot_w, quad, path = words[2], words[3].split(","), int(words[4]), \
+            int(words[5]), words[6]
+        held = 0
+        used = 0
+        points = 0
+        busy = []
+        for key, count in selected(load(path), scopes, "all").items():
+            match = re.fullmatch(r"(\w+)\[(\d+)\]", key[1].split(".")[-1])
+            if not match or match.group(1) not in signals:
+                continue
+            points += 1
+            if (int(match.group(2)) // slot_w) % quad:
+                held += count
+                if count:
+                    busy.append((count, key))
+            else:
+                used += count
+        if not points:
+            print(f"ERROR {name}: no toggle points of {words[3]} under {scopes} in {path}")
+            return False
+        for count, (hierarchy, signal, direction, _) in sorted(busy, reverse=True)[:20]:
+            print(f"INFO {name}: {hierarchy}.{signal} {direction} {count}")
+        print(f"INFO {name}: {points // 2} bits watched, {used} toggles in the used slots")
+        if used == 0:
+            print(f"ERROR {name}: the used slots did not toggle either, so the window shows nothing")
+            return False
+        result(name, held, "toggles", "0", held == 0)
+        return held == 0
     print(f"ERROR unknown check {kind}")
     return False
 

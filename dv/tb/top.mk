@@ -19,7 +19,8 @@ DUT_ship ?= -F rtl/tmx_ship.f
 PARAMS_layout := -GLANES=2 -GSPM_KB=16
 PARAMS_ship := -GLANES=8 -GSPM_KB=128
 
-TB_SOURCES := dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv dv/tb/tmx_tb_top.sv \
+TB_SOURCES := dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv dv/tb/tmx_energy_mon.sv \
+              dv/tb/tmx_tb_top.sv \
               dv/tb/tmx_cov_dpi.cpp
 TB_HEADERS := $(wildcard dv/tb/*.svh)
 SVA_SOURCES := $(wildcard dv/sva/*.sv)

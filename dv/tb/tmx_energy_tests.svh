@@ -1,0 +1,416 @@
+// Energy tests: toggle windows, stall counters and read-data holds
+
+// One chunk's tile and scale loads on a half, with the cycles of their reports
+class tmx_chunk_load;
+  int job;
+  longint issued;
+  bit has_a;
+  bit has_b;
+  bit started;
+  int groups;
+  int scales;
+  longint agrp[$];
+  longint bdone;
+  longint sdone[$];
+
+  function new(int job_value, longint now);
+    job = job_value;
+    issued = now;
+    bdone = -1;
+  endfunction
+endclass
+
+// A block's parameter or prior C load
+class tmx_block_load;
+  int job;
+  longint done;
+
+  function new(int job_value);
+    job = job_value;
+    done = -1;
+  endfunction
+endclass
+
+// What the bound port monitors saw, in their own cycle counts
+class tmx_energy_probe;
+  static bit enabled = 1'b0;
+  static longint bank_stalls = 0;
+  static longint load_stalls = 0;
+  static longint unclaimed_stalls = 0;
+  static longint pairs = 0;
+  static longint pairs_then_read = 0;
+  static longint longest_hold = 0;
+  static longint double_holds = 0;
+  static longint expected_bank[$];
+  static longint expected_load_first[$];
+  static longint expected_load_last[$];
+  static longint actual_bank[$];
+  static longint actual_load[$];
+  static string notes[$];
+
+  static function void note(string text);
+    if (notes.size() < 20) notes.push_back(text);
+  endfunction
+
+  static function void add_bank(longint cycle);
+    bank_stalls++;
+    expected_bank.push_back(cycle);
+  endfunction
+
+  static function void add_load(longint first, longint last);
+    load_stalls += last - first + 1;
+    expected_load_first.push_back(first);
+    expected_load_last.push_back(last);
+  endfunction
+endclass
+
+class tmx_energy_tests extends tmx_load_tests;
+  // Toggle windows written by the energy tests, listed for the toggle report
+  string toggle_name;
+  int toggle_fd;
+
+  function new(tmx_env environment);
+    super.new(environment);
+    toggle_fd = 0;
+    if (!$value$plusargs("TOGGLE=%s", toggle_name)) toggle_name = "";
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "stall_counters": test_stall_counters();
+      "rready_pair_hold": test_pair_hold();
+      "toggle_zero_skip": test_toggle_zero_skip();
+      "toggle_idle": test_toggle_idle();
+      "toggle_stall_hold": test_toggle_stall_hold();
+      "toggle_sram_sleep": test_toggle_sram_sleep();
+      "toggle_held_slices": test_toggle_held_slices();
+      default: super.run(name);
+    endcase
+  endtask
+
+  // First cycle where the expected and the reported stall cycles differ, with
+  // the reported ones shifted back by the offset that agrees longest
+  function void first_difference(string cause, bit expected[longint], longint actual[$],
+                                 int actual_from);
+    longint best_cycle = -1;
+    int best_offset = 0;
+    bit best_expected = 1'b0;
+    for (int offset = 0; offset < 4; offset++) begin
+      bit seen[longint];
+      longint first = -1;
+      bit value = 1'b0;
+      for (int i = actual_from; i < actual.size(); i++) seen[actual[i]-offset] = 1'b1;
+      foreach (expected[cycle]) if (!seen.exists(cycle)) begin
+        first = cycle;
+        value = 1'b1;
+        break;
+      end
+      foreach (seen[cycle]) if (!expected.exists(cycle) && (first < 0 || cycle < first)) begin
+        first = cycle;
+        value = 1'b0;
+        break;
+      end
+      if (first < 0) return;
+      if (first > best_cycle) begin
+        best_cycle = first;
+        best_offset = offset;
+        best_expected = value;
+      end
+    end
+    tmx_report::info($sformatf(
+                     "%s stall: first difference at monitor cycle %0d, expected %0d, design %0d (design cause %0d cycles late)",
+                     cause,
+                     best_cycle,
+                     best_expected,
+                     !best_expected,
+                     best_offset
+                     ));
+  endfunction
+
+  // CNT_STALL_BANK and CNT_STALL_LOAD against the testbench's own count of
+  // bank conflicts and load waits at the scratchpad and sequencer ports
+  task automatic test_stall_counters();
+    longint bank_total = 0;
+    longint unclaimed_start;
+    memory_mode_from_plusargs();
+    tmx_energy_probe::enabled = 1'b1;
+    start(8);
+    unclaimed_start = tmx_energy_probe::unclaimed_stalls;
+    for (int round = 0; round < 4; round++) begin
+      tmx_gemm_job jobs[$];
+      bit [31:0] bank;
+      bit [31:0] load;
+      longint bank_seen;
+      longint load_seen;
+      int bank_from;
+      int load_from;
+      int actual_bank_from;
+      int actual_load_from;
+      env.axil.write(REG_CNT_CTRL, 32'h1);
+      env.jobs_retired = 0;
+      env.cycles(2);
+      bank_seen = tmx_energy_probe::bank_stalls;
+      load_seen = tmx_energy_probe::load_stalls;
+      bank_from = tmx_energy_probe::expected_bank.size();
+      load_from = tmx_energy_probe::expected_load_first.size();
+      actual_bank_from = tmx_energy_probe::actual_bank.size();
+      actual_load_from = tmx_energy_probe::actual_load.size();
+      for (int i = 0; i < 3; i++) begin
+        if (round % 2 == 0) jobs.push_back(env.random_job());
+        else jobs.push_back(env.random_fp_job());
+      end
+      fp_batch($sformatf("stall round %0d", round), jobs);
+      env.cycles(20);
+      env.axil.read(REG_CNT_STALL_BANK, bank);
+      env.axil.read(REG_CNT_STALL_LOAD, load);
+      bank_seen = tmx_energy_probe::bank_stalls - bank_seen;
+      load_seen = tmx_energy_probe::load_stalls - load_seen;
+      tmx_report::info($sformatf(
+                       "stall round %0d: CNT_STALL_BANK %0d, counted %0d; CNT_STALL_LOAD %0d, counted %0d",
+                       round,
+                       bank,
+                       bank_seen,
+                       load,
+                       load_seen
+                       ));
+      if (longint'(bank) != bank_seen) begin
+        bit expected[longint];
+        for (int i = bank_from; i < tmx_energy_probe::expected_bank.size(); i++)
+        expected[tmx_energy_probe::expected_bank[i]] = 1'b1;
+        tmx_report::error($sformatf("round %0d: CNT_STALL_BANK %0d, testbench counted %0d", round,
+                                    bank, bank_seen));
+        first_difference("bank", expected, tmx_energy_probe::actual_bank, actual_bank_from);
+      end
+      if (longint'(load) != load_seen) begin
+        bit expected[longint];
+        for (int i = load_from; i < tmx_energy_probe::expected_load_first.size(); i++)
+        for (
+            longint cycle = tmx_energy_probe::expected_load_first[i];
+            cycle <= tmx_energy_probe::expected_load_last[i];
+            cycle++
+        )
+        expected[cycle] = 1'b1;
+        tmx_report::error($sformatf("round %0d: CNT_STALL_LOAD %0d, testbench counted %0d", round,
+                                    load, load_seen));
+        first_difference("load", expected, tmx_energy_probe::actual_load, actual_load_from);
+      end
+      if (load_seen == 0) tmx_report::error("stall counters: no load stall in a round");
+      bank_total += bank_seen;
+      env.axi.set_mode_random(round + 1);
+    end
+    foreach (tmx_energy_probe::notes[i])
+    tmx_report::error({"stall monitor: ", tmx_energy_probe::notes[i]});
+    tmx_report::info($sformatf("stall counters: %0d load stall cycles before a half was loaded",
+                               tmx_energy_probe::unclaimed_stalls - unclaimed_start));
+    if (tmx_energy_probe::unclaimed_stalls == unclaimed_start)
+      tmx_report::error("stall counters: compute never waited for a half to be claimed");
+    if (bank_total == 0) tmx_report::error("stall counters: no bank conflict in any round");
+  endtask
+
+  // A rows of two lines read from 32 bytes past a beat boundary, so the two
+  // lines of a beat belong to neighbouring rows and land in one bank, while
+  // compute reads the A banks on every step of a one-column block
+  task automatic test_pair_hold();
+    int unsigned depths[3] = '{64, env.chunk_bytes + 64, 64};
+    env.axi.set_mode_fast();
+    tmx_energy_probe::enabled = 1'b1;
+    start(4);
+    foreach (depths[i]) begin
+      tmx_gemm_job job = shaped(env.blk, env.lanes, depths[i], OUT_INT32);
+      job.a_pad = 0;
+      job.a_offset = 32;
+      job.a_data = DATA_DENSE;
+      job.b_data = DATA_DENSE;
+      job.irq = 1'b1;
+      if (i == 2) env.axi.set_mode_fixed();
+      run_one(job, $sformatf("pair hold %0d", i));
+    end
+    tmx_report::info($sformatf(
+                     "pair hold: %0d same-bank pairs, %0d followed by a compute read, %0d double holds",
+                     tmx_energy_probe::pairs,
+                     tmx_energy_probe::pairs_then_read,
+                     tmx_energy_probe::double_holds
+                     ));
+    $display("RESULT rready_longest_hold = %0d cycles (same-bank pair then compute read seen %0d times)",
+             tmx_energy_probe::longest_hold, tmx_energy_probe::pairs_then_read);
+    if (tmx_energy_probe::pairs_then_read == 0)
+      tmx_report::error("pair hold: no same-bank pair was followed by a compute read");
+  endtask
+
+  // Toggle window files, listed in the manifest for the toggle report
+  function void toggle_open();
+    if (toggle_name == "") begin
+      tmx_report::error("toggle test run without +TOGGLE");
+      return;
+    end
+    toggle_fd = $fopen({toggle_name, ".toggle"}, "w");
+  endfunction
+
+  function void toggle_mark();
+    tmx_cov_zero();
+  endfunction
+
+  function string toggle_save(string window);
+    string file = {toggle_name, ".", window, ".tgl"};
+    tmx_cov_write(file);
+    return file;
+  endfunction
+
+  function void toggle_check(string line);
+    if (toggle_fd != 0) $fdisplay(toggle_fd, "%s", line);
+  endfunction
+
+  function void toggle_close();
+    if (toggle_fd != 0) $fclose(toggle_fd);
+    toggle_fd = 0;
+  endfunction
+
+  // One dense INT8 job of a whole block and chunk
+  function tmx_gemm_job zero_skip_job(int seed);
+    tmx_gemm_job job;
+    void'($urandom(seed));
+    job = shaped(env.blk, env.blk, env.chunk_bytes, OUT_INT32);
+    job.a_pad = 0;
+    job.b_pad = 0;
+    job.d_pad = 0;
+    job.a_data = DATA_DENSE;
+    job.b_data = DATA_DENSE;
+    job.b_layout = B_PACKED;
+    job.irq = 1'b1;
+    return job;
+  endfunction
+
+  // A's groups of 32 in a checkerboard of zero and dense, half of them zero
+  function void zero_half_groups(tmx_gemm_job job);
+    byte unsigned row[];
+    for (int unsigned r = 0; r < job.m; r++) begin
+      addr_t base = job.a_address + addr_t'(longint'(r) * job.a_stride);
+      env.model.image.read_bytes(base, int'(job.k), row);
+      for (int unsigned i = 0; i < job.k; i++) if (((i / 32) + r) % 2 == 0) row[i] = 8'h00;
+      env.poke(base, row);
+    end
+  endfunction
+
+  task automatic run_one(tmx_gemm_job job, string label);
+    tmx_gemm_job jobs[$];
+    jobs.push_back(job);
+    env.submit(jobs);
+    env.run_and_check(label);
+  endtask
+
+  // Lane-array register toggles: half-zero A against the dense job
+  task automatic test_toggle_zero_skip();
+    tmx_gemm_job job;
+    string dense;
+    string half;
+    env.axi.set_mode_fast();
+    start(4);
+    toggle_open();
+    // A first job leaves the same operand state before both measurements
+    for (int pass = 0; pass < 3; pass++) begin
+      job = zero_skip_job(77);
+      if (pass == 2) begin
+        tmx_gemm_job jobs[$];
+        jobs.push_back(job);
+        env.submit(jobs, 1'b0);
+        zero_half_groups(job);
+        toggle_mark();
+        env.doorbell();
+        env.run_and_check("half zero");
+        half = toggle_save("half_zero");
+      end else begin
+        if (pass == 1) toggle_mark();
+        run_one(job, (pass == 0) ? "warm-up" : "dense");
+        if (pass == 1) dense = toggle_save("dense");
+      end
+    end
+    toggle_check({"ratio zero_skip_lane_register_toggles u_array regs ", half, " ", dense, " 60"});
+    toggle_close();
+  endtask
+
+  // No toggles in the array and accumulator from 16 cycles after the last retire
+  task automatic test_toggle_idle();
+    bit [31:0] status;
+    string window;
+    env.axi.set_mode_random(0);
+    start(4);
+    toggle_open();
+    run_one(zero_skip_job(91), "job before idle");
+    // The interrupt comes with the retire; the check starts 16 cycles later
+    repeat (16 - (ctl.cycle - env.irq_cycle)) env.cycles(1);
+    toggle_mark();
+    env.cycles(2000);
+    window = toggle_save("idle");
+    env.axil.read(REG_STATUS, status);
+    if (status & STATUS_BUSY) tmx_report::error("toggle idle: BUSY set in the idle window");
+    toggle_check({"zero idle_toggles u_array,u_acc all ", window, " 2000"});
+    toggle_close();
+  endtask
+
+  // Stalls leave operand registers holding: same job, fast and stalled memory
+  task automatic test_toggle_stall_hold();
+    string fast;
+    string slow;
+    bit [31:0] stalls;
+    start(4);
+    toggle_open();
+    env.axi.set_mode_fast();
+    run_one(zero_skip_job(55), "warm-up");
+    toggle_mark();
+    run_one(zero_skip_job(55), "fast memory");
+    fast = toggle_save("fast");
+    env.axil.write(REG_CNT_CTRL, 32'h1);
+    env.jobs_retired = 0;
+    env.axi.set_mode_random(0);
+    env.axi.read_latency_min = 100;
+    env.axi.read_latency_max = 400;
+    env.axi.r_valid_pct = 30;
+    toggle_mark();
+    run_one(zero_skip_job(55), "stalled memory");
+    slow = toggle_save("stalled");
+    env.axil.read(REG_CNT_STALL_LOAD, stalls);
+    tmx_report::info($sformatf("toggle stall hold: CNT_STALL_LOAD %0d in the stalled run", stalls));
+    if (stalls == 0) tmx_report::error("toggle stall hold: the slow run had no load stall");
+    // Step tags carry the job number and block parity, which differ between the runs
+    toggle_check({"equal stall_hold_lane_register_toggles u_array regs ", slow, " ", fast, " tag_reg"});
+    toggle_close();
+  endtask
+
+  // SRAMs sleep when idle and wake for a job started at once
+  task automatic test_toggle_sram_sleep();
+    string asleep;
+    string awake;
+    env.axi.set_mode_fast();
+    start(4);
+    env.axil.write(REG_IDLE_DELAY, 32);
+    toggle_open();
+    run_one(zero_skip_job(33), "before sleep");
+    toggle_mark();
+    env.cycles(400);
+    asleep = toggle_save("fall_asleep");
+    toggle_mark();
+    run_one(zero_skip_job(33), "after wake");
+    awake = toggle_save("wake");
+    toggle_check({"rose sram_sleep_entered ram sleep ", asleep});
+    toggle_check({"fell sram_woken ram sleep ", awake});
+    toggle_close();
+  endtask
+
+  // BF16 uses one multiplier of each quad, so the other three keep what an
+  // INT8 job left in them
+  task automatic test_toggle_held_slices();
+    tmx_fp_job job;
+    string window;
+    env.axi.set_mode_fast();
+    start(4);
+    toggle_open();
+    run_one(zero_skip_job(21), "INT8 before BF16");
+    job = fp_job(PAIR_BF16, 0, 0, ACC_FP32, env.blk, env.blk, env.chunk_bytes, OUT_FP32);
+    job.irq = 1'b1;
+    toggle_mark();
+    run_one(job, "BF16");
+    window = toggle_save("bf16");
+    toggle_check({"held bf16_held_slices u_array a_reg,b_reg 8 4 ", window});
+    toggle_close();
+  endtask
+endclass
