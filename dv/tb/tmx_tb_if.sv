@@ -74,7 +74,5 @@ interface tmx_ctl_if (
   logic   test_en;
   longint cycle;
   int     resets;
-  longint stall_bank_seen;
-  longint stall_load_seen;
   longint busy_seen;
 endinterface
