@@ -64,6 +64,7 @@ module tmx_energy_spm_mon #(
   endfunction
 
   longint now;
+  bit trace = $test$plusargs("SPM_TRACE");
   bit pair_reg[2];
   bit pair_half_reg[2];
 
@@ -78,6 +79,14 @@ module tmx_energy_spm_mon #(
         if (bank_wait()) tmx_energy_probe::add_bank(now);
         if (stall_bank) tmx_energy_probe::actual_bank.push_back(now);
       end
+
+      if (trace && (s_spw_valid != 0 || s_step_valid))
+        for (int p = 0; p < PORTS; p++)
+        if (s_spw_valid[p])
+          $display("TRACE spm: %0d port %0d half %0d row %0d slice %0d bank %0d step %0d half %0d aload %0d",
+                   now, p, s_spw_half[p], s_spw_row[p*BLK_W+:BLK_W],
+                   s_spw_slice[p*SLICE_W+:SLICE_W], bank_of(p), s_step_valid, s_step_half,
+                   s_step_aload);
 
       // Same-bank pair, then a compute read while the upper line still waits
       for (int pair = 0; pair < 2; pair++) begin
@@ -160,6 +169,8 @@ module tmx_energy_seq_mon #(
   tmx_block_load block_prior;
   longint accepted[int];
   longint now;
+  bit trace = $test$plusargs("STALL_TRACE");
+  longint actual_run;
   longint last_step;
   bit have_step;
   bit last_half;
@@ -305,6 +316,10 @@ module tmx_energy_seq_mon #(
     if (accepted.exists(job) && accepted[job] + 1 > start) start = accepted[job] + 1;
     if (ready > now) ready = now;
     if (ready > start) tmx_energy_probe::add_load(start, ready - 1);
+    if (trace && (ready > start || new_chunk))
+      $display("TRACE load: step at %0d job %0d half %0d ti %0d chunk %0d block %0d wait %0d..%0d loads from %0d",
+               now, job, half, ti, new_chunk, new_block, start, ready - 1,
+               (chunk != null) ? chunk.issued : -1);
     if (new_chunk && chunk != null && chunk.issued > start)
       tmx_energy_probe::unclaimed_stalls += ((chunk.issued < ready) ? chunk.issued : ready) - start;
 
@@ -330,6 +345,7 @@ module tmx_energy_seq_mon #(
       block_param = null;
       block_prior = null;
       have_step = 1'b0;
+      actual_run = -1;
     end else begin
       if (s_job_valid && s_job_ready) accepted[int'(s_job_data[J_JOB+:JOB_W])] = now;
       if (m_ld_valid && m_ld_ready) command(m_ld_cmd);
@@ -340,6 +356,16 @@ module tmx_energy_seq_mon #(
       if (s_ld_cdone_valid) report_prior(now);
       if (m_step_valid) step(now);
       if (stall_load) tmx_energy_probe::actual_load.push_back(now);
+      if (trace && stall_load && actual_run < 0) actual_run = now;
+      if (trace && !stall_load && actual_run >= 0) begin
+        $display("TRACE load: design stall_load %0d..%0d", actual_run, now - 1);
+        actual_run = -1;
+      end
+      if (trace && s_job_valid && s_job_ready)
+        $display("TRACE load: job %0d accepted at %0d", s_job_data[J_JOB+:JOB_W], now);
+      if (trace && m_ld_valid && m_ld_ready)
+        $display("TRACE load: command kind %0d half %0d job %0d at %0d", m_ld_cmd[L_KIND+:LK_W],
+                 m_ld_cmd[L_HALF], m_ld_cmd[L_JOB+:JOB_W], now);
     end
   end
 endmodule
