@@ -154,7 +154,7 @@ Top-level tests
      - Batched ATTN_QK and ATTN_PV products with batch strides on every
        operand and scale tensor, and GEMMs with B stored K×N (ragged K, odd
        FP4 widths). ``nn_pv_mx_random`` and ``nn_bkn_mx_random`` hold the MX
-       cases, which this release rejects
+       cases, whose B scales are transposed on load
    * - ``nn_mix_random``, ``nn_mix_kn_random``, ``nn_directed`` (and
        ``_kn``)
      - both
