@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
 
 all: lint elab test
 
@@ -188,6 +188,26 @@ sta-unit:
 	@grep -q "slack (MET)" $(BUILD)/flow/tmx_$(UNIT)_sta.log && ! grep -q "VIOLATED" $(BUILD)/flow/tmx_$(UNIT)_sta.log \
 	  || { echo "tmx_$(UNIT): timing not met, see $(BUILD)/flow/tmx_$(UNIT)_sta.log"; exit 1; }
 	@echo "tmx_$(UNIT): $$(grep -m1 '^worst slack' $(BUILD)/flow/tmx_$(UNIT)_sta.log)"
+
+# Gate-level check from X of one block of make synth in Icarus. Every
+# register starts at X, the inputs are held at zero through 16 cycles of
+# reset, and for 8 cycles after it every control output must be known and
+# every unknown data output must sit on a bus whose valid is low.
+GATE_BLOCK ?= cmd
+GATE_DIR = $(BUILD)/gate_x/tmx_$(GATE_BLOCK)_$(SYN_BUILD)
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+gate-x:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(call SYN_NETLIST,$(GATE_BLOCK)) || { echo "no netlist of tmx_$(GATE_BLOCK), run make synth-block SYN_BLOCK=$(GATE_BLOCK) first"; exit 1; }
+	$(PYTHON) syn/gate_x.py --netlist $(call SYN_NETLIST,$(GATE_BLOCK)) --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
+	iverilog -g2012 -o $(GATE_DIR)/sim.vvp -s gate_x_tb $(GATE_DIR)/gate_x_tb.v \
+	  $(call SYN_NETLIST,$(GATE_BLOCK)) $(GATE_CELLS) 2> $(GATE_DIR)/iverilog.log \
+	  || { cat $(GATE_DIR)/iverilog.log; exit 1; }
+	vvp -n $(GATE_DIR)/sim.vvp > $(GATE_DIR)/sim.log
+	@tail -n 2 $(GATE_DIR)/sim.log
+	@grep -q "^gate-x PASS" $(GATE_DIR)/sim.log \
+	  || { echo "tmx_$(GATE_BLOCK): gate-level check from X failed, see $(GATE_DIR)/sim.log"; exit 1; }
 
 # Layout of the layout build, or of one of its blocks with PNR_BLOCK (a unit
 # name, lane or acc_lane). The flow takes about 18 GB per 60,000 cells, so a
