@@ -4,7 +4,9 @@
 A mutant is killed when its test fails, including by the testbench's cycle
 watchdog. A wall-clock time-out, a mutant that does not build and one whose
 statement is no longer in its file are no kill, so each fails the run until
-the table is brought up to date.
+the table is brought up to date. A top-level test on the known-failure list
+fails without any mutant, so it is taken out of every row's list, and a row
+left with no test is no kill either.
 """
 import argparse
 import concurrent.futures
@@ -76,7 +78,15 @@ def mutate(archive, work, row):
     return src
 
 
-def check(archive, work_root, row):
+def known_failures(root):
+    path = root / "dv" / "tb" / "known_failures.txt"
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
+def check(archive, work_root, row, known):
     work = work_root / row["id"]
     work.mkdir(parents=True, exist_ok=True)
     log = work / "log.txt"
@@ -97,6 +107,13 @@ def check(archive, work_root, row):
             return "no-build"
         rc = run(["make", "-f", mk, f"BUILD={build}"] + extra + ["run"], src, log)
         return "timeout" if rc is None else ("killed" if rc != 0 else "survived")
+    names = [name for name in what.split(",") if name not in known]
+    with open(log, "a") as out:
+        for name in what.split(","):
+            if name in known:
+                out.write(f"skipped {name}: on the known-failure list\n")
+    if not names:
+        return "no-test"
     rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
               f"{build}/tb/layout/obj/Vtmx_tb_top"], src, log)
     if rc is None:
@@ -105,7 +122,7 @@ def check(archive, work_root, row):
         return "no-build"
     # the test list's own run rule decides pass or fail, as in make test
     runs = src / build / "tb" / "runs"
-    for name in what.split(","):
+    for name in names:
         rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
                   f"TIMEOUT={TIMEOUT}", f"{build}/tb/runs/{name}.result"], src, log)
         result = runs / f"{name}.result"
@@ -118,10 +135,10 @@ def check(archive, work_root, row):
     return "survived"
 
 
-def check_and_clean(archive, work_root, row):
+def check_and_clean(archive, work_root, row, known):
     # a mutant's copy and its builds take about half a gigabyte; only the log stays
     try:
-        return check(archive, work_root, row)
+        return check(archive, work_root, row, known)
     finally:
         shutil.rmtree(work_root / row["id"] / "src", ignore_errors=True)
 
@@ -144,6 +161,7 @@ def main():
             if line and not line.startswith("#"):
                 ident, reason = line.split("\t", 1)
                 waived[ident] = reason
+    known = known_failures(root)
     work_root = root / args.build
     work_root.mkdir(parents=True, exist_ok=True)
     # committed sources only, so edits in progress never change a row
@@ -151,14 +169,14 @@ def main():
                              capture_output=True, check=True).stdout
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = dict(zip([row["id"] for row in rows],
-                           pool.map(lambda row: check_and_clean(archive, work_root, row), rows)))
+                           pool.map(lambda row: check_and_clean(archive, work_root, row, known), rows)))
     report = ["id\tunit\tresult"]
     bad = 0
     for row in rows:
         status = results[row["id"]]
         if status == "survived" and row["id"] in waived:
             status = "survived (waived: " + waived[row["id"]] + ")"
-        elif status in ("survived", "timeout", "no-build", "line-gone"):
+        elif status in ("survived", "timeout", "no-build", "line-gone", "no-test"):
             bad += 1
         report.append(f"{row['id']}\t{row['unit']}\t{status}")
         print(f"{row['id']} {row['unit']:7s} {status}")
