@@ -114,7 +114,8 @@ def check(archive, work_root, row, known):
                 out.write(f"skipped {name}: on the known-failure list\n")
     if not names:
         return "no-test"
-    rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
+    # mutant builds leave out the line coverage of make test
+    rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout", "COVERAGE_LINE=",
               f"{build}/tb/layout/obj/Vtmx_tb_top"], src, log)
     if rc is None:
         return "timeout"
@@ -123,7 +124,7 @@ def check(archive, work_root, row, known):
     # the test list's own run rule decides pass or fail, as in make test
     runs = src / build / "tb" / "runs"
     for name in names:
-        rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout",
+        rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout", "COVERAGE_LINE=",
                   f"TIMEOUT={TIMEOUT}", f"{build}/tb/runs/{name}.result"], src, log)
         result = runs / f"{name}.result"
         if rc is None or not result.exists():
