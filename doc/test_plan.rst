@@ -159,7 +159,11 @@ Top-level tests
        ``_kn``)
      - both
      - Convolution, attention, K×N and plain GEMM jobs mixed in one ring,
-       and directed cases at each build's block size
+       and directed cases at each build's block size. The K×N set has an
+       MX8 ATTN_PV of two batch entries, an MXFP4 ``b_kn`` GEMM with odd N and
+       6 chunks, and an MX8 ``b_kn`` GEMM whose B scales are 0 and 254 in
+       alternate columns of the first group row with one 0xFF (NaN scale) in
+       the third
    * - ``xcheck_conv_int8``, ``xcheck_gemm_bkn_int8``
      - layout
      - Strided, dilated and padded INT8 convolutions against onnxruntime
@@ -171,9 +175,10 @@ Top-level tests
        review, case 4)
    * - ``reject_nn``, ``reject_mx_release``
      - layout
-     - The rejects of the new job types, and this release's reject of MX
-       operands on ATTN_PV and K×N GEMMs, each without any operand read of
-       the rejected job, and a restart
+     - The rejects of the new job types, each without any operand read of
+       the rejected job, and a restart, and MX operands on ATTN_PV and on
+       K×N GEMMs, which the previous release rejected, accepted and run to the
+       model's result
    * - ``fence_long_write``
      - layout
      - A job behind a fence reads the previous job's output while write
@@ -185,6 +190,37 @@ Top-level tests
        second engine, an aborted SEM_WAIT, SLVERR and DECERR on a semaphore
        write, an abort while a SEM_SIGNAL waits, and Q-channel requests
        denied while a SEM_WAIT polls
+   * - ``trans_load_error`` (and ``_ship``)
+     - both
+     - SLVERR and DECERR on one B beat of a transposed load (ATTN_PV FP8 in
+       the second chunk and block column, ``b_kn`` INT8 mid-K, ``b_kn`` FP16
+       on the first B beat, ATTN_PV FP4 on the last K row of entry 2) between
+       an earlier GEMM and a later ``b_kn`` job. The syndrome, head and error
+       address are those of the failing job and burst, the earlier job
+       retires complete, nothing is outstanding at the interrupt, no address
+       or strobed beat of a stopped job appears later than 8 cycles after the
+       error response, and a restart runs both to the model's result
+   * - ``trans_load_abort`` (and ``_ship``)
+     - both
+     - An abort while transposed B reads are outstanding (read latency 100 to
+       320 cycles), with the same checks and a restart
+   * - ``trans_load_qchannel``
+     - layout
+     - A Q-channel request while a transposed B read is outstanding is
+       denied within 50 cycles and held denied until ``qreqn`` rises, the job
+       matches the model, and the idle block then accepts and wakes
+   * - ``ext_record_error``
+     - layout
+     - SLVERR on the first and DECERR on the second beat of an extension
+       record that spans two beats, and SLVERR on an aligned record: the job
+       fails with the failing beat's address before any A, B or parameter
+       read, the earlier job retires, and a restart completes it
+   * - ``load_intake_stall``
+     - layout
+     - MX convolutions and MX GEMMs with 4 to 7 K chunks behind non-MX K×N
+       and ATTN_PV jobs, with B and scale rows 70 to 130 bytes apart and one
+       or two read IDs slowed by 250 to 500 cycles, so that load commands
+       wait at the DMA's intake
    * - ``load_rate_trans_b``, ``load_rate_im2col_a``
      - shipped
      - Load rates of a transposed B and an im2col A, next to the packed B
