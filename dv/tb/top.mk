@@ -40,10 +40,18 @@ PARAMS_layout_toggle := $(PARAMS_layout)
 EXTRA_ship_toggle := --coverage-toggle dv/tb/toggle.vlt
 EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
 
+# Line and branch coverage of the RTL in the layout build, for make coverage,
+# with COVERAGE=line. The function split is needed because gcc otherwise
+# spends about 40 minutes on the single coverage set-up function.
+COVERAGE ?=
+COVERAGE_LINE := --coverage-line --output-split-cfuncs 1000 dv/cov/line.vlt
+EXTRA_layout := $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
+
 TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
 BUILDS := $(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST)))
+LAYOUT_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 == "layout" {print $$1}' $(TEST_LIST))
 
-.PHONY: all build run summary $(BUILDS)
+.PHONY: all build run summary coverage $(BUILDS)
 
 all:
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j3 build
@@ -54,7 +62,7 @@ build: $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
 
 # One simulator per build
 $(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk \
-                              dv/tb/toggle.vlt
+                              dv/tb/toggle.vlt dv/cov/line.vlt
 	@mkdir -p $(TB_DIR)/$*
 	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
@@ -125,3 +133,7 @@ summary:
 	fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$unexpected -eq 0 ]
+
+# Line and branch coverage of the passing layout tests, and their covergroup bins
+coverage: $(foreach t,$(LAYOUT_TESTS),$(TB_DIR)/runs/$(t).result)
+	$(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(BUILD)/cov
