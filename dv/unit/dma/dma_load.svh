@@ -524,6 +524,7 @@ class dma_load;
       int group = vif.ssw_grp;
       int slice = int'(vif.ssw_slice) & ((1 << slice_w) - 1);
       lines_seen++;
+      last_line_cycle = cycle;
       if (load == null) begin
         fail($sformatf(
              "scale line half %0d op %0d group %0d slice %0d with no load",

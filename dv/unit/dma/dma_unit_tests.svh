@@ -579,6 +579,25 @@ class unit_tests extends store_tests;
     finish_checks("scale trans");
   endtask
 
+  // Load time of transposed MXFP4 B scales, a full tile of K blocks by BLK
+  // columns from a K x N scale array four tiles wide, at 120 cycles of read
+  // latency and three beats in four
+  task test_scale_trans_rate();
+    int slices = chunk_bytes / 32;
+    mem.throttle = 1;
+    mem.read_latency_min = 120;
+    mem.read_latency_max = 120;
+    load.ssw_ready_pct = 100;
+    load.ld_valid_pct = 100;
+    for (int c = 0; c < 4; c++)
+      void'(add_trans_scale(c, c[0], region_base(), blk, 2 * slices, 4 * blk, 1));
+    wait_done("scale trans rate");
+    $display("scale trans rate: 4 tiles in %0d cycles from the first command, %0d cycles per tile",
+             load.last_line_cycle - load.first_cmd_cycle,
+             (load.last_line_cycle - load.first_cmd_cycle) / 4);
+    finish_checks("scale trans rate");
+  endtask
+
   // Plain loads of every stream in several planes
   task test_plane();
     int slices = chunk_bytes / 32;

@@ -39,7 +39,7 @@ TESTS := \
 	layout:un_trans:2 layout:un_trans_fp4:2 layout:un_trans_16:3 layout:un_conv_mx:1 unit:un_conv_mx:2 \
 	unit:un_scale_trans:1 unit:un_scale_trans:2 unit:un_mx_trans:1 unit:un_mx_trans:2 \
 	unit:un_scale_trans_slverr:1 layout:un_scale_trans:3 layout:un_mx_trans:3 \
-	layout:un_scale_trans_slverr:2 \
+	layout:un_scale_trans_slverr:2 unit:un_scale_trans_rate:1 \
 	unit:un_plane:1 unit:un_plane:2 unit:un_plane_mixed:1 unit:un_plane_decerr:1 \
 	unit:un_plane_prior_slverr:1 layout:un_plane:3 layout:un_plane_mixed:2 layout:un_plane_decerr:2
 

@@ -214,6 +214,7 @@ module tb_dma #(
       "un_rready_throttled": tests.test_rready(1);
       "un_scale_slverr": tests.test_read_error(2'b10, KIND_SCALE_B);
       "un_scale_trans": tests.test_scale_trans();
+      "un_scale_trans_rate": tests.test_scale_trans_rate();
       "un_mx_trans": begin
         tests.trans_b = 1;
         tests.test_mx_mixed(8);
