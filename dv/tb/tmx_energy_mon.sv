@@ -90,6 +90,8 @@ module tmx_energy_spm_mon #(
 
       // Same-bank pair, then a compute read while the upper line still waits
       for (int pair = 0; pair < 2; pair++) begin
+        if (tmx_energy_probe::enabled && s_spw_valid[2*pair] && s_spw_valid[2*pair+1])
+          tmx_energy_probe::two_line_writes++;
         if (tmx_energy_probe::enabled && pair_clash(pair)) tmx_energy_probe::pairs++;
         if (tmx_energy_probe::enabled && pair_reg[pair] && s_spw_valid[2*pair+1] &&
             read_hits(pair_half_reg[pair], pair == 1))

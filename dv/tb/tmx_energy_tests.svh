@@ -37,6 +37,7 @@ class tmx_energy_probe;
   static longint bank_stalls = 0;
   static longint load_stalls = 0;
   static longint unclaimed_stalls = 0;
+  static longint two_line_writes = 0;
   static longint pairs = 0;
   static longint pairs_then_read = 0;
   static longint longest_hold = 0;
@@ -207,34 +208,47 @@ class tmx_energy_tests extends tmx_load_tests;
     if (bank_total == 0) tmx_report::error("stall counters: no bank conflict in any round");
   endtask
 
-  // A rows of two lines read from 32 bytes past a beat boundary, so the two
-  // lines of a beat belong to neighbouring rows and land in one bank, while
-  // compute reads the A banks on every step of a one-column block
+  // Two-cycle read-data holds around a bank conflict. A rows of two lines are
+  // read from 32 bytes past a beat boundary, so each beat carries lines of
+  // two rows, and a one-column block makes every step read the A banks while
+  // the A tile is still arriving. Convolutions and K x N GEMMs add the im2col
+  // and transposed paths. A hold of two cycles after at most one refused
+  // line in 16 cycles fails a_rready_hold in the DMA checker.
   task automatic test_pair_hold();
-    int unsigned depths[3] = '{64, env.chunk_bytes + 64, 64};
+    int unsigned depths[2] = '{64, env.chunk_bytes + 64};
+    tmx_gemm_job jobs[$];
+    longint banks;
     env.axi.set_mode_fast();
+    full_semantics();
     tmx_energy_probe::enabled = 1'b1;
-    start(4);
+    start(8);
+    banks = tmx_energy_probe::bank_stalls;
     foreach (depths[i]) begin
       tmx_gemm_job job = shaped(env.blk, env.lanes, depths[i], OUT_INT32);
       job.a_pad = 0;
       job.a_offset = 32;
       job.a_data = DATA_DENSE;
       job.b_data = DATA_DENSE;
-      job.irq = 1'b1;
-      if (i == 2) env.axi.set_mode_fixed();
-      run_one(job, $sformatf("pair hold %0d", i));
+      jobs.push_back(job);
     end
+    jobs.push_back(random_conv(PAIR_INT8));
+    jobs.push_back(random_conv(PAIR_INT8));
+    jobs.push_back(random_bkn(PAIR_INT8));
+    nn_batch("pair hold", jobs);
+    banks = tmx_energy_probe::bank_stalls - banks;
     tmx_report::info($sformatf(
-                     "pair hold: %0d same-bank pairs, %0d followed by a compute read, %0d double holds",
+                     "pair hold: %0d bank conflicts, %0d two-line writes, %0d same-bank pairs, %0d followed by a compute read",
+                     banks,
+                     tmx_energy_probe::two_line_writes,
                      tmx_energy_probe::pairs,
-                     tmx_energy_probe::pairs_then_read,
-                     tmx_energy_probe::double_holds
+                     tmx_energy_probe::pairs_then_read
                      ));
-    $display("RESULT rready_longest_hold = %0d cycles (same-bank pair then compute read seen %0d times)",
-             tmx_energy_probe::longest_hold, tmx_energy_probe::pairs_then_read);
-    if (tmx_energy_probe::pairs_then_read == 0)
-      tmx_report::error("pair hold: no same-bank pair was followed by a compute read");
+    $display("RESULT same_bank_pairs_then_compute_read = %0d (%0d same-bank pairs in %0d two-line writes, longest rready hold %0d cycles)",
+             tmx_energy_probe::pairs_then_read, tmx_energy_probe::pairs,
+             tmx_energy_probe::two_line_writes, tmx_energy_probe::longest_hold);
+    if (banks == 0) tmx_report::error("pair hold: no A line write met a compute read");
+    if (tmx_energy_probe::two_line_writes == 0)
+      tmx_report::error("pair hold: the DMA never wrote two lines of one operand in a cycle");
   endtask
 
   // Toggle window files, listed in the manifest for the toggle report
