@@ -67,6 +67,8 @@ class tmx_axi_mem;
   bit reorder = 1'b1;
   bit interleave = 1'b1;
   int long_latency_pct = 3;
+  // Added to every read of an ID, to slow one stream against the others
+  int id_extra_latency[16];
 
   // Injected errors by line, with the response to give
   bit [1:0] read_errors[line_index_t];
@@ -453,7 +455,7 @@ class tmx_axi_mem;
     burst.len = int'(vif.arlen);
     burst.beat = 0;
     burst.failed = 1'b0;
-    burst.ready_cycle = now + pick_read_latency();
+    burst.ready_cycle = now + pick_read_latency() + id_extra_latency[vif.arid];
     // Keep each ID in order
     if (burst.ready_cycle < last_read_cycle[burst.id])
       burst.ready_cycle = last_read_cycle[burst.id];

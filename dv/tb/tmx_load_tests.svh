@@ -1,4 +1,4 @@
-// Top-level tests of transposed loads under errors, abort and quiesce, and of a stalled load intake
+// Top-level tests of loads under errors, abort and quiesce, and of a stalled load intake
 
 class tmx_load_tests extends tmx_nn_tests;
   function new(tmx_env environment);
@@ -11,6 +11,7 @@ class tmx_load_tests extends tmx_nn_tests;
       "trans_load_abort": test_trans_abort();
       "trans_load_qchannel": test_trans_qchannel();
       "load_intake_stall": test_intake_stall();
+      "ext_record_error": test_ext_record_error();
       default: super.run(name);
     endcase
   endtask
@@ -276,40 +277,121 @@ class tmx_load_tests extends tmx_nn_tests;
     end
   endtask
 
-  // Many small MX loads behind slow, back-pressured reads, so that the DMA's
-  // load intake fills up while the sequencer still has scale loads to send
+  // MX jobs of one block with several K chunks and little compute per chunk,
+  // behind jobs whose B is stored K x N and between each other, with B and
+  // scale rows far apart and one or two streams far slower than the rest. A
+  // chunk's loads then reach the DMA's intake while the stream they need is
+  // still busy with a load of the other kind (im2col or plain rows, plain or
+  // transposed B), and wait there. +KIND=conv or gemm keeps one kind of MX job.
   task automatic test_intake_stall();
     int batches;
+    string kind;
     if (!$value$plusargs("BATCHES=%d", batches)) batches = 3;
+    if (!$value$plusargs("KIND=%s", kind)) kind = "mix";
     full_semantics();
     start(8);
     for (int b = 0; b < batches; b++) begin
       tmx_gemm_job jobs[$];
-      int count = 2 + $urandom_range(2);
       env.axi.set_mode_random(0);
-      env.axi.read_latency_min = 150 + $urandom_range(100);
-      env.axi.read_latency_max = env.axi.read_latency_min + 250;
-      env.axi.ar_ready_pct = 20 + $urandom_range(20);
-      env.axi.r_valid_pct = 25 + $urandom_range(20);
-      for (int i = 0; i < count; i++) begin
+      env.axi.read_latency_min = 10 + $urandom_range(30);
+      env.axi.read_latency_max = env.axi.read_latency_min + 40;
+      env.axi.ar_ready_pct = 40 + $urandom_range(30);
+
+      // A, B or scale reads far slower than the rest, in turn
+      env.axi.id_extra_latency[1] = (b % 3 != 1) ? 250 + $urandom_range(250) : 0;
+      env.axi.id_extra_latency[2] = (b % 3 == 1) ? 250 + $urandom_range(250) : 0;
+      env.axi.id_extra_latency[3] = (b % 3 != 0) ? 250 + $urandom_range(250) : 0;
+
+      for (int i = 0; i < 3; i++) begin
         tmx_pair_e pair = $urandom_range(1) ? PAIR_MX8 : PAIR_MXFP4;
-        if ($urandom_range(2) == 0) begin
-          tmx_nn_job conv = nn_job(OP_CONV, pair);
-          int unsigned c_in = (pair == PAIR_MXFP4) ? 2 * $urandom_range(30, 17) : $urandom_range(60, 33);
-          set_conv(conv, 1, 4 + $urandom_range(2), 4 + $urandom_range(2), c_in, 3 + $urandom_range(12),
+        bit conv = (kind == "conv") || (kind == "mix" && i != 1);
+        tmx_nn_job kn = trans_job($urandom_range(1) ? OP_GEMM : OP_ATTN_PV, random_pair(30, "plain"), 1,
+                                  1 + $urandom_range(15), 4 + $urandom_range(env.blk - 4),
+                                  2 * env.chunk_bytes + $urandom_range(env.chunk_bytes));
+        if (i != 2) jobs.push_back(kn);
+        if (conv) begin
+          tmx_nn_job job = nn_job(OP_CONV, pair);
+          int unsigned c_in = (pair == PAIR_MXFP4) ? 2 * $urandom_range(80, 49) : $urandom_range(96, 40);
+          job.b_pad = 70 + $urandom_range(60);
+          job.sb_pad = 70 + $urandom_range(60);
+          job.b_layout = B_PLAIN;
+          job.sb_kind = SCALE_NEAR;
+          set_conv(job, 1, 2 + $urandom_range(3), 2 + $urandom_range(3), c_in, 4 + $urandom_range(env.blk - 4),
                    3, 3, 1, 1, 1, 1, 1, 1);
-          jobs.push_back(conv);
+          jobs.push_back(job);
         end else begin
-          int unsigned chunks = 5 + $urandom_range(4);
-          tmx_fp_job job = fp_job(pair, $urandom_range(1), $urandom_range(1),
-                                  $urandom_range(1) ? ACC_FP32 : ACC_FP16, 1 + $urandom_range(12),
-                                  1 + $urandom_range(env.blk + 8),
-                                  chunks * env.chunk_bytes * 8 / ((pair == PAIR_MXFP4) ? 4 : 8) - $urandom_range(40),
+          tmx_fp_job job = fp_job(pair, $urandom_range(1), $urandom_range(1), ACC_FP32,
+                                  1 + $urandom_range(15), 4 + $urandom_range(env.blk - 4),
+                                  5 * env.chunk_bytes * 8 / ((pair == PAIR_MXFP4) ? 4 : 8) - $urandom_range(40),
                                   $urandom_range(1) ? OUT_FP32 : OUT_MXE4M3);
+          job.b_pad = 70 + $urandom_range(60);
+          job.sa_pad = 70 + $urandom_range(60);
+          job.sb_pad = 70 + $urandom_range(60);
+          job.b_layout = B_PLAIN;
+          job.sb_kind = SCALE_NEAR;
           jobs.push_back(job);
         end
       end
       nn_batch($sformatf("intake stall batch %0d", b), jobs, 2000000);
+    end
+    env.axi.id_extra_latency[1] = 0;
+    env.axi.id_extra_latency[2] = 0;
+    env.axi.id_extra_latency[3] = 0;
+  endtask
+
+  // Read errors on the extension record: on either beat of a record that
+  // spans two beats, and on an aligned record. The job fails before any of
+  // its operand or parameter reads, and the earlier job retires.
+  task automatic test_ext_record_error();
+    memory_mode_from_plusargs();
+    env.axi.drain_expected = 1'b1;
+    start(8);
+    for (int round = 0; round < 3; round++) begin
+      tmx_gemm_job jobs[$];
+      tmx_gemm_job earlier = shaped(env.blk + 2, 13, 70, OUT_INT8, INIT_BIAS);
+      tmx_fp_job job = fp_job(PAIR_FP8, round == 1, 1'b0, ACC_FP32, 20, env.blk + 3, 90, OUT_BF16,
+                              INIT_BIAS);
+      tmx_gemm_job later = shaped(9, 7, 33, OUT_INT32);
+      int code = (round == 1) ? ERR_RD_DECERR : ERR_RD_SLVERR;
+      string label = $sformatf("ext record error %0d", round);
+      addr_t record;
+      addr_t beat;
+      addr_t first_param_line;
+
+      // Rounds 0 and 1 place the record across two beats
+      job.p_offset = (round == 2) ? 0 : 1 + $urandom_range(14);
+      earlier.irq = 1'b0;
+      job.irq = 1'b0;
+      later.irq = 1'b1;
+      jobs.push_back(earlier);
+      jobs.push_back(job);
+      jobs.push_back(later);
+      env.submit(jobs, 1'b0);
+      record = job.p_address - EXT_BYTES;
+      beat = {record[39:6], 6'd0} + ((round == 1) ? 64 : 0);
+      if ((record[5:0] == 0) != (round == 2))
+        tmx_report::error($sformatf("%s: record at %h is not placed as the round needs", label, record));
+      env.axi.read_errors[beat[39:6]] = (code == ERR_RD_SLVERR) ? 2'b10 : 2'b11;
+      env.axi.error_bursts.delete();
+
+      // The record's last beat may hold the first parameter records, so the watch starts after it
+      first_param_line = {record[39:6] + ((record[5:0] == 0) ? 34'd1 : 34'd2), 6'd0};
+      env.axi.watch(job.a_address, job.a_bytes, {label, " A"});
+      env.axi.watch(job.b_address, job.b_bytes, {label, " B"});
+      env.axi.watch(first_param_line, job.p_address + addr_t'(job.n * PARAM_BYTES) - first_param_line,
+                    {label, " parameters"});
+      env.doorbell();
+
+      wait_stop(label, IRQ_ERROR);
+      settle_halt(label, code);
+      env.axil.expect_reg(REG_RING_HEAD, job.ring_index, 32'hFFFF, {label, " head at the job"});
+      env.axil.expect_reg(REG_ERR_ADDR_LO, beat[31:0], '1, {label, " ERR_ADDR_LO"});
+      env.axil.expect_reg(REG_ERR_ADDR_HI, {24'h0, beat[39:32]}, '1, {label, " ERR_ADDR_HI"});
+
+      env.axi.read_errors.delete();
+      env.axi.unwatch();
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+      env.run_and_check({label, " restart"});
     end
   endtask
 endclass
