@@ -430,6 +430,12 @@ class tmx_env;
     model.image.write_bytes(address, data);
   endfunction
 
+  function void poke_byte(addr_t address, byte unsigned value);
+    byte unsigned data[] = new[1];
+    data[0] = value;
+    poke(address, data);
+  endfunction
+
   function void poke_word(addr_t address, bit [31:0] value);
     mem.write_word(address, value);
     model.image.write_word(address, value);

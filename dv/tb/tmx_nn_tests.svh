@@ -301,6 +301,33 @@ class tmx_nn_tests extends tmx_fp_tests;
     end
   endtask
 
+  // MX operands with B stored K x N, one B scale group per 32 K rows, and a
+  // transposed B whose scales take the extreme values 0, 254 and 0xFF
+  task automatic directed_kn_mx();
+    tmx_gemm_job jobs[$];
+    tmx_nn_job job = nn_job(OP_ATTN_PV, PAIR_MX8);
+    tmx_nn_job extreme;
+    set_matrix(job, 2, env.blk + 5, env.blk + 3, 2 * env.chunk_bytes + 40);
+    jobs.push_back(job);
+    job = nn_job(OP_GEMM, PAIR_MXFP4);
+    set_matrix(job, 1, 37, 2 * env.blk + 1, 6 * env.chunk_bytes + 64);
+    jobs.push_back(job);
+    extreme = nn_job(OP_GEMM, PAIR_MX8);
+    extreme.sb_kind = SCALE_ENDS;
+    set_matrix(extreme, 1, 19, env.blk + 9, 3 * env.chunk_bytes + 17);
+    jobs.push_back(extreme);
+    last_irq(jobs);
+    env.submit(jobs, 1'b0);
+
+    // Scale bytes at SB + (k div 32) * sb_stride + n: 0 and 254 in one group row, a NaN scale in another
+    for (int unsigned n = 0; n < extreme.n; n++) begin
+      env.poke_byte(extreme.sb_address + addr_t'(n), (n % 2 == 0) ? 8'd0 : 8'd254);
+    end
+    env.poke_byte(extreme.sb_address + addr_t'(2 * extreme.sb_stride + extreme.n / 2), 8'hFF);
+    env.doorbell();
+    env.run_and_check("directed MX K x N");
+  endtask
+
   // A few of each kind at the build's block size; +KIND=kn runs the K x N B ones
   task automatic test_nn_directed();
     string kind;
@@ -322,6 +349,7 @@ class tmx_nn_tests extends tmx_fp_tests;
       set_matrix(job, 1, 33, 71, 4 * env.chunk_bytes + 64);
       jobs.push_back(job);
       nn_batch("directed K x N", jobs);
+      directed_kn_mx();
       return;
     end
     begin
@@ -787,19 +815,11 @@ class tmx_nn_tests extends tmx_fp_tests;
   endtask
 
   // Each descriptor that the full specification rejects halts the ring at
-  // itself. With +RELEASE the kinds are this release's MX rejects instead, and
-  // the model's release list gives the expected code.
+  // itself. With +RELEASE the kinds are MX operands on ATTN_PV and on b_kn,
+  // which an earlier release rejected, and they must run to the model's result.
   task automatic test_reject_nn();
     bit release_list = $test$plusargs("RELEASE");
     if (!release_list) full_semantics();
-    // This release runs CONV in every format, and ATTN_PV and b_kn without MX operands
-    if (release_list) begin
-      env.model.release_opcodes[OP_CONV] = 1'b1;
-      env.model.release_opcodes[OP_ATTN_PV] = 1'b1;
-      env.model.release_plain_only[OP_ATTN_PV] = 1'b1;
-      env.model.release_b_kn = 1'b1;
-      env.model.release_b_kn_plain_only = 1'b1;
-    end
     memory_mode_from_plusargs();
     start(6);
     for (int kind = release_list ? 8 : 0; kind < (release_list ? 10 : 7); kind++) begin
@@ -863,15 +883,23 @@ class tmx_nn_tests extends tmx_fp_tests;
           tmx_nn_job kn = nn_job(OP_GEMM, PAIR_MXFP4);
           set_matrix(kn, 1, 9, 12, 70);
           bad = kn;
-          code = ERR_FORMAT;
+          code = ERR_NONE;
         end
         default: begin
           tmx_nn_job attention = nn_job(OP_ATTN_PV, PAIR_MX8);
           set_matrix(attention, 2, 7, 9, 40);
           bad = attention;
-          code = ERR_FORMAT;
+          code = ERR_NONE;
         end
       endcase
+
+      // This release runs MX operands on ATTN_PV and b_kn like any other pair
+      if (code == ERR_NONE) begin
+        jobs.push_back(bad);
+        jobs.push_back(shaped(4, 4, 4, OUT_INT32));
+        nn_batch($sformatf("release nn %0d", kind), jobs);
+        continue;
+      end
       bad.irq = 1'b0;
       jobs.push_back(bad);
       jobs.push_back(shaped(4, 4, 4, OUT_INT32));
