@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
 
 all: lint elab test
 
@@ -65,6 +65,11 @@ test-unit:
 
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
+
+# Line and branch coverage of the layout tests, on a layout simulator and
+# test runs of its own, reported per unit in build/cov/cov/report.txt
+coverage:
+	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)/cov COVERAGE=line PYTHON=$(PYTHON) coverage
 
 # SymbiYosys proofs
 formal:
