@@ -118,9 +118,6 @@ module tmx_acc (
   // Stage pipeline
   reg [STAGES:1] valid_reg;
   reg [CTL_W-1:0] ctl_reg[1:STAGES];
-  reg init_1_reg;
-  reg bias_1_reg;
-  reg hit_1_reg;
   integer k;
 
   always @(posedge clk) begin
@@ -160,16 +157,8 @@ module tmx_acc (
   wire hit_2 = valid_reg[2] && ctl_reg[2][C_READ] && write_ram &&
       write_entry == ctl_reg[2][C_ENTRY+:ENTRY_W];
 
-  always @(posedge clk) begin
-    if (arrive) begin
-      init_1_reg <= !read_in;
-      bias_1_reg <= bias_in;
-      hit_1_reg  <= hit_in;
-    end
-  end
-
-  wire [1:0] start_1 = init_1_reg ? (bias_1_reg ? START_BIAS : START_ZERO) :
-      (hit_1_reg ? START_BYPASS : START_RAM);
+  wire [1:0] start_in = !read_in ? (bias_in ? START_BIAS : START_ZERO) :
+      (hit_in ? START_BYPASS : START_RAM);
 
   // Bias buffers by block parity
   wire [2*BLK*32-1:0] bias_words;
@@ -286,6 +275,15 @@ module tmx_acc (
         assign active[0] = s_gs_tag[T_ROWM+i] && s_gs_tag[T_COLM+j];
         assign two[0] = two_in;
         assign load[1] = arrive && active[0];
+
+        // Every lane keeps its own copy of the start code. One register
+        // driving the start muxes of all 64 lanes missed the cycle by 500 ps.
+        reg [1:0] start_1_reg;
+        always @(posedge clk) begin
+          if (load[1]) begin
+            start_1_reg <= start_in;
+          end
+        end
         for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
           assign active[stage] = ctl_reg[stage][C_ROWM+i] && ctl_reg[stage][C_COLM+j];
           assign two[stage] = ctl_reg[stage][C_TWO];
@@ -309,7 +307,7 @@ module tmx_acc (
             .int_2       (ctl_reg[2][C_ACC+:ACC_W] == ACC_INT32),
             .acc16_6     (ctl_reg[6][C_ACC+:ACC_W] == ACC_FP16),
             .int_6       (ctl_reg[6][C_ACC+:ACC_W] == ACC_INT32),
-            .start       (start_1),
+            .start       (start_1_reg),
             .take_write_1(hit_1),
             .take_write_2(hit_2),
             .bias        (bias_start[j*32+:32]),
