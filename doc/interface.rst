@@ -1165,11 +1165,24 @@ Counters
 ``CNT_BUSY`` counts cycles with ``BUSY`` set. Each stall counter counts a
 cycle once, however many requests waited in it. ``CNT_STALL_BANK`` counts
 cycles in which a DMA line write, or a scale store write, waits because
-compute reads its bank. ``CNT_STALL_LOAD`` counts cycles in which compute
-holds a chunk whose tiles, scales, parameters or prior C are not all in for
-the next step, and cycles in which compute holds no chunk while a loaded job
-is still waiting for its first free half. Both load and drain stalls are
-counted two cycles after the cycle they describe. ``CNT_ZERO_SKIP`` adds, per
+compute reads its bank.
+
+``CNT_STALL_LOAD`` counts the cycles in which compute waits for its loads.
+The next step in order waits while a load it needs has not been reported
+complete by the DMA: the B tile of its half and, for MX operands, both scale
+loads of that half, the A row group of its sub-tile row, and the parameters
+or prior C of its block. A wait is counted from the cycle after the previous
+step was issued, or from the cycle after the job reached the sequencer if that
+is later, up to and including the cycle in which the last of those reports
+arrives. This holds whether or not the half of the step has been claimed yet,
+and cycles that the 8-step update spacing would leave idle anyway are counted
+too. A cycle in which a step is issued never counts. For example, if the last
+step of sub-tile row 5 is issued in cycle 100 and the A row group of row 6 is
+reported in cycle 104, cycles 101 to 104 are counted and the first step of
+row 6 is issued in cycle 106 at the earliest.
+
+Both load and drain stalls are counted two cycles after the cycle they
+describe. ``CNT_ZERO_SKIP`` adds, per
 cycle, the number of lane groups skipped because an operand group was all
 zero, counting only lanes inside the edge masks and both groups of an FP4
 step separately. ``CNT_JOBS`` counts every retired descriptor, FENCE and

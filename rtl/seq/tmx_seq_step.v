@@ -277,7 +277,9 @@ module tmx_seq_step #(
       step_valid_reg <= issue;
       release_valid_reg <= issue && chunk_end;
       release_half_reg <= half_reg;
-      stall_load_reg <= gap_ok && (active ? !inputs_ok : load_busy);
+      // A load stall runs from the cycle after a step leaves, spacing gaps
+      // included, to the cycle of the last report the next step waits for
+      stall_load_reg <= !step_valid_reg && (active ? !inputs_ok : load_busy);
       stall_drain_reg <= active && gap_ok && inputs_ok && !drain_ok;
     end
   end
