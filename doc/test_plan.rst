@@ -130,7 +130,10 @@ Top-level tests
        (finding 8)
    * - ``stall_counters``
      - layout
-     - Bank and load stall counters against the testbench's own count
+     - ``CNT_STALL_BANK`` and ``CNT_STALL_LOAD`` equal, round by round, the
+       testbench's own count from port monitors of the scratchpad writes and
+       steps and of the sequencer's load commands, DMA reports and steps,
+       waits before a half is claimed included
    * - ``utilization_fp8_256``, ``utilization_mxfp4_256``,
        ``utilization_mxfp4_mxout_256``
      - shipped
