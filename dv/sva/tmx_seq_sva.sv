@@ -584,6 +584,58 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !load_active ||
                    (u_load.mx_reg == fmt_is_mx(u_load.fmt_a_reg)));
 
+  // Step and block shape, stall causes and the command handshakes, written
+  // as single expressions so that the proof takes them too
+  a_block_shape :
+  assert property (@(posedge clk) !live || !m_blk_valid ||
+                   ((m_blk_info[PJ_ROWS+:ROWS_W] != '0) && (int'(m_blk_info[PJ_ROWS+:ROWS_W]) <= BLK) &&
+                    (m_blk_info[PJ_COLS+:ROWS_W] != '0) && (int'(m_blk_info[PJ_COLS+:ROWS_W]) <= BLK)));
+
+  a_one_stall_cause :
+  assert property (@(posedge clk) !live || !(stall_load && stall_drain));
+
+  logic ld_held_reg;
+  logic st_held_reg;
+  logic [LCMD_W-1:0] ld_cmd_last_reg;
+  logic [SCMD_W-1:0] st_cmd_last_reg;
+
+  always_ff @(posedge clk) begin
+    ld_held_reg <= live && m_ld_valid && !m_ld_ready;
+    st_held_reg <= live && m_st_valid && !m_st_ready;
+    ld_cmd_last_reg <= m_ld_cmd;
+    st_cmd_last_reg <= m_st_cmd;
+  end
+
+  a_ld_stable :
+  assert property (@(posedge clk) !live || !ld_held_reg || (m_ld_valid && (m_ld_cmd == ld_cmd_last_reg)));
+
+  // The step tag, the store queue, the idle flag and the convolution walker
+  // need invariants that the proof does not have, so these run in simulation
+  // only
+`ifndef FORMAL
+  a_idle_quiet :
+  assert property (@(posedge clk) !live || !seq_idle || (!m_step_valid && !m_ld_valid && !m_st_valid));
+
+  // Other jobs never wait for the convolution walker
+  a_conv_idle :
+  assert property (@(posedge clk) !live || (u_load.state_reg == u_load.LS_IDLE) || u_load.conv_reg ||
+                   u_load.conv_ready);
+
+  a_step_shape :
+  assert property (@(posedge clk) !live || !m_step_valid ||
+                   ((m_step_aload == (step_tj == '0)) &&
+                    (!m_step_tag[T_KHALF] || fmt_is_wide(step_fmt_a)) &&
+                    (m_step_tag[T_ROWM+:LANES] != '0) && (m_step_tag[T_COLM+:LANES] != '0) &&
+                    (!m_step_tag[T_ROWEND] || step_final) &&
+                    (!m_step_tag[T_BLKEND] || m_step_tag[T_ROWEND])));
+
+  a_st_stable :
+  assert property (@(posedge clk) !live || !st_held_reg || (m_st_valid && (m_st_cmd == st_cmd_last_reg)));
+`endif
+
+  a_job_reset_closed :
+  assert property (@(posedge clk) rst_n || !s_job_ready);
+
   // What the neighbours must respect, assumed in a formal run
 `ifdef FORMAL
   logic formal_started = 1'b0;
@@ -679,14 +731,6 @@ module tmx_seq_sva #(
   a_prior_gap :
   assert property (@(posedge clk) !live || !ld_prior_new || (int'(since_step_sh) >= PRIOR_GAP));
 
-  // Step shape
-  a_step_shape :
-  assert property (@(posedge clk) disable iff (!live)
-      m_step_valid |-> (m_step_aload == (step_tj == '0)) &&
-      (!m_step_tag[T_KHALF] || fmt_is_wide(step_fmt_a)) &&
-      (m_step_tag[T_ROWM+:LANES] != '0) && (m_step_tag[T_COLM+:LANES] != '0) &&
-      (!m_step_tag[T_ROWEND] || step_final) && (!m_step_tag[T_BLKEND] || m_step_tag[T_ROWEND]));
-
   // A lines are read on the first step of a sweep and reused by the rest of it
   logic [SLICE_W-1:0] sweep_k;
   logic sweep_half;
@@ -701,34 +745,6 @@ module tmx_seq_sva #(
   a_sweep_slice :
   assert property (@(posedge clk) disable iff (!live)
       m_step_valid && !m_step_aload |-> (m_step_k == sweep_k) && (m_step_half == sweep_half));
-
-  a_block_shape :
-  assert property (@(posedge clk) disable iff (!live)
-      m_blk_valid |-> (m_blk_info[PJ_ROWS+:ROWS_W] != '0) && (int'(m_blk_info[PJ_ROWS+:ROWS_W]) <= BLK) &&
-      (m_blk_info[PJ_COLS+:ROWS_W] != '0) && (int'(m_blk_info[PJ_COLS+:ROWS_W]) <= BLK));
-
-  a_one_stall_cause :
-  assert property (@(posedge clk) disable iff (!live) !(stall_load && stall_drain));
-
-  // Handshakes
-  a_ld_stable :
-  assert property (@(posedge clk) disable iff (!live)
-      m_ld_valid && !m_ld_ready |=> m_ld_valid && $stable(
-      m_ld_cmd
-  ));
-
-  a_st_stable :
-  assert property (@(posedge clk) disable iff (!live)
-      m_st_valid && !m_st_ready |=> m_st_valid && $stable(
-      m_st_cmd
-  ));
-
-  a_job_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !s_job_ready);
-
-  a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!live)
-      seq_idle |-> !m_step_valid && !m_ld_valid && !m_st_valid);
 
   // Jobs are reported done in the order they were taken
   logic [JOB_W-1:0] order_job[ORDER_DEPTH];
@@ -981,11 +997,6 @@ module tmx_seq_sva #(
       u_load.block_go |-> (u64_t'(store_in[S_ADDR+:AXI_AW]) == d_expect) &&
       (!store_in[S_SCALE] || (u64_t'(store_in[S_SADDR+:AXI_AW]) == sd_expect)) &&
       (u64_t'(store_in[S_BYTES+:LBYTES_W]) == out_bytes(u64_t'(u_load.cols), job_fmt_d)));
-
-  // Other jobs never wait for the convolution walker
-  a_conv_idle :
-  assert property (@(posedge clk) disable iff (!live)
-      (u_load.state_reg != u_load.LS_IDLE) && !u_load.conv_reg |-> u_load.conv_ready);
 
   a_batch_bounds :
   assert property (@(posedge clk) disable iff (!live)
