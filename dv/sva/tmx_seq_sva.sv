@@ -351,6 +351,24 @@ module tmx_seq_sva #(
   a_no_scale_plain :
   assert property (@(posedge clk) !live || !(ld_scale_a || ld_scale_b) || mx_half_reg[ld_half]);
 
+  // Nothing lost. A half that the loader has left holds every load of its
+  // chunk, taken by the DMA or still on the bus, and the order checks above
+  // let each of them go out only once per chunk.
+  for (genvar h = 0; h < 2; h++) begin : g_loaded
+    wire left = !half_free_reg[h] && !(chunk_open && (load_half == h[0]));
+    wire b_in = b_sent_sh[h] || (ld_tile_b && (ld_half == h[0]));
+    wire sb_in = sb_sent_sh[h] || (ld_scale_b && (ld_half == h[0]));
+
+    a_chunk_loads_sent :
+    assert property (@(posedge clk) !live || !left ||
+                     (a_sent_sh[h] && b_in && (!mx_half_reg[h] || (sa_sent_sh[h] && sb_in))));
+  end
+
+  // An MX step finds both scale loads of its half taken
+  a_step_scale_loads :
+  assert property (@(posedge clk) !live || !m_step_valid || !fmt_is_mx(step_fmt_a) ||
+                   (sa_sent_sh[m_step_half] && sb_sent_sh[m_step_half]));
+
   // Drain slots. The walker's busy bits run one step ahead of the shadow.
   wire [SUB-1:0] final_slot = (m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0;
 
