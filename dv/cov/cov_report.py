@@ -3,13 +3,14 @@
 
 import argparse
 import pathlib
-import re
 import subprocess
 import sys
-from collections import OrderedDict, defaultdict
+from collections import defaultdict
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "py"))
+import covdata  # noqa: E402
 
 UNITS = ["csr", "cmd", "seq", "dma", "spm", "unpack", "array", "acc", "post", "pmu"]
-POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def fail(message):
@@ -29,11 +30,12 @@ def unit_of(path):
 
 
 def read_tests(test_list, runs, build):
-    """Coverage files of the passing tests of one build, and the tests left out."""
-    used, left_out = [], []
+    """Coverage files of the passing tests, those of one build apart, and the
+    tests left out because they failed."""
+    used, every, left_out = [], [], []
     for text in test_list.read_text().splitlines():
         fields = text.split()
-        if not fields or fields[0].startswith("#") or len(fields) < 4 or fields[1] != build:
+        if not fields or fields[0].startswith("#") or len(fields) < 4:
             continue
         name = fields[0]
         result = runs / f"{name}.result"
@@ -45,29 +47,19 @@ def read_tests(test_list, runs, build):
         data = runs / f"{name}.cov"
         if not data.exists():
             fail(f"{name} passed but wrote no coverage file {data}")
-        used.append(data)
+        every.append(data)
+        if fields[1] == build:
+            used.append(data)
     if not used:
         fail(f"no passing {build} test in {test_list}")
-    return used, left_out
+    return used, every, left_out
 
 
 def read_points(path):
-    points = []
-    with open(path, encoding="latin-1") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if not text or text.startswith("#"):
-                continue
-            match = POINT.match(text)
-            if not match:
-                fail(f"{path}:{number}: unparsed line")
-            keys = {}
-            for part in match.group(1).split("\x01"):
-                if "\x02" in part:
-                    name, value = part.split("\x02", 1)
-                    keys[name] = value
-            points.append((keys, int(match.group(2))))
-    return points
+    try:
+        return covdata.read_points(path)
+    except ValueError as error:
+        fail(str(error))
 
 
 def read_exclusions(path):
@@ -125,6 +117,21 @@ def exclusion_of(resolved, path, line, keys):
     return None
 
 
+def read_known_holes(path):
+    """Covergroup bins that no test reaches yet, each with its reason."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        name, _, reason = text.partition("\t")
+        if not reason.strip():
+            fail(f"{path}:{number}: a known hole needs the bin and a reason")
+        known[name.strip()] = reason.strip()
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -153,6 +160,7 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--build", default="layout")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.tsv")
+    parser.add_argument("--known-holes", default="dv/cov/known_holes.tsv")
     parser.add_argument("--out", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--holes", type=int, default=5)
@@ -162,7 +170,7 @@ def main():
     root = pathlib.Path.cwd()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    used, left_out = read_tests(pathlib.Path(args.tests), pathlib.Path(args.runs), args.build)
+    used, every, left_out = read_tests(pathlib.Path(args.tests), pathlib.Path(args.runs), args.build)
 
     # merge, then annotate the sources for reading the holes
     merged = out / "merged.dat"
@@ -179,14 +187,9 @@ def main():
     misses = defaultdict(list)
     used_exclusions = set()
     excluded_count = 0
-    bins = OrderedDict()
     for keys, count in read_points(merged):
         kind = keys.get("t")
         path = keys.get("f", "")
-        if kind == "covergroup":
-            name = keys.get("h", "")
-            bins[name] = bins.get(name, 0) + count
-            continue
         if kind not in ("line", "branch"):
             continue
         if "l" not in keys or not path:
@@ -211,12 +214,12 @@ def main():
         else:
             misses[unit].append((path, line, keys.get("o", "")))
 
-    numbers = {exclusion[0] for exclusion in exclusions}
-    for number in sorted(numbers - used_exclusions):
-        fail(f"exclusion {number} matches no coverage point")
     for unit in ["tmx_" + u for u in UNITS]:
         if not counts[unit]["line"][1] or not counts[unit]["branch"][1]:
             fail(f"no line or branch points of {unit} in the coverage data (simulator built without COVERAGE_LINE?)")
+    numbers = {exclusion[0] for exclusion in exclusions}
+    for number in sorted(numbers - used_exclusions):
+        fail(f"exclusion {number} matches no coverage point")
 
     # per-unit table
     order = ["tmx_" + u for u in UNITS] + sorted(u for u in counts if not u.startswith("tmx_"))
@@ -255,27 +258,52 @@ def main():
             all_holes.append(f"{unit}\t{count}\t{path}\t{start}\t{end}")
     (out / "holes.tsv").write_text("unit\tpoints\tfile\tfirst\tlast\n" + "\n".join(all_holes) + "\n")
 
-    # the test plan's cover points
+    # the test plan's cover points, from the passing tests of every build
+    try:
+        bins = covdata.merge_bins(every)
+    except ValueError as error:
+        fail(str(error))
+    known = read_known_holes(root / args.known_holes)
     report.append("")
     bin_holes = [name for name, count in bins.items() if not count]
-    report.append(f"covergroup bins: {len(bins) - len(bin_holes)} of {len(bins)} hit")
+    hit_known = sorted(name for name in known if name not in bin_holes)
+    report.append(f"covergroup bins: {len(bins) - len(bin_holes)} of {len(bins)} hit, "
+                  f"over {len(every)} passing tests")
     for name in bin_holes:
-        report.append(f"bin not hit: {name.split('.', 1)[-1]}")
+        if name in known:
+            report.append(f"known hole: {name} ({known[name]})")
+        else:
+            report.append(f"bin not hit: {name}")
+    for name in hit_known:
+        state = "hit now" if name in bins else "no such bin"
+        report.append(f"listed as a known hole but {state}, take it off {args.known_holes}: {name}")
 
+    # every unit of the design on its own, and the whole RTL
+    below = []
+    for unit in ["tmx_" + u for u in UNITS] + ["whole"]:
+        figures = whole if unit == "whole" else counts[unit]
+        for kind in ("line", "branch"):
+            if percent(*figures[kind]) < args.target:
+                below.append(f"{unit} {'lines' if kind == 'line' else 'branches'} "
+                             f"{percent(*figures[kind]):.1f}%")
     line_pct = percent(*whole["line"])
     branch_pct = percent(*whole["branch"])
     report.append("")
     report.append(f"line coverage {line_pct:.1f}%, branch coverage {branch_pct:.1f}%, "
-                  f"target {args.target:.0f}% each")
+                  f"target {args.target:.0f}% each in every unit")
     text = "\n".join(report) + "\n"
     (out / "report.txt").write_text(text)
     print(text, end="")
     status = 0
-    if line_pct < args.target or branch_pct < args.target:
-        print("FAILED: line or branch coverage below target")
+    if below:
+        print(f"FAILED: below {args.target:.0f}%: {', '.join(below)}")
         status = 1
-    if not bins or bin_holes:
-        print("FAILED: covergroup bins missing or not hit")
+    if not bins:
+        print("FAILED: no covergroup bins in the coverage files")
+        status = 1
+    new_holes = [name for name in bin_holes if name not in known]
+    if new_holes:
+        print(f"FAILED: {len(new_holes)} covergroup bins not hit")
         status = 1
     return status
 
