@@ -66,10 +66,10 @@ test-unit:
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
 
-# Line and branch coverage of the layout tests, on a layout simulator and
-# test runs of its own, reported per unit in build/cov/cov/report.txt
+# The coverage check that make test-top ends with, on the runs of make
+# test-top (missing ones are run first), reported in build/tb/cov/report.txt
 coverage:
-	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)/cov COVERAGE=line PYTHON=$(PYTHON) coverage
+	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) PYTHON=$(PYTHON) coverage
 
 # SymbiYosys proofs
 formal:

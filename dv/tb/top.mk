@@ -40,10 +40,10 @@ PARAMS_layout_toggle := $(PARAMS_layout)
 EXTRA_ship_toggle := --coverage-toggle dv/tb/toggle.vlt
 EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
 
-# Line and branch coverage of the RTL in the layout build, for make coverage,
-# with COVERAGE=line. The function split is needed because gcc otherwise
-# spends about 40 minutes on the single coverage set-up function.
-COVERAGE ?=
+# The layout simulator carries line and branch coverage of the RTL, which the
+# summary checks. The function split is needed because gcc otherwise spends
+# about 40 minutes on the single coverage set-up function.
+COVERAGE ?= line
 COVERAGE_LINE := --coverage-line --output-split-cfuncs 1000 dv/cov/line.vlt
 EXTRA_layout := $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
 
@@ -126,7 +126,16 @@ summary:
 	done; \
 	touch $(TB_DIR)/results.txt; \
 	cat $(TB_DIR)/results.txt; \
-	if $(PYTHON) dv/py/cover_report.py $(TB_DIR)/runs/*.cov > $(TB_DIR)/coverage.txt 2>&1; then \
+	if [ -n "$(LAYOUT_TESTS)" ]; then \
+	  if $(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov \
+	      > $(TB_DIR)/coverage.txt 2>&1; then \
+	    grep -E '^(line coverage|covergroup bins|known hole)' $(TB_DIR)/coverage.txt; \
+	  else \
+	    echo "FAILED: coverage (report $(TB_DIR)/cov/report.txt)"; \
+	    awk '/^largest holes/ {skip = 1} /^$$/ {skip = 0} !skip' $(TB_DIR)/coverage.txt; \
+	    unexpected=$$((unexpected+1)); \
+	  fi; \
+	elif $(PYTHON) dv/py/cover_report.py $(TB_DIR)/runs/*.cov > $(TB_DIR)/coverage.txt 2>&1; then \
 	  grep ' of .* bins hit' $(TB_DIR)/coverage.txt; \
 	else \
 	  echo "FAILED: covergroup report"; cat $(TB_DIR)/coverage.txt; unexpected=$$((unexpected+1)); \
@@ -134,6 +143,7 @@ summary:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$unexpected -eq 0 ]
 
-# Line and branch coverage of the passing layout tests, and their covergroup bins
-coverage: $(foreach t,$(LAYOUT_TESTS),$(TB_DIR)/runs/$(t).result)
-	$(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(BUILD)/cov
+# The coverage check of the summary alone, on the runs of the test list,
+# running those that are missing
+coverage: $(foreach t,$(TESTS),$(TB_DIR)/runs/$(t).result)
+	$(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov
