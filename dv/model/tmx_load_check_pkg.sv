@@ -276,6 +276,50 @@ tmx_load_ref #(LANES, SPM_KB) reference;
       check_scales(model, desc, batch_index, n0, k0, columns, lines, 1'b0);
     endfunction
 
+    // Prior C and parameters of one block, as the load commands of a block
+    // with those start values and post parameters name them
+    function void check_block_loads(tmx_model model, tmx_desc desc, int unsigned m0,
+                                    int unsigned n0);
+      tmx_mem_source memory = new(model.image);
+      bit [255:0] lines[longint];
+      bit [LFLAGS_W-1:0] flags = '0;
+      int rows = (desc.m - m0 < BLK) ? desc.m - m0 : BLK;
+      int columns = (desc.n - n0 < BLK) ? desc.n - n0 : BLK;
+      int size = (desc.acc == ACC_FP16) ? 2 : 4;
+      int per_line = LINE_BYTES / size;
+      int slices = (columns * size + LINE_BYTES - 1) / LINE_BYTES;
+      flags[LF_C16] = desc.acc == ACC_FP16;
+      lines_of(command(
+               LD_PRIOR,
+               desc.c + 40'(longint'(m0) * desc.c_stride + n0 * size),
+               rows,
+               columns * size,
+               desc.c_stride,
+               flags
+               ), memory, lines);
+      count(lines, rows * slices, "prior C");
+      for (int row = 0; row < rows; row++) begin
+        for (int slice = 0; slice < slices; slice++) begin
+          bit [255:0] want = '0;
+          for (int i = 0; i < per_line; i++) begin
+            int column = slice * per_line + i;
+            bit [31:0] value;
+            if (column >= columns) break;
+            value = model.prior_c(desc, m0 + row, n0 + column);
+            if (size == 2) want[16*i+:16] = value[15:0];
+            else want[32*i+:32] = value;
+          end
+          compare(lines, row, slice, want, "prior C");
+        end
+      end
+
+      lines_of(command(LD_PARAM, desc.p + 40'(16 * n0), 1, 16 * columns, 16 * columns, '0), memory,
+               lines);
+      count(lines, columns, "parameters");
+      for (int column = 0; column < columns; column++)
+      compare(lines, column, 0, 256'(model.param_record(desc, n0 + column)), "parameters");
+    endfunction
+
     function void check_scales(tmx_model model, tmx_desc desc, int unsigned batch_index,
                                int unsigned first_row, int unsigned k0, int rows,
                                const ref bit [255:0] lines[longint], input bit operand_a);
@@ -312,6 +356,7 @@ tmx_load_ref #(LANES, SPM_KB) reference;
       for (int unsigned k0 = 0; k0 < desc.k; k0 += per_chunk) begin
         bit border = m0 == 0 || n0 == 0 || m0 + BLK >= desc.m || n0 + BLK >= desc.n;
         if (border || k0 == 0) check_chunk(model, desc, entry, m0, n0, k0);
+        if (k0 == 0 && entry == 0 && desc.opcode == OP_GEMM) check_block_loads(model, desc, m0, n0);
       end
     endfunction
 
@@ -336,6 +381,9 @@ tmx_load_ref #(LANES, SPM_KB) reference;
       desc.b_kn = desc.opcode == OP_GEMM && $urandom_range(0, 1);
       desc.fmt_a = fmt;
       desc.fmt_b = fmt;
+      desc.acc = (fmt == FMT_INT8) ? ACC_INT32 : $urandom_range(ACC_FP32, ACC_FP16);
+      desc.c = base + 40'h80_0000 + addr_t'($urandom_range(0, 4095));
+      desc.p = base + 40'hA0_0000 + addr_t'($urandom_range(0, 4095));
       width = tmx_model::element_width(fmt);
       desc.batch = $urandom_range(1, 3);
       desc.m = $urandom_range(0, 2) == 0 ? $urandom_range(BLK + 1, 3 * BLK) :
@@ -366,8 +414,9 @@ tmx_load_ref #(LANES, SPM_KB) reference;
         desc.sb_chunk_stride = BLK * desc.sb_stride + $urandom_range(0, 300);
         desc.sb_blk_stride = 4 * desc.sb_chunk_stride + $urandom_range(0, 300);
       end
-      desc.a_batch_stride  = $urandom_range(0, 1 << 20);
-      desc.b_batch_stride  = $urandom_range(0, 1 << 20);
+      desc.c_stride = desc.n * 4 + $urandom_range(0, 100);
+      desc.a_batch_stride = $urandom_range(0, 1 << 20);
+      desc.b_batch_stride = $urandom_range(0, 1 << 20);
       desc.sa_batch_stride = $urandom_range(0, 1 << 16);
       desc.sb_batch_stride = $urandom_range(0, 1 << 16);
       if (desc.opcode == OP_CONV) begin

@@ -1557,6 +1557,22 @@ package tmx_model_pkg;
                                           (k % per_chunk) / 32));
     endfunction
 
+    // Prior C element of row m and column n, FP16 in bits 15:0
+    function bit [31:0] prior_c(tmx_desc desc, int unsigned m, int unsigned n);
+      addr_t at = desc.c + addr_t'(longint'(m) * desc.c_stride +
+                                   longint'(n) * ((desc.acc == ACC_FP16) ? 2 : 4));
+      if (desc.acc == ACC_FP16) return {16'h0, image.read_byte(at + 40'd1), image.read_byte(at)};
+      return image.read_word(at);
+    endfunction
+
+    // Parameter record of column n
+    function bit [127:0] param_record(tmx_desc desc, int unsigned n);
+      bit [127:0] record;
+      addr_t at = desc.p + addr_t'(longint'(PARAM_BYTES) * n);
+      for (int w = 0; w < 4; w++) record[32*w+:32] = image.read_word(at + addr_t'(4 * w));
+      return record;
+    endfunction
+
     // Operands, scales and parameters of one traced job
     function void fp_dump_operands(tmx_desc desc, int unsigned batch_index, int groups,
                                    const ref bit [7:0] a_scales[], const ref bit [7:0] b_scales[],
@@ -1699,11 +1715,11 @@ package tmx_model_pkg;
         mult[col]  = 0;
         shift[col] = 0;
         if (need_params) begin
-          addr_t record = desc.p + addr_t'(PARAM_BYTES * col);
-          if (desc.init == INIT_BIAS) bias[col] = image.read_word(record);
-          scale[col] = image.read_word(record + 40'd4);
-          mult[col]  = int'(image.read_word(record + 40'd8));
-          shift[col] = int'(image.read_word(record + 40'd12) & 32'h3F);
+          bit [127:0] record = param_record(desc, col);
+          if (desc.init == INIT_BIAS) bias[col] = record[31:0];
+          scale[col] = record[63:32];
+          mult[col]  = int'(record[95:64]);
+          shift[col] = int'(record[127:96] & 32'h3F);
         end
       end
 
@@ -1725,12 +1741,7 @@ package tmx_model_pkg;
           bit [31:0] value;
           case (desc.init)
             INIT_BIAS: start = bias[col];
-            INIT_PRIOR: begin
-              addr_t at = desc.c + addr_t'(longint'(row) * desc.c_stride +
-                                           longint'(col) * ((desc.acc == ACC_FP16) ? 2 : 4));
-              start = (desc.acc == ACC_FP16) ? {16'h0, image.read_byte(at + 40'd1),
-                                                image.read_byte(at)} : image.read_word(at);
-            end
+            INIT_PRIOR: start = prior_c(desc, row, col);
             default: start = '0;
           endcase
           value = tmx_acc_start(desc.acc, desc.init, start);
