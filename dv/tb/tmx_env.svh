@@ -228,8 +228,9 @@ class tmx_fp_cov;
     }
   endgroup
 
-  // MX output blocks by their scale byte: 0 for an all-zero block, 254 at
-  // the top of the range, 0xFF for an MXFP4 block with a special value
+  // MX output blocks by their scale byte: 0 for an all-zero block, 254 - emax
+  // at the top of the range, 0xFF for an MXFP4 block with a special value.
+  // A finite block maximum stays below 2^128, so 254 itself never occurs.
   covergroup cg_mx_block;
     cp_block: coverpoint block_code {
       bins mxe4m3_zero_scale = {0}; bins mxe4m3_mid = {1}; bins mxe4m3_top = {2};
@@ -313,6 +314,7 @@ class tmx_fp_cov;
     bit [15:0] seen = '0;
     bit [15:0] blocks = '0;
     int bits = tmx_fp::output_bits(job.fmt_d);
+    int top = (job.fmt_d == OUT_MXE4M3) ? 254 - 8 : (job.fmt_d == OUT_MXE5M2) ? 254 - 15 : 254 - 2;
     for (int unsigned row = 0; row < job.m; row++) begin
       addr_t base = job.d_address + addr_t'(longint'(row) * job.d_stride);
       for (int unsigned col = 0; col < job.n; col++) begin
@@ -326,7 +328,7 @@ class tmx_fp_cov;
         for (int unsigned q = 0; q < (job.n + 31) / 32; q++) begin
           bit [7:0] value = image.read_byte(
               job.sd_address + addr_t'(longint'(row) * job.sd_stride + q));
-          int kind = (value == 0) ? 0 : (value == 254) ? 2 : (value == 8'hFF) ? 3 : 1;
+          int kind = (value == 0) ? 0 : (value == top) ? 2 : (value == 8'hFF) ? 3 : 1;
           blocks[(job.fmt_d-OUT_MXE4M3)*4+kind] = 1'b1;
         end
       end

@@ -353,6 +353,7 @@ class tmx_fp_tests extends tmx_tests;
   // Prior C with each accumulation, beside zero and bias starts, over several blocks
   task automatic test_prior_c();
     tmx_gemm_job jobs[$];
+    tmx_fp_job job;
     memory_mode_from_plusargs();
     start(10);
     jobs.push_back(fp_job(PAIR_INT8, 0, 0, ACC_INT32, env.blk + 5, env.blk + 9, 70, OUT_INT32, INIT_PRIOR));
@@ -364,6 +365,30 @@ class tmx_fp_tests extends tmx_tests;
     jobs.push_back(fp_job(PAIR_INT8, 0, 0, ACC_INT32, 2 * env.blk + 1, 3, 30, OUT_INT8, INIT_PRIOR,
                           ACT_RELU));
     fp_batch("prior C", jobs);
+
+    // BF16 with a prior C in both accumulations. Even rows get zero A and
+    // FP32 subnormal start values, which BF16 output keeps as subnormals.
+    jobs.delete();
+    job = fp_job(PAIR_BF16, 0, 0, ACC_FP32, env.blk + 3, env.blk + 6, 40, OUT_BF16, INIT_PRIOR);
+    job.a_profile = PROF_SUBNORMAL;
+    fill(job);
+    unit_scales(job);
+    for (int row = 0; row < job.m; row += 2) begin
+      for (int i = 0; i < job.k; i++) job.a_values[row*job.k+i] = 16'h0;
+      for (int col = 0; col < job.n; col++)
+      job.c_values[row*job.n+col] = {
+        1'($urandom_range(1)), 8'h00, 7'($urandom_range(127, 1)), 16'($urandom())
+      };
+    end
+    jobs.push_back(job);
+    jobs.push_back(fp_job(PAIR_BF16, 0, 0, ACC_FP16, env.blk - 2, 2 * env.blk + 1, 24, OUT_FP16,
+                          INIT_PRIOR));
+    // A zero row of A with a zero start gives INT32 zeros
+    job = fp_job(PAIR_INT8, 0, 0, ACC_INT32, 7, env.blk + 4, 50, OUT_INT32, INIT_ZERO);
+    fill(job);
+    for (int i = 0; i < job.k; i++) job.a_values[job.k+i] = 16'h0;
+    jobs.push_back(job);
+    fp_batch("BF16 prior C and INT32 zeros", jobs);
   endtask
 
   // MX output: a small and a huge block in one row, all-zero blocks, and
@@ -390,6 +415,17 @@ class tmx_fp_tests extends tmx_tests;
       jobs.push_back(job);
       jobs.push_back(fp_job(PAIR_MXFP4, 0, 0, ACC_FP16, env.blk + 1, env.blk + 31, 96, outputs[o],
                             INIT_ZERO, ACT_LEAKY));
+      // Biases of +-0x7F7FFFFF put block maxima at the top of the FP32 range,
+      // which gives the largest scale byte a finite block can reach
+      job = fp_job(PAIR_FP8, 0, 0, ACC_FP32, 6, 70, 32, outputs[o], INIT_BIAS);
+      job.a_profile = PROF_TYPICAL;
+      job.b_profile = PROF_TYPICAL;
+      fill(job);
+      unit_scales(job);
+      foreach (job.bias_f[col]) if (job.bias_f[col][30:23] == 8'hFF) job.bias_f[col] = 32'h0;
+      job.bias_f[5]  = 32'h7F7F_FFFF;
+      job.bias_f[40] = 32'hFF7F_FFFF;
+      jobs.push_back(job);
       // Slow write side
       env.axi.set_mode_random(o);
       env.axi.aw_ready_pct = 15;
