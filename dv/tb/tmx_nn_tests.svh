@@ -151,6 +151,7 @@ class tmx_nn_tests extends tmx_fp_tests;
                dil_x, pad_top, pad_left, oh, ow);
       return job;
     end
+    tmx_report::info("random convolution: no drawn shape fits in 50 tries, using the fixed shape");
     set_conv(job, 1, 5, 4, 20, 7, 3, 3, 1, 1, 1, 1, 1, 1);
     return job;
   endfunction
