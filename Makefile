@@ -154,12 +154,18 @@ synth-acc:
 	$(MAKE) sta-block SYN_BLOCK=acc
 
 # Slow-corner timing of one block of make synth out of context, with the
-# lane or accumulator lane netlist that tmx_array or tmx_acc instantiates
-SYN_BLOCK_PARTS = $(if $(filter array,$(SYN_BLOCK)),lane,$(if $(filter acc,$(SYN_BLOCK)),acc_lane))
+# lane or accumulator lane netlist that tmx_array or tmx_acc instantiates.
+# The shipped tmx_array takes the lane's Liberty model instead, as in make
+# synth, because 64 lane netlists need as much memory as the whole build.
+SYN_BLOCK_MODEL = $(if $(and $(filter array,$(SYN_BLOCK)),$(filter model,$(SYN_LANE_VIEW))),$(SYN_REPORT)/tmx_lane.lib)
+SYN_BLOCK_PARTS = $(if $(filter array,$(SYN_BLOCK)),$(if $(SYN_BLOCK_MODEL),,lane),$(if $(filter acc,$(SYN_BLOCK)),acc_lane))
 SYN_BLOCK_STA = $(BUILD)/flow/tmx_$(SYN_BLOCK)_$(SYN_BUILD)_sta.log
 
 sta-block:
+	$(if $(SYN_BLOCK_MODEL),mkdir -p $(SYN_REPORT) && NETLIST=$(call SYN_NETLIST,lane) MODEL=$(SYN_BLOCK_MODEL) \
+	  sta -no_splash -exit syn/lane_model.tcl > $(SYN_REPORT)/lane_model.log)
 	$(if $(SYN_BLOCK_PARTS),EXTRA_NETLISTS=$(call SYN_NETLIST,$(SYN_BLOCK_PARTS))) \
+	  $(if $(SYN_BLOCK_MODEL),MODELS=$(SYN_BLOCK_MODEL)) \
 	  NETLIST=$(call SYN_NETLIST,$(SYN_BLOCK)) TOP=tmx_$(SYN_BLOCK) \
 	  sta -no_splash -exit syn/sta_unit.tcl > $(SYN_BLOCK_STA)
 	@! grep -q "black box" $(SYN_BLOCK_STA) \

@@ -1,6 +1,11 @@
 # Slow-corner timing of one synthesized unit or lane, out of context. Inputs
 # get 30% of the cycle for the wires outside, outputs too.
 source syn/liberty.tcl
+if { [info exists ::env(MODELS)] } {
+  foreach model $::env(MODELS) {
+    read_liberty $model
+  }
+}
 if { [info exists ::env(EXTRA_NETLISTS)] } {
   foreach netlist $::env(EXTRA_NETLISTS) {
     read_verilog $netlist
