@@ -7,8 +7,7 @@ module tmx_acc_lane (
     clk,
     load,
     two,
-    int_in,
-    acc16_in,
+    acc_in,
     acc16_2,
     int_2,
     acc16_6,
@@ -39,8 +38,7 @@ module tmx_acc_lane (
   input wire clk;
   input wire [STAGES:1] load;
   input wire [STAGES:0] two;
-  input wire int_in;
-  input wire acc16_in;
+  input wire [ACC_W-1:0] acc_in;
   input wire acc16_2;
   input wire int_2;
   input wire acc16_6;
@@ -57,6 +55,12 @@ module tmx_acc_lane (
 
   wire [STAGES:1] load_two;
   wire [STAGES:1] load_one;
+
+  // The arriving step's mode is decoded in every lane. One decoder in
+  // tmx_acc driving the group-sum negation of all 64 lanes missed the cycle
+  // by 400 ps.
+  wire int_in = acc_in == ACC_INT32;
+  wire acc16_in = acc_in == ACC_FP16;
 
   genvar stage;
   generate
