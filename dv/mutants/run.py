@@ -14,23 +14,32 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
-UNIT_BUILD = {
-    "lane": ["build"],
-    "acc": ["build"],
-    "post": ["build"],
-    "dma": ["{b}/unit/dma/wr/Vtb", "{b}/unit/dma/unit/Vtb", "{b}/unit/dma/layout/Vtb"],
+# Each unit bench runs one test at a time and stops at the first failure,
+# since one failure is the kill. A bench is built only when its first test
+# comes up, and the benches that compile the mutated file go first. The lane
+# and accumulator benches run the layout build alone: the lane bench holds
+# the same 32-multiplier lanes and single lanes of 32, 4 and 2 multipliers,
+# every accumulator row is killed in the layout build, and the shipped-size
+# benches take several times longer to compile.
+UNIT_BENCHES = {
+    "lane": {"layout": "{b}/unit/lane/layout/Vtb_lane"},
+    "acc": {"layout": "{s}/{b}/unit/acc/layout/Vtb_acc"},
+    "post": {"layout": "{s}/{b}/unit/post/layout/Vtb_post", "ship": "{s}/{b}/unit/post/ship/Vtb_post"},
+    "dma": {"wr": "{b}/unit/dma/wr/Vtb", "unit": "{b}/unit/dma/unit/Vtb", "layout": "{b}/unit/dma/layout/Vtb"},
 }
-# The lane and accumulator benches run the layout build alone for mutants:
-# the lane bench holds the same 32-multiplier lanes and single lanes of 32, 4
-# and 2 multipliers, every accumulator row is killed in the layout build, and
-# the shipped-size benches take several times longer to compile. The DMA
-# bench stops at its first failing test, since one failure is the kill.
 UNIT_ARGS = {
     "lane": ["CONFIGS=layout"],
     "acc": ["CONFIGS=layout"],
-    "dma": ["STOP_AT_FAIL=1"],
 }
+# The lane bench runs all of its tests in one simulation
+UNIT_WHOLE = {"lane"}
+# Top-level mutant simulators carry no coverage beyond the covergroups, and
+# their C++ files are compiled one by one, so that ccache rebuilds only the
+# few that a mutant changes
+TOP_ARGS = ["BUILDS=layout", "COVERAGE_LINE=", "VGROUPS=--output-groups 0"]
+PRIME_ORDER = ["top", "dma", "lane", "acc", "post"]
 TIMEOUT = 1500
 
 
@@ -86,6 +95,80 @@ def known_failures(root):
             if line.strip() and not line.startswith("#")}
 
 
+def make_value(mk, extra, src, expr):
+    out = subprocess.run(["make", "-s", "-f", mk, "BUILD=b"] + extra + ["--eval", f"print-value: ; @echo {expr}",
+                          "print-value"], cwd=src, capture_output=True, text=True, check=True).stdout
+    return out.split()
+
+
+def bench_sources(mk, extra, src, target):
+    """Prerequisites of one bench binary, from make's database."""
+    out = subprocess.run(["make", "-p", "-n", "-f", mk, "BUILD=b"] + extra + [target], cwd=src,
+                         capture_output=True, text=True).stdout
+    for line in out.splitlines():
+        if line.startswith(target + ":"):
+            return line
+    return ""
+
+
+def check_unit(src, log, what, row):
+    mk = f"dv/unit/{what}/run.mk"
+    extra = UNIT_ARGS.get(what, [])
+    benches = {name: path.format(b="b", s=src) for name, path in UNIT_BENCHES[what].items()}
+    if what in UNIT_WHOLE:
+        rc = run(["make", "-f", mk, "BUILD=b"] + extra + list(benches.values()), src, log)
+        if rc is None:
+            return "timeout", "", ""
+        if rc != 0:
+            return "no-build", "", ""
+        rc = run(["make", "-f", mk, "BUILD=b"] + extra + ["run"], src, log)
+        return ("timeout" if rc is None else ("killed" if rc != 0 else "survived")), what, ""
+    tests = make_value(mk, extra, src, "$(TESTS)")
+    def compiles(name):
+        return any(token == row["file"] or token.endswith("/" + row["file"])
+                   for token in bench_sources(mk, extra, src, benches[name]).split())
+    order = sorted(benches, key=lambda name: not compiles(name))
+    built = set()
+    for bench in order:
+        skip = [arg for name in benches if name != bench and name not in built for arg in ("-o", benches[name])]
+        rc = run(["make", "-f", mk, "BUILD=b"] + extra + skip + [benches[bench]], src, log)
+        if rc is None:
+            return "timeout", "", bench
+        if rc != 0:
+            return "no-build", "", bench
+        built.add(bench)
+        for test in tests:
+            if test.split(":")[0] != bench:
+                continue
+            rc = run(["make", "-f", mk, "BUILD=b", f"TESTS={test}"] + extra + skip + ["run"], src, log)
+            if rc is None:
+                return "timeout", test, bench
+            if rc != 0:
+                return "killed", test, bench
+    return "survived", "", ",".join(order)
+
+
+def check_top(src, log, names):
+    rc = run(["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + ["b/tb/layout/obj/Vtmx_tb_top"], src, log)
+    if rc is None:
+        return "timeout", ""
+    if rc != 0:
+        return "no-build", ""
+    # the test list's own run rule decides pass or fail, as in make test
+    runs = src / "b" / "tb" / "runs"
+    for name in names:
+        rc = run(["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + [f"TIMEOUT={TIMEOUT}",
+                  f"b/tb/runs/{name}.result"], src, log)
+        result = runs / f"{name}.result"
+        if rc is None or not result.exists():
+            return ("timeout" if rc is None else "no-build"), name
+        if "wall-clock timeout" in (runs / f"{name}.log").read_text():
+            return "timeout", name
+        if not result.read_text().startswith("PASS"):
+            return "killed", name
+    return "survived", ""
+
+
 def check(archive, work_root, row, known):
     work = work_root / row["id"]
     work.mkdir(parents=True, exist_ok=True)
@@ -93,53 +176,53 @@ def check(archive, work_root, row, known):
     log.write_text("")
     src = mutate(archive, work, row)
     if src is None:
-        return "line-gone"
-    build = "b"
+        return "line-gone", ""
     kind, what = row["test"].split(":", 1)
     if kind == "unit":
-        mk = f"dv/unit/{what}/run.mk"
-        targets = [t.format(b=build) for t in UNIT_BUILD[what]]
-        extra = UNIT_ARGS.get(what, [])
-        rc = run(["make", "-f", mk, f"BUILD={build}"] + extra + targets, src, log)
-        if rc is None:
-            return "timeout"
-        if rc != 0:
-            return "no-build"
-        rc = run(["make", "-f", mk, f"BUILD={build}"] + extra + ["run"], src, log)
-        return "timeout" if rc is None else ("killed" if rc != 0 else "survived")
+        status, test, bench = check_unit(src, log, what, row)
+        return status, f"{bench} {test}".strip()
     names = [name for name in what.split(",") if name not in known]
     with open(log, "a") as out:
         for name in what.split(","):
             if name in known:
                 out.write(f"skipped {name}: on the known-failure list\n")
     if not names:
-        return "no-test"
-    # mutant builds leave out the line coverage of make test
-    rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout", "COVERAGE_LINE=",
-              f"{build}/tb/layout/obj/Vtmx_tb_top"], src, log)
-    if rc is None:
-        return "timeout"
-    if rc != 0:
-        return "no-build"
-    # the test list's own run rule decides pass or fail, as in make test
-    runs = src / build / "tb" / "runs"
-    for name in names:
-        rc = run(["make", "-f", "dv/tb/top.mk", f"BUILD={build}", "BUILDS=layout", "COVERAGE_LINE=",
-                  f"TIMEOUT={TIMEOUT}", f"{build}/tb/runs/{name}.result"], src, log)
-        result = runs / f"{name}.result"
-        if rc is None or not result.exists():
-            return "timeout" if rc is None else "no-build"
-        if "wall-clock timeout" in (runs / f"{name}.log").read_text():
-            return "timeout"
-        if not result.read_text().startswith("PASS"):
-            return "killed"
-    return "survived"
+        return "no-test", ""
+    return check_top(src, log, names)
 
 
-def check_and_clean(archive, work_root, row, known):
-    # a mutant's copy and its builds take about half a gigabyte; only the log stays
+def prime(archive, work_root, key):
+    """Build one bench or simulator from the unmutated sources, so that the
+    mutants of that kind find its unchanged objects in ccache."""
+    work = work_root / f"base_{key}"
+    src = work / "src"
+    shutil.rmtree(work, ignore_errors=True)
+    src.mkdir(parents=True)
+    log = work / "log.txt"
+    subprocess.run(["tar", "-x", "-C", str(src)], input=archive, check=True)
+    if key == "top":
+        cmd = ["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + ["b/tb/layout/obj/Vtmx_tb_top"]
+    else:
+        cmd = (["make", "-f", f"dv/unit/{key}/run.mk", "BUILD=b"] + UNIT_ARGS.get(key, [])
+               + [path.format(b="b", s=src) for path in UNIT_BENCHES[key].values()])
     try:
-        return check(archive, work_root, row, known)
+        return run(cmd, src, log) == 0
+    finally:
+        shutil.rmtree(src, ignore_errors=True)
+
+
+def row_key(row):
+    kind, what = row["test"].split(":", 1)
+    return what if kind == "unit" else "top"
+
+
+def check_and_clean(archive, work_root, row, known, primes):
+    # a mutant's copy and its builds take about half a gigabyte; only the log stays
+    primes[row_key(row)].result()
+    start = time.time()
+    try:
+        status, test = check(archive, work_root, row, known)
+        return status, test, int(time.time() - start)
     finally:
         shutil.rmtree(work_root / row["id"] / "src", ignore_errors=True)
 
@@ -168,21 +251,30 @@ def main():
     # committed sources only, so edits in progress never change a row
     archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=root,
                              capture_output=True, check=True).stdout
+    # The unmutated builds go first, longest first, and each row waits for
+    # its own kind's. The top-level rows go last, because their unmutated
+    # simulator takes longest.
+    keys = [key for key in PRIME_ORDER if key in {row_key(row) for row in rows}]
+    order = sorted(rows, key=lambda row: row_key(row) == "top")
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = dict(zip([row["id"] for row in rows],
-                           pool.map(lambda row: check_and_clean(archive, work_root, row, known), rows)))
-    report = ["id\tunit\tresult"]
+        primes = {key: pool.submit(prime, archive, work_root, key) for key in keys}
+        results = dict(zip([row["id"] for row in order],
+                           pool.map(lambda row: check_and_clean(archive, work_root, row, known, primes), order)))
+    for key, future in primes.items():
+        if not future.result():
+            print(f"unmutated {key} build failed, see {work_root}/base_{key}/log.txt")
+    report = ["id\tunit\tresult\ttest\tseconds"]
     bad = 0
     for row in rows:
-        status = results[row["id"]]
+        status, test, seconds = results[row["id"]]
         if status == "survived" and row["id"] in waived:
             status = "survived (waived: " + waived[row["id"]] + ")"
         elif status in ("survived", "timeout", "no-build", "line-gone", "no-test"):
             bad += 1
-        report.append(f"{row['id']}\t{row['unit']}\t{status}")
-        print(f"{row['id']} {row['unit']:7s} {status}")
+        report.append(f"{row['id']}\t{row['unit']}\t{status}\t{test}\t{seconds}")
+        print(f"{row['id']} {row['unit']:7s} {status:9s} {seconds:5d} s  {test}")
     (work_root / "results.tsv").write_text("\n".join(report) + "\n")
-    killed = sum(1 for s in results.values() if s == "killed")
+    killed = sum(1 for s in results.values() if s[0] == "killed")
     print(f"mutants: {killed} killed, {bad} survived, timed out, did not build or lost their line")
     sys.exit(1 if bad else 0)
 

@@ -26,9 +26,14 @@ TB_HEADERS := $(wildcard dv/tb/*.svh)
 SVA_SOURCES := $(wildcard dv/sva/*.sv)
 RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 
+# Mutant builds turn Verilator's grouping of the C++ files off (VGROUPS =
+# --output-groups 0), so that ccache recompiles only the files that a
+# one-line fault changes
+VOPT ?= -CFLAGS -O1
+VGROUPS ?=
 VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j $(VJOBS) -CFLAGS -O1 $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j $(VJOBS) $(VOPT) $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
 
 # Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
