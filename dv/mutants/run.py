@@ -2,9 +2,10 @@
 """Apply each mutant of the table to a copy of the sources and run its test.
 
 A mutant is killed when its test fails, including by the testbench's cycle
-watchdog. A wall-clock time-out, a mutant that does not build and one whose
-statement is no longer in its file are no kill, so each fails the run until
-the table is brought up to date. A top-level test on the known-failure list
+watchdog, or its proof's counterexample. A wall-clock time-out, an undecided
+proof, a mutant that does not build and one whose statement is no longer in
+its file are no kill, so each fails the run until the table is brought up to
+date. A top-level test on the known-failure list
 fails without any mutant, so it is taken out of every row's list, and a row
 left with no test is no kill either.
 """
@@ -169,6 +170,31 @@ def check_top(src, log, names):
     return "survived", ""
 
 
+def prove(src, log, what):
+    """Every task of dv/formal/tmx_<what>.sby on the mutated copy. A
+    counterexample in any task is a kill. An error, a time-out or an undecided
+    proof is no kill, and a proof that passes in every task is a survivor."""
+    prefix = pathlib.Path("b") / "formal" / what
+    rc = run(["sby", "-f", "--prefix", str(prefix), f"dv/formal/tmx_{what}.sby"], src, log)
+    if rc is None:
+        return "timeout"
+    tasks = subprocess.run(["sby", "--dumptasks", f"dv/formal/tmx_{what}.sby"], cwd=src,
+                           capture_output=True, text=True).stdout.split()
+    if not tasks:
+        return "no-build"
+    status = []
+    for task in tasks:
+        path = src / f"{prefix}_{task}" / "status"
+        status.append(path.read_text().split()[0] if path.exists() else "ERROR")
+    with open(log, "a") as out:
+        out.write("proof: " + " ".join(f"{t}={s}" for t, s in zip(tasks, status)) + "\n")
+    if "FAIL" in status:
+        return "killed"
+    if "ERROR" in status:
+        return "no-build"
+    return "survived" if all(s == "PASS" for s in status) else "undecided"
+
+
 def check(archive, work_root, row, known):
     work = work_root / row["id"]
     work.mkdir(parents=True, exist_ok=True)
@@ -178,6 +204,8 @@ def check(archive, work_root, row, known):
     if src is None:
         return "line-gone", ""
     kind, what = row["test"].split(":", 1)
+    if kind == "formal":
+        return prove(src, log, what), what
     if kind == "unit":
         status, test, bench = check_unit(src, log, what, row)
         return status, f"{bench} {test}".strip()
@@ -213,12 +241,13 @@ def prime(archive, work_root, key):
 
 def row_key(row):
     kind, what = row["test"].split(":", 1)
-    return what if kind == "unit" else "top"
+    return {"unit": what, "top": "top"}.get(kind)
 
 
 def check_and_clean(archive, work_root, row, known, primes):
     # a mutant's copy and its builds take about half a gigabyte; only the log stays
-    primes[row_key(row)].result()
+    if row_key(row):
+        primes[row_key(row)].result()
     start = time.time()
     try:
         status, test = check(archive, work_root, row, known)
@@ -251,13 +280,23 @@ def main():
     # committed sources only, so edits in progress never change a row
     archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=root,
                              capture_output=True, check=True).stdout
-    # The unmutated builds go first, longest first, and each row waits for
-    # its own kind's. The top-level rows go last, because their unmutated
-    # simulator takes longest.
+    # The unmutated builds run one after another before the rows of their
+    # kind, the top-level simulator first. make test builds the same unit
+    # benches at the same time, so by the time their turn comes most of
+    # their objects are already in ccache. The top-level rows go last.
     keys = [key for key in PRIME_ORDER if key in {row_key(row) for row in rows}]
+    primes = {key: concurrent.futures.Future() for key in keys}
     order = sorted(rows, key=lambda row: row_key(row) == "top")
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        primes = {key: pool.submit(prime, archive, work_root, key) for key in keys}
+
+    def prime_all():
+        for key in keys:
+            try:
+                primes[key].set_result(prime(archive, work_root, key))
+            except Exception:
+                primes[key].set_result(False)
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs + 1) as pool:
+        pool.submit(prime_all)
         results = dict(zip([row["id"] for row in order],
                            pool.map(lambda row: check_and_clean(archive, work_root, row, known, primes), order)))
     for key, future in primes.items():
@@ -269,7 +308,7 @@ def main():
         status, test, seconds = results[row["id"]]
         if status == "survived" and row["id"] in waived:
             status = "survived (waived: " + waived[row["id"]] + ")"
-        elif status in ("survived", "timeout", "no-build", "line-gone", "no-test"):
+        elif status in ("survived", "timeout", "no-build", "line-gone", "no-test", "undecided"):
             bad += 1
         report.append(f"{row['id']}\t{row['unit']}\t{status}\t{test}\t{seconds}")
         print(f"{row['id']} {row['unit']:7s} {status:9s} {seconds:5d} s  {test}")
