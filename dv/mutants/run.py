@@ -30,9 +30,13 @@ UNIT_BENCHES = {
     "post": {"layout": "{s}/{b}/unit/post/layout/Vtb_post", "ship": "{s}/{b}/unit/post/ship/Vtb_post"},
     "dma": {"wr": "{b}/unit/dma/wr/Vtb", "unit": "{b}/unit/dma/unit/Vtb", "layout": "{b}/unit/dma/layout/Vtb"},
 }
+# The accumulator and post-processor benches name their sources by absolute
+# path, which Verilator writes into the C++, so ROOT=. keeps every copy's C++
+# the same for ccache
 UNIT_ARGS = {
     "lane": ["CONFIGS=layout"],
-    "acc": ["CONFIGS=layout"],
+    "acc": ["CONFIGS=layout", "ROOT=."],
+    "post": ["ROOT=."],
 }
 # The lane bench runs all of its tests in one simulation
 UNIT_WHOLE = {"lane"}
