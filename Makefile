@@ -78,8 +78,10 @@ formal:
 	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby
 
 # Mutants of dv/mutants/table.tsv, each on a copy of the sources
+MUTANT_JOBS ?= 4
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs 4
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # OpenROAD flow: synthesis of the shipped build, layout of the layout build
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
