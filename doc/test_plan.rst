@@ -112,11 +112,16 @@ Top-level tests
        full block followed by an edge block (finding 1)
    * - ``prior_c_modes``
      - layout
-     - Prior C with FP32, FP16 and INT32 accumulation beside zero and bias
+     - Prior C with FP32, FP16 and INT32 accumulation beside zero and bias,
+       BF16 × BF16 with prior C in FP32 and FP16 accumulation (FP32 subnormal
+       start values stored as BF16 subnormals), and INT32 zeros from an
+       all-zero row of A
    * - ``mx_output_blocks``
      - layout
-     - MX output rows with one small and one huge block, all-zero blocks and
-       slow writes (second review, case 3)
+     - MX output rows with one small and one huge block, all-zero blocks,
+       blocks whose maximum lies at the top of the FP32 range (scale byte 254
+       − emax, the largest a finite block can reach) and slow writes (second
+       review, case 3)
    * - ``mxfp4_scale_gap`` (and ``_ship``)
      - both
      - Two MXFP4 blocks with 2^20 between their scales (finding 2)
@@ -291,6 +296,21 @@ line with a plain transpose under back-pressure, flush and reset. ``make
 test-model`` runs random convolutions, K×N GEMMs and attention batches
 through the model alone, with every INT8 one compared with ConvInteger or
 MatMulInteger and the floating-point ones through the exact-arithmetic check.
+
+Formal proofs
+-------------
+
+``make formal`` proves the sequencer by k-induction at depth 20, in the
+layout and shipped builds. The DMA's ready and reports, the drain frees and
+the parameter frees are left free within their handshake rules. The proof
+shows that compute reads a half only after its semaphores (A row groups, B
+side, both MX scale loads) allow it, that loads go only to halves that
+compute has released, and that a half the load walker has left holds every
+tile and scale load of its chunk, each sent exactly once. It also proves the
+accumulator's 8-step update spacing and the drain-slot and parameter-parity
+rules. Every one of these properties is also a concurrent assertion that
+runs in every simulation. The lane proofs are described with the lane in
+the microarchitecture document.
 
 Planned cases
 -------------
