@@ -309,8 +309,10 @@ compute has released, and that a half the load walker has left holds every
 tile and scale load of its chunk, each sent exactly once. It also proves the
 accumulator's 8-step update spacing and the drain-slot and parameter-parity
 rules. Every one of these properties is also a concurrent assertion that
-runs in every simulation. The lane proofs are described with the lane in
-the microarchitecture document.
+runs in every simulation. The lane proofs show a two-multiplier lane equal
+to a combinational specification for every FP4 and FP8 operand value,
+format pair and scale, by k-induction, and check the lane control on FP4
+steps to a depth of 8 cycles.
 
 Planned cases
 -------------
