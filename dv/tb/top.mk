@@ -26,14 +26,15 @@ TB_HEADERS := $(wildcard dv/tb/*.svh)
 SVA_SOURCES := $(wildcard dv/sva/*.sv)
 RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 
-# Mutant builds turn Verilator's grouping of the C++ files off (VGROUPS =
-# --output-groups 0), so that ccache recompiles only the files that a
-# one-line fault changes
-VOPT ?= -CFLAGS -O1
+# Verilator writes the C++ and exits before the compiles start, because it
+# holds about 3 GB in the shipped build. Mutant builds turn Verilator's
+# grouping of the C++ files off (VGROUPS = --output-groups 0), so that ccache
+# recompiles only the files that a one-line fault changes.
 VGROUPS ?=
-VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
+CXX_JOBS := $(if $(filter 0,$(VJOBS)),$(shell nproc),$(VJOBS))
+VFLAGS := --cc --exe --main --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j $(VJOBS) $(VOPT) $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j $(VJOBS) -CFLAGS -O1 $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
 
 # Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
@@ -58,8 +59,9 @@ LAYOUT_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 == "layout" {print $$1}' $
 
 .PHONY: all build run summary coverage $(BUILDS)
 
+# Builds and runs share one make, so the layout tests start while the shipped
+# simulator still compiles
 all:
-	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j3 build
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) -j$(JOBS) -k run || true
 	@$(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) summary
 
@@ -71,8 +73,14 @@ $(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SO
 	@mkdir -p $(TB_DIR)/$*
 	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
+	$(MAKE) -C $(TB_DIR)/$*/obj -f Vtmx_tb_top.mk -j $(CXX_JOBS) Vtmx_tb_top \
+	  >> $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
 
-run: $(foreach t,$(TESTS),$(TB_DIR)/runs/$(t).result)
+# make starts the earliest ready prerequisite first, so the shipped tests,
+# which are the longest, come first
+SHIP_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 ~ /^ship/ {print $$1}' $(TEST_LIST))
+
+run: $(foreach t,$(SHIP_TESTS) $(filter-out $(SHIP_TESTS),$(TESTS)),$(TB_DIR)/runs/$(t).result)
 
 # A test passes when the simulator exits cleanly and prints TEST PASSED.
 # With +VECTORS the model's INT8 vectors also go through the onnxruntime check.
