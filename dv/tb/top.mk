@@ -142,7 +142,7 @@ summary:
 	if [ -n "$(LAYOUT_TESTS)" ]; then \
 	  if $(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov \
 	      > $(TB_DIR)/coverage.txt 2>&1; then \
-	    grep -E '^(line coverage|covergroup bins|known hole)' $(TB_DIR)/coverage.txt; \
+	    grep -E '^(line coverage|covergroup bins|known hole|listed as)' $(TB_DIR)/coverage.txt; \
 	  else \
 	    echo "FAILED: coverage (report $(TB_DIR)/cov/report.txt)"; \
 	    awk '/^largest holes/ {skip = 1} /^$$/ {skip = 0} !skip' $(TB_DIR)/coverage.txt; \
