@@ -1175,12 +1175,17 @@ class tmx_env;
     return job;
   endfunction
 
-  function tmx_fp_job new_fp_job();
-    tmx_fp_job job = new();
+  // Shape limits follow the block, or no edge, block or large shape fits the shipped build
+  function void size_fp_job(tmx_fp_job job);
     job.blk = blk;
     job.chunk_bytes = chunk_bytes;
     job.max_k_bytes = (blk > 32) ? 3 * chunk_bytes + 40 : 400;
     if (blk > 32) job.max_dim = 2 * blk + 20;
+  endfunction
+
+  function tmx_fp_job new_fp_job();
+    tmx_fp_job job = new();
+    size_fp_job(job);
     return job;
   endfunction
 

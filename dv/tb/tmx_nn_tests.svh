@@ -54,11 +54,13 @@ class tmx_nn_tests extends tmx_fp_tests;
   function tmx_nn_job nn_job(int opcode, tmx_pair_e pair);
     tmx_nn_job job = new();
     bit done = 1'b0;
-    job.blk = env.blk;
-    job.chunk_bytes = env.chunk_bytes;
+    env.size_fp_job(job);
     job.pair = pair;
     job.pair_fixed = 1'b1;
-    for (int attempt = 0; attempt < 16 && !done; attempt++) done = job.randomize();
+    for (int attempt = 0; attempt < 16 && !done; attempt++) begin
+      done = job.randomize();
+      if (!done) tmx_report::info($sformatf("nn job randomization attempt %0d failed", attempt));
+    end
     if (!done) tmx_report::error("nn job randomization failed 16 times");
     job.opcode = opcode;
     job.b_kn = (opcode == OP_GEMM);
