@@ -297,6 +297,26 @@ test-model`` runs random convolutions, K×N GEMMs and attention batches
 through the model alone, with every INT8 one compared with ConvInteger or
 MatMulInteger and the floating-point ones through the exact-arithmetic check.
 
+Coverage
+--------
+
+The layout simulator of ``make test`` counts Verilator line and branch
+coverage of the RTL, and the summary merges it over the passing layout
+tests. Every unit must reach 90% of its lines and of its branches. Code that
+no layout test can reach is excluded in ``dv/cov/exclusions.tsv``, one row
+per statement with its reason: arms of tmx_acc_prior and tmx_post_mx that
+only the shipped build takes, and the realigner of the parameter stream,
+whose instance parameter ties one output off. An exclusion that a test
+reaches, or that matches no point, fails the check. The testbench's
+covergroups are the cover points of this plan: job shapes and layouts, the
+value classes of operands, MX scales and outputs per format, MX output scale
+bytes (zero, middle, the top that a finite block maximum reaches, and the
+MXFP4 NaN scale) and job modes with their crosses. Every bin must be hit by a
+passing test of either build, unless ``dv/cov/known_holes.tsv`` lists it with
+its reason. The rare bins are reached by directed jobs in ``prior_c_modes``
+(BF16 with prior C, BF16 subnormal output, INT32 zeros) and
+``mx_output_blocks`` (MX scales at the top of their range).
+
 Formal proofs
 -------------
 
