@@ -76,6 +76,7 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/seq dv/formal/tmx_seq.sby
 	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby
+	sby -f --prefix $(BUILD)/formal/align_equiv dv/formal/tmx_dma_rd_align_equiv.sby
 
 # Mutants of dv/mutants/table.tsv, each on a copy of the sources
 MUTANT_JOBS ?= 4
