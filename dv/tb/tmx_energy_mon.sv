@@ -382,16 +382,109 @@ module tmx_energy_axi_mon (
   import tmx_tb_pkg::*;
 
   longint run;
+  longint now;
 
   always @(posedge clk) begin
+    if (!rst_n) now = 0;
+    else now = now + 1;
     if (!rst_n || !tmx_energy_probe::enabled) begin
       run = 0;
     end else if (m_axi_rvalid && !m_axi_rready) begin
       run = run + 1;
       if (run > tmx_energy_probe::longest_hold) tmx_energy_probe::longest_hold = run;
-      if (run == 2) tmx_energy_probe::double_holds++;
+      if (run == 2) begin
+        tmx_energy_probe::double_holds++;
+        if (tmx_energy_probe::first_double_hold < 0) tmx_energy_probe::first_double_hold = now;
+      end
     end else begin
       run = 0;
+    end
+  end
+endmodule
+
+// Operand registers of one lane, which the lane's own clock samples
+module tmx_energy_lane_mon #(
+    parameter integer WIDTH = 256
+) (
+    input wire clk,
+    input wire [WIDTH-1:0] a_value,
+    input wire [WIDTH-1:0] b_value
+);
+  import tmx_tb_pkg::*;
+
+  longint now;
+
+  always @(posedge clk) begin
+    now = now + 1;
+    if (tmx_energy_probe::operand_watch) begin
+      tmx_energy_probe::operand_samples++;
+      if (a_value == '0 || b_value == '0) begin
+        tmx_energy_probe::zero_operands++;
+        if (tmx_energy_probe::first_zero_operand == "")
+          tmx_energy_probe::first_zero_operand =
+              $sformatf("%m at lane clock %0d (A %0d, B %0d)", now, a_value == '0, b_value == '0);
+      end
+    end
+  end
+endmodule
+
+// Sleep and accesses of one RAM wrapper. The wrappers have no reset, so the
+// test switches the watch on once the block is out of reset.
+module tmx_energy_ram_mon (
+    input wire clk,
+    input wire sleep,
+    input wire read_enable,
+    input wire write_enable
+);
+  import tmx_tb_pkg::*;
+
+  bit watching;
+  bit asleep;
+  bit woken;
+  longint woke_at;
+  longint now;
+
+  initial tmx_energy_probe::ram_wrappers++;
+
+  always @(posedge clk) begin
+    now = now + 1;
+    if (!tmx_energy_probe::ram_watch) begin
+      if (watching && asleep) tmx_energy_probe::rams_asleep--;
+      watching = 1'b0;
+      asleep = 1'b0;
+      woken = 1'b0;
+    end else begin
+      // Sleep level
+      if (!watching) begin
+        watching = 1'b1;
+        asleep = 1'b0;
+        woken = 1'b0;
+      end
+      if (sleep && !asleep) begin
+        asleep = 1'b1;
+        tmx_energy_probe::rams_asleep++;
+      end else if (!sleep && asleep) begin
+        asleep = 1'b0;
+        woken = 1'b1;
+        woke_at = now;
+        tmx_energy_probe::rams_asleep--;
+        tmx_energy_probe::ram_wakes++;
+      end
+
+      // Accesses against the sleep level of the same cycle
+      if (read_enable || write_enable) begin
+        if (sleep) begin
+          tmx_energy_probe::ram_asleep_accesses++;
+          if (tmx_energy_probe::ram_first_asleep_access == "")
+            tmx_energy_probe::ram_first_asleep_access = $sformatf("%m at cycle %0d", now);
+        end else if (woken) begin
+          woken = 1'b0;
+          tmx_energy_probe::ram_woken_accessed++;
+          if (tmx_energy_probe::ram_shortest_wake_lead < 0 ||
+              now - woke_at < tmx_energy_probe::ram_shortest_wake_lead)
+            tmx_energy_probe::ram_shortest_wake_lead = now - woke_at;
+        end
+      end
     end
   end
 endmodule
@@ -449,4 +542,24 @@ bind tmx_top tmx_energy_axi_mon u_energy_axi_mon (
     .rst_n       (rst_n),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready)
+);
+
+bind tmx_ram_1rw tmx_energy_ram_mon u_energy_ram_mon (
+    .clk         (clk),
+    .sleep       (sleep),
+    .read_enable (en),
+    .write_enable(1'b0)
+);
+
+bind tmx_ram_1r1w tmx_energy_ram_mon u_energy_ram_mon (
+    .clk         (clk),
+    .sleep       (sleep),
+    .read_enable (ren),
+    .write_enable(wen)
+);
+
+bind tmx_lane tmx_energy_lane_mon u_energy_lane_mon (
+    .clk    (clk),
+    .a_value(a_reg),
+    .b_value(b_reg)
 );

@@ -42,6 +42,19 @@ class tmx_energy_probe;
   static longint pairs_then_read = 0;
   static longint longest_hold = 0;
   static longint double_holds = 0;
+  static longint first_double_hold = -1;
+  static bit ram_watch = 1'b0;
+  static int ram_wrappers = 0;
+  static int rams_asleep = 0;
+  static longint ram_wakes = 0;
+  static longint ram_asleep_accesses = 0;
+  static string ram_first_asleep_access = "";
+  static longint ram_woken_accessed = 0;
+  static longint ram_shortest_wake_lead = -1;
+  static bit operand_watch = 1'b0;
+  static longint operand_samples = 0;
+  static longint zero_operands = 0;
+  static string first_zero_operand = "";
   static longint expected_bank[$];
   static longint expected_load_first[$];
   static longint expected_load_last[$];
@@ -212,8 +225,8 @@ class tmx_energy_tests extends tmx_load_tests;
   // read from 32 bytes past a beat boundary, so each beat carries lines of
   // two rows, and a one-column block makes every step read the A banks while
   // the A tile is still arriving. Convolutions and K x N GEMMs add the im2col
-  // and transposed paths. A hold of two cycles after at most one refused
-  // line in 16 cycles fails a_rready_hold in the DMA checker.
+  // and transposed paths. The interface lets rready drop for one cycle only,
+  // so any beat that waits two cycles fails the test.
   task automatic test_pair_hold();
     int unsigned depths[2] = '{64, env.chunk_bytes + 64};
     tmx_gemm_job jobs[$];
@@ -243,12 +256,19 @@ class tmx_energy_tests extends tmx_load_tests;
                      tmx_energy_probe::pairs,
                      tmx_energy_probe::pairs_then_read
                      ));
-    $display("RESULT same_bank_pairs_then_compute_read = %0d (%0d same-bank pairs in %0d two-line writes, longest rready hold %0d cycles)",
-             tmx_energy_probe::pairs_then_read, tmx_energy_probe::pairs,
-             tmx_energy_probe::two_line_writes, tmx_energy_probe::longest_hold);
+    $display("RESULT rready_double_holds = %0d (longest %0d cycles, %0d same-bank pairs, %0d followed by a compute read, %0d two-line writes)",
+             tmx_energy_probe::double_holds, tmx_energy_probe::longest_hold,
+             tmx_energy_probe::pairs, tmx_energy_probe::pairs_then_read,
+             tmx_energy_probe::two_line_writes);
     if (banks == 0) tmx_report::error("pair hold: no A line write met a compute read");
     if (tmx_energy_probe::two_line_writes == 0)
       tmx_report::error("pair hold: the DMA never wrote two lines of one operand in a cycle");
+    if (tmx_energy_probe::double_holds != 0)
+      tmx_report::error($sformatf(
+                        "pair hold: rready low for %0d cycles with rvalid high, first at monitor cycle %0d",
+                        tmx_energy_probe::longest_hold,
+                        tmx_energy_probe::first_double_hold
+                        ));
   endtask
 
   // Toggle window files, listed in the manifest for the toggle report
@@ -380,13 +400,28 @@ class tmx_energy_tests extends tmx_load_tests;
     env.axi.read_latency_max = 400;
     env.axi.r_valid_pct = 30;
     toggle_mark();
+    tmx_energy_probe::operand_watch = 1'b1;
     run_one(zero_skip_job(55), "stalled memory");
+    tmx_energy_probe::operand_watch = 1'b0;
     slow = toggle_save("stalled");
     env.axil.read(REG_CNT_STALL_LOAD, stalls);
     tmx_report::info($sformatf("toggle stall hold: CNT_STALL_LOAD %0d in the stalled run", stalls));
     if (stalls == 0) tmx_report::error("toggle stall hold: the slow run had no load stall");
-    // Step tags carry the job number and block parity, which differ between the runs
-    toggle_check({"equal stall_hold_lane_register_toggles u_array regs ", slow, " ", fast, " tag_reg"});
+
+    // Every operand line of the dense job is nonzero, so a lane register that
+    // reads zero was cleared rather than held
+    $display("RESULT stall_zeroed_operands = %0d (%0d lane register samples in the stalled run)",
+             tmx_energy_probe::zero_operands, tmx_energy_probe::operand_samples);
+    if (tmx_energy_probe::operand_samples == 0)
+      tmx_report::error("toggle stall hold: no lane operand register was sampled");
+    if (tmx_energy_probe::zero_operands != 0)
+      tmx_report::error($sformatf("toggle stall hold: %0d samples of a zeroed operand register, the first in %s",
+                                  tmx_energy_probe::zero_operands,
+                                  tmx_energy_probe::first_zero_operand));
+    // Step tags carry the job number and block parity, which differ between the
+    // runs, and the valid flags mark the bubbles themselves, so neither is compared
+    toggle_check({"equal stall_hold_lane_register_toggles u_array regs ", slow, " ", fast,
+                  " tag_reg,valid_reg"});
     toggle_close();
   endtask
 
@@ -394,37 +429,78 @@ class tmx_energy_tests extends tmx_load_tests;
   task automatic test_toggle_sram_sleep();
     string asleep;
     string awake;
+    longint wakes;
+    longint accessed;
     env.axi.set_mode_fast();
     start(4);
     env.axil.write(REG_IDLE_DELAY, 32);
+    tmx_energy_probe::ram_watch = 1'b1;
     toggle_open();
     run_one(zero_skip_job(33), "before sleep");
     toggle_mark();
     env.cycles(400);
     asleep = toggle_save("fall_asleep");
+
+    // Asleep when idle
+    $display("RESULT sram_asleep_when_idle = %0d of %0d RAM wrappers",
+             tmx_energy_probe::rams_asleep, tmx_energy_probe::ram_wrappers);
+    if (tmx_energy_probe::ram_wrappers == 0) tmx_report::error("sram sleep: no RAM wrapper watched");
+    if (tmx_energy_probe::rams_asleep != tmx_energy_probe::ram_wrappers)
+      tmx_report::error($sformatf("sram sleep: %0d of %0d RAM wrappers asleep 400 cycles after the job",
+                                  tmx_energy_probe::rams_asleep, tmx_energy_probe::ram_wrappers));
+
+    // Doorbell while asleep, then every wrapper wakes before its first access
+    wakes = tmx_energy_probe::ram_wakes;
+    accessed = tmx_energy_probe::ram_woken_accessed;
     toggle_mark();
     run_one(zero_skip_job(33), "after wake");
     awake = toggle_save("wake");
+    wakes = tmx_energy_probe::ram_wakes - wakes;
+    accessed = tmx_energy_probe::ram_woken_accessed - accessed;
+    $display("RESULT sram_accesses_asleep = %0d (%0d wrappers woke, %0d accessed after waking, shortest wake to access %0d cycles)",
+             tmx_energy_probe::ram_asleep_accesses, wakes, accessed,
+             tmx_energy_probe::ram_shortest_wake_lead);
+    if (tmx_energy_probe::ram_asleep_accesses != 0)
+      tmx_report::error($sformatf("sram sleep: %0d accesses to a sleeping RAM, the first in %s",
+                                  tmx_energy_probe::ram_asleep_accesses,
+                                  tmx_energy_probe::ram_first_asleep_access));
+    if (wakes != tmx_energy_probe::ram_wrappers)
+      tmx_report::error($sformatf("sram sleep: %0d of %0d RAM wrappers woke for the job", wakes,
+                                  tmx_energy_probe::ram_wrappers));
+    if (accessed == 0) tmx_report::error("sram sleep: no RAM was accessed after its wake");
+    tmx_energy_probe::ram_watch = 1'b0;
     toggle_check({"rose sram_sleep_entered ram sleep ", asleep});
     toggle_check({"fell sram_woken ram sleep ", awake});
     toggle_close();
   endtask
 
-  // BF16 uses one multiplier of each quad, so the other three keep what an
-  // INT8 job left in them
+  // One 16-bit chunk of a whole block
+  function tmx_fp_job held_job(tmx_pair_e pair);
+    tmx_fp_job job = fp_job(pair, 0, 0, ACC_FP32, env.blk, env.blk, env.chunk_bytes / 2, OUT_FP32);
+    job.irq = 1'b1;
+    return job;
+  endfunction
+
+  // BF16 uses the first multiplier of each quad, so the other three keep what
+  // an INT8 job left in them. An FP16 high part has three bits, and the five
+  // above them stay still from one FP16 job to the next.
   task automatic test_toggle_held_slices();
-    tmx_fp_job job;
-    string window;
+    string bf16;
+    string fp16;
     env.axi.set_mode_fast();
     start(4);
     toggle_open();
     run_one(zero_skip_job(21), "INT8 before BF16");
-    job = fp_job(PAIR_BF16, 0, 0, ACC_FP32, env.blk, env.blk, env.chunk_bytes, OUT_FP32);
-    job.irq = 1'b1;
     toggle_mark();
-    run_one(job, "BF16");
-    window = toggle_save("bf16");
-    toggle_check({"held bf16_held_slices u_array a_reg,b_reg 8 4 ", window});
+    run_one(held_job(PAIR_BF16), "BF16");
+    bf16 = toggle_save("bf16");
+    run_one(held_job(PAIR_FP16), "FP16 warm-up");
+    toggle_mark();
+    run_one(held_job(PAIR_FP16), "FP16");
+    fp16 = toggle_save("fp16");
+    toggle_check({"held bf16_held_slices u_array ", bf16,
+                  " a_reg:8:32:4:1,2,3:0-7 b_reg:8:32:4:1,2,3:0-7"});
+    toggle_check({"held fp16_held_bits u_array ", fp16, " a_reg:8:32:4:2,3:3-7 b_reg:8:32:4:1,3:3-7"});
     toggle_close();
   endtask
 endclass

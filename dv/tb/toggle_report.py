@@ -5,46 +5,39 @@ The test writes a manifest with one check per line:
   ratio NAME SCOPES SELECT FILE FILE_REF LIMIT_PCT   toggles of FILE at most LIMIT_PCT of FILE_REF
   zero  NAME SCOPES SELECT FILE CYCLES               no toggle in FILE
   equal NAME SCOPES SELECT FILE FILE_REF [SKIP]      the same toggles per signal in both,
-                                                     signals named SKIP left out
+                                                     signals in the comma list SKIP left out
   rose  NAME ram SIGNAL FILE                         SIGNAL rose in every RAM wrapper
   fell  NAME ram SIGNAL FILE                         SIGNAL fell in every RAM wrapper
-  held  NAME SCOPES SIGNALS SLOT_W QUAD FILE         bits of the comma list SIGNALS in slots
-                                                     s % QUAD != 0 (SLOT_W bits a slot) do not
-                                                     toggle, and those of the other slots do
+  held  NAME SCOPES FILE SPEC [SPEC ...]             the held bits of every SPEC do not toggle,
+                                                     and the other watched bits do
+A SPEC is SIGNAL:SLOT_W:SLOTS:QUAD:POSITIONS:LOW-HIGH. The low SLOTS * SLOT_W
+bits of SIGNAL are watched, and bits LOW to HIGH of a slot s with s % QUAD in
+the comma list POSITIONS are held (a:8:32:4:1,2,3:0-7 holds three slots of
+every quad of a).
 SCOPES is a comma list of instances under the top level (u_array,u_acc).
 SELECT is "regs" (signals named *_reg) or "all". With "all", a signal named
 clk that rises in every cycle of the window is the free-running clock and is
 not counted, and neither is the sleep input of a RAM wrapper.
 """
 
+import os
+import pathlib
 import re
 import sys
 from collections import defaultdict
 
-LINE = re.compile(r"^C '(.*)' (\d+)$")
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "py"))
+import covdata  # noqa: E402
+
 TOP = "tmx_tb_top.dut."
 
 
 def read_toggles(path):
     """Map (hierarchy, signal, direction) to count for every toggle point."""
     points = {}
-    with open(path, encoding="latin-1") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if not text or text.startswith("#"):
-                continue
-            match = LINE.match(text)
-            if not match:
-                raise ValueError(f"{path}:{number}: unparsed line")
-            fields = {}
-            for part in match.group(1).split("\x01"):
-                if "\x02" in part:
-                    key, value = part.split("\x02", 1)
-                    fields[key] = value
-            if fields.get("t") != "toggle":
-                continue
-            signal, _, direction = fields["o"].rpartition(":")
-            points[(fields["h"], signal, direction, fields.get("page", ""))] = int(match.group(2))
+    for fields, count in covdata.read_points(path, ("toggle",)):
+        signal, _, direction = fields["o"].rpartition(":")
+        points[(fields["h"], signal, direction, fields.get("page", ""))] = count
     return points
 
 
@@ -133,13 +126,13 @@ def check(words, cache):
         return total == 0
     if kind == "equal":
         scopes, select, path, reference = words[2], words[3], words[4], words[5]
-        skip = words[6] if len(words) > 6 else None
+        skip = set(words[6].split(",")) if len(words) > 6 else set()
         measured = selected(load(path), scopes, select)
         base = selected(load(reference), scopes, select)
         if skip:
-            measured = {key: n for key, n in measured.items() if base_name(key[1]) != skip}
-            base = {key: n for key, n in base.items() if base_name(key[1]) != skip}
-            print(f"INFO {name}: signals named {skip} are not compared")
+            measured = {key: n for key, n in measured.items() if base_name(key[1]) not in skip}
+            base = {key: n for key, n in base.items() if base_name(key[1]) not in skip}
+            print(f"INFO {name}: signals named {', '.join(sorted(skip))} are not compared")
         if not base or sum(base.values()) == 0:
             print(f"ERROR {name}: no {select} toggles under {scopes} in {reference}")
             return False
@@ -168,31 +161,46 @@ def check(words, cache):
         result(name, len(rams) - len(missing), "RAMs", f"{len(rams)}", not missing)
         return not missing
     if kind == "held":
-        scopes, signals, slot_w, quad, path = words[2], words[3].split(","), int(words[4]), \
-            int(words[5]), words[6]
+        scopes, path = words[2], words[3]
+        specs = {}
+        for spec in words[4:]:
+            signal, slot_w, slots, quad, positions, span = spec.split(":")
+            low, high = (int(x) for x in span.split("-"))
+            specs[signal] = (int(slot_w), int(slots), int(quad),
+                             {int(x) for x in positions.split(",")}, low, high)
+        if not specs:
+            print(f"ERROR {name}: no held bits named")
+            return False
         held = 0
         used = 0
-        points = 0
+        points = {signal: 0 for signal in specs}
         busy = []
         for key, count in selected(load(path), scopes, "all").items():
             match = re.fullmatch(r"(\w+)\[(\d+)\]", key[1].split(".")[-1])
-            if not match or match.group(1) not in signals:
+            if not match or match.group(1) not in specs:
                 continue
-            points += 1
-            if (int(match.group(2)) // slot_w) % quad:
+            slot_w, slots, quad, positions, low, high = specs[match.group(1)]
+            bit = int(match.group(2))
+            if bit >= slot_w * slots:
+                continue
+            points[match.group(1)] += 1
+            slot, offset = divmod(bit, slot_w)
+            if slot % quad in positions and low <= offset <= high:
                 held += count
                 if count:
                     busy.append((count, key))
             else:
                 used += count
-        if not points:
-            print(f"ERROR {name}: no toggle points of {words[3]} under {scopes} in {path}")
+        missing = [signal for signal, number in points.items() if number == 0]
+        if missing:
+            print(f"ERROR {name}: no toggle points of {','.join(missing)} under {scopes} in {path}")
             return False
         for count, (hierarchy, signal, direction, _) in sorted(busy, reverse=True)[:20]:
             print(f"INFO {name}: {hierarchy}.{signal} {direction} {count}")
-        print(f"INFO {name}: {points // 2} bits watched, {used} toggles in the used slots")
+        print(f"INFO {name}: {sum(points.values()) // 2} bits watched, "
+              f"{used} toggles in the used bits")
         if used == 0:
-            print(f"ERROR {name}: the used slots did not toggle either, so the window shows nothing")
+            print(f"ERROR {name}: the used bits did not toggle either, so the window shows nothing")
             return False
         result(name, held, "toggles", "0", held == 0)
         return held == 0
@@ -221,6 +229,10 @@ def main():
         except (OSError, ValueError, IndexError) as error:
             print(f"ERROR {' '.join(words)}: {error}")
             passed = False
+    # A shipped-build window file is about 650 MB, so only a failing run keeps its windows
+    if passed:
+        for path in cache:
+            os.remove(path)
     return 0 if passed else 1
 
 
