@@ -110,6 +110,29 @@ tmx_load_ref #(LANES, SPM_KB) reference;
       return line;
     endfunction
 
+    // Operand lines of one A or B tile against the job model's elements
+    function void check_tile(tmx_model model, tmx_desc desc, int unsigned batch_index,
+                             int unsigned first_row, int unsigned k0, int rows, int slices,
+                             const ref bit [255:0] lines[longint], input bit operand_a,
+                             input string kind_name);
+      int width = tmx_model::element_width(operand_a ? desc.fmt_a : desc.fmt_b);
+      int per_line = LINE_W / width;
+      count(lines, rows * slices, kind_name);
+      for (int row = 0; row < rows; row++) begin
+        for (int slice = 0; slice < slices; slice++) begin
+          bit [255:0] want = '0;
+          for (int i = 0; i < per_line; i++) begin
+            int unsigned k = k0 + slice * per_line + i;
+            if (k >= desc.k) continue;
+            want = put(want, width, i, operand_a ?
+                       model.a_element(desc, batch_index, first_row + row, k) :
+                       model.b_element(desc, batch_index, first_row + row, k));
+          end
+          compare(lines, row, slice, want, kind_name);
+        end
+      end
+    endfunction
+
     // Operand loads of one chunk of one block, built as the sequencer sends
     // them, against the elements and scales of the job model
     function void check_chunk(tmx_model model, tmx_desc desc, int unsigned batch_index,
@@ -172,19 +195,7 @@ tmx_load_ref #(LANES, SPM_KB) reference;
       end
       a_command = value;
       lines_of(value, memory, lines);
-      count(lines, rows * slices, "A");
-      for (int row = 0; row < rows; row++) begin
-        for (int slice = 0; slice < slices; slice++) begin
-          bit [255:0] want = '0;
-          int per_line = LINE_W / width_a;
-          for (int i = 0; i < per_line; i++) begin
-            int unsigned k = k0 + slice * per_line + i;
-            if (k < desc.k)
-              want = put(want, width_a, i, model.a_element(desc, batch_index, m0 + row, k));
-          end
-          compare(lines, row, slice, want, "A");
-        end
-      end
+      check_tile(model, desc, batch_index, m0, k0, rows, slices, lines, 1'b1, "A");
 
       // B tile
       flags = '0;
@@ -212,19 +223,8 @@ tmx_load_ref #(LANES, SPM_KB) reference;
                         flags);
       end
       lines_of(value, memory, lines);
-      count(lines, columns * slices, "B");
-      for (int column = 0; column < columns; column++) begin
-        for (int slice = 0; slice < slices; slice++) begin
-          bit [255:0] want = '0;
-          int per_line = LINE_W / width_b;
-          for (int i = 0; i < per_line; i++) begin
-            int unsigned k = k0 + slice * per_line + i;
-            if (k < desc.k)
-              want = put(want, width_b, i, model.b_element(desc, batch_index, n0 + column, k));
-          end
-          compare(lines, column, slice, want, b_along_k ? "transposed B" : "B");
-        end
-      end
+      check_tile(model, desc, batch_index, n0, k0, columns, slices, lines, 1'b0,
+                 b_along_k ? "transposed B" : "B");
       if (!tmx_model::mx_format(desc.fmt_a)) return;
 
       // A scales
