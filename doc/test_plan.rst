@@ -145,10 +145,18 @@ Top-level tests
      - FP8 and MXFP4 utilization, and MXFP4 output with one scale burst per
        sub-tile row (findings 7, 10 and 11)
    * - ``toggle_zero_skip``, ``toggle_idle``, ``toggle_stall_hold``,
-       ``toggle_sram_sleep``
-     - shipped, with toggle coverage
-     - The zero-skip and idle energy targets, operands held on stalls, and
-       SRAM sleep and wake
+       ``toggle_sram_sleep``, ``toggle_held_slices``
+     - both, with toggle coverage (shipped in ``make test-energy``)
+     - The zero-skip and idle energy targets. Operands held on stalls: the
+       same register toggles with and without stalls, valid flags and step
+       tags aside, and no lane operand register ever zero in a stalled dense
+       job. Every RAM wrapper asleep after the idle delay, none accessed
+       while asleep, and all woken for a job rung while they sleep. BF16
+       quad slots 1 to 3 and the unused FP16 high-part bits never toggle
+   * - ``rready_pair_hold``
+     - both (layout with toggle coverage)
+     - No read beat waits two cycles under bank conflicts, with A rows of
+       two lines across beat boundaries, convolutions and K×N GEMMs
 
    * - ``nn_conv_random_a``, ``nn_conv_random_b``, ``nn_conv_mx_random``
      - layout
