@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
 
 all: lint elab test
 
@@ -83,6 +83,35 @@ MUTANT_JOBS ?= 4
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+
+# The CI command: the five targets side by side, each timed into its own log,
+# so the log shows where the time goes. The mutant runner gets half of the
+# cores and each Verilator build compiles on half of them, because a
+# shipped-size compiler process takes up to 4 GB.
+CI_TARGETS := lint elab test formal mutants
+CI_CORES := $(shell nproc)
+CI_HALF := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo 1)
+CI_VJOBS := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
+
+ci:
+	@mkdir -p $(BUILD)
+	@bash -c 'pids=(); \
+	  for target in $(CI_TARGETS); do \
+	    ( TIMEFORMAT="$$target: %R s wall, %U s user, %S s sys"; \
+	      time $(MAKE) --no-print-directory PYTHON="$(PYTHON)" MUTANT_JOBS=$(CI_HALF) VJOBS=$(CI_VJOBS) $$target \
+	        > $(BUILD)/ci_$$target.log 2>&1 ) 2> $(BUILD)/ci_$$target.time & \
+	    pids+=($$!); \
+	  done; \
+	  failed=0; index=0; \
+	  for target in $(CI_TARGETS); do \
+	    if wait $${pids[$$index]}; then status=passed; else status=FAILED; failed=1; fi; \
+	    index=$$((index + 1)); \
+	    echo "=== make $$target $$status"; \
+	    cat $(BUILD)/ci_$$target.log; \
+	  done; \
+	  echo "=== time per target (CPU includes every child process)"; \
+	  for target in $(CI_TARGETS); do cat $(BUILD)/ci_$$target.time; done; \
+	  exit $$failed'
 
 # OpenROAD flow: synthesis of the shipped build, layout of the layout build
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
