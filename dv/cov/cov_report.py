@@ -57,7 +57,7 @@ def read_tests(test_list, runs, build):
 
 def read_points(path):
     try:
-        return covdata.read_points(path)
+        return list(covdata.read_points(path))
     except ValueError as error:
         fail(str(error))
 

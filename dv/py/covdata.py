@@ -18,8 +18,9 @@ def keys_of(text):
 def read_points(path, kinds=None):
     """Every point of one file as (keys, count), only those of the given
     types when kinds is set. A line that is not a point or a comment raises
-    ValueError, because a skipped line would drop its count silently."""
-    points = []
+    ValueError, because a skipped line would drop its count silently. The
+    points are yielded one by one, because a toggle window file of the
+    shipped build holds millions of them."""
     with open(path, encoding="latin-1") as handle:
         for number, text in enumerate(handle, 1):
             text = text.rstrip("\n")
@@ -31,8 +32,7 @@ def read_points(path, kinds=None):
             keys = keys_of(match.group(1))
             if kinds is not None and keys.get("t") not in kinds:
                 continue
-            points.append((keys, int(match.group(2))))
-    return points
+            yield keys, int(match.group(2))
 
 
 def merge_bins(paths):
