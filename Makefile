@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-energy coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
 
 all: lint elab test
 
@@ -54,11 +54,6 @@ test:
 # Reference model alone, cross-checked in Python
 test-model:
 	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD) PYTHON=$(PYTHON) run
-
-# The energy tests in the shipped build, which need a third shipped-size
-# simulator; CI runs the same tests on the layout build
-test-energy:
-	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) TEST_LIST=dv/tb/tests_energy.txt
 
 test-unit:
 	$(MAKE) -j4 -f dv/unit/unit.mk BUILD=$(BUILD)

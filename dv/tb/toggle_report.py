@@ -32,13 +32,36 @@ import covdata  # noqa: E402
 TOP = "tmx_tb_top.dut."
 
 
-def read_toggles(path):
-    """Map (hierarchy, signal, direction) to count for every toggle point."""
+def read_toggles(path, scopes, ram_signals):
+    """Map (hierarchy, signal, direction, page) to count for the toggle points
+    under the scopes, and for the named signals of every RAM wrapper."""
+    prefixes = tuple(TOP + scope for scope in scopes)
+    below = tuple(prefix + "." for prefix in prefixes)
     points = {}
     for fields, count in covdata.read_points(path, ("toggle",)):
+        hierarchy = fields["h"]
         signal, _, direction = fields["o"].rpartition(":")
-        points[(fields["h"], signal, direction, fields.get("page", ""))] = count
+        page = fields.get("page", "")
+        inside = hierarchy in prefixes or hierarchy.startswith(below)
+        if not inside and not ("tmx_ram" in page and signal in ram_signals):
+            continue
+        points[(sys.intern(hierarchy), signal, direction, sys.intern(page))] = count
     return points
+
+
+def files_read(words):
+    """The window files of one manifest line, each with the scopes and the RAM
+    wrapper signals that its check reads."""
+    kind = words[0]
+    if kind in ("ratio", "equal"):
+        return [(path, words[2].split(","), ()) for path in (words[4], words[5])]
+    if kind == "zero":
+        return [(words[4], words[2].split(","), ())]
+    if kind == "held":
+        return [(words[3], words[2].split(","), ())]
+    if kind in ("rose", "fell"):
+        return [(words[4], (), (words[3],))]
+    return []
 
 
 def base_name(signal):
@@ -87,11 +110,7 @@ def result(name, value, unit, target, met):
     print(f"RESULT {name} = {value:.2f} {unit} (target {target}) {verdict}")
 
 
-def check(words, cache):
-    def load(path):
-        if path not in cache:
-            cache[path] = read_toggles(path)
-        return cache[path]
+def check(words, load):
 
     kind, name = words[0], words[1]
     if kind == "ratio":
@@ -221,17 +240,40 @@ def main():
     if not lines:
         print("ERROR toggle manifest lists no check")
         return 1
-    cache = {}
-    passed = True
-    for words in lines:
+    # A shipped-build window file holds millions of points, so each file is
+    # read once, keeping only what its checks select, and dropped after its
+    # last check
+    wanted = defaultdict(lambda: (set(), set()))
+    last_use = {}
+    for index, words in enumerate(lines):
         try:
-            passed = check(words, cache) and passed
+            for path, scopes, ram_signals in files_read(words):
+                wanted[path][0].update(scopes)
+                wanted[path][1].update(ram_signals)
+                last_use[path] = index
+        except IndexError:
+            pass
+    cache = {}
+
+    def load(path):
+        if path not in cache:
+            scopes, ram_signals = wanted[path]
+            cache[path] = read_toggles(path, sorted(scopes), ram_signals)
+        return cache[path]
+
+    passed = True
+    for index, words in enumerate(lines):
+        try:
+            passed = check(words, load) and passed
         except (OSError, ValueError, IndexError) as error:
             print(f"ERROR {' '.join(words)}: {error}")
             passed = False
+        for path in [path for path in cache if last_use.get(path) == index]:
+            del cache[path]
+
     # A shipped-build window file is about 650 MB, so only a failing run keeps its windows
     if passed:
-        for path in cache:
+        for path in last_use:
             os.remove(path)
     return 0 if passed else 1
 

@@ -42,8 +42,10 @@ DUT_layout_toggle = $(DUT_layout)
 PARAMS_ship_toggle := $(PARAMS_ship)
 PARAMS_layout_toggle := $(PARAMS_layout)
 # The toggle builds count toggles in the array, the accumulator, clock gates
-# and RAM wrappers only (dv/tb/toggle.vlt)
-EXTRA_ship_toggle := --coverage-toggle dv/tb/toggle.vlt
+# and RAM wrappers only (dv/tb/toggle.vlt). The shipped one splits its
+# functions as the line-coverage build does, which about halves its compile
+# time.
+EXTRA_ship_toggle := --coverage-toggle --output-split-cfuncs 1000 dv/tb/toggle.vlt
 EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
 
 # The layout simulator carries line and branch coverage of the RTL, which the
@@ -86,6 +88,8 @@ run: $(foreach t,$(SHIP_TESTS) $(filter-out $(SHIP_TESTS),$(TESTS)),$(TB_DIR)/ru
 # With +VECTORS the model's INT8 vectors also go through the onnxruntime check.
 # +FPVECTORS runs the model's floating-point vectors through dv/py/xcheck_fp.py,
 # and +TOGGLE hands the toggle windows that the test wrote to the toggle report.
+# The toggle reports of one build run one at a time, because a shipped one
+# holds the points of two large window files.
 .SECONDEXPANSION:
 $(TB_DIR)/runs/%.result: $(TEST_LIST) \
     $$(TB_DIR)/$$(shell awk -v n=$$* '$$$$1 == n {print $$$$2}' $$(TEST_LIST))/obj/Vtmx_tb_top
@@ -115,7 +119,8 @@ $(TB_DIR)/runs/%.result: $(TEST_LIST) \
 	  if $(PYTHON) dv/py/xcheck_fp.py $$fpvectors >> $$log 2>&1; then :; else status=FAIL; fi; \
 	fi; \
 	if [ -n "$$toggle" ]; then \
-	  if ( cd $(TB_DIR)/runs && $(PYTHON_RUN) $(CURDIR)/dv/tb/toggle_report.py $$name.toggle ) >> $$log 2>&1; then :; \
+	  if ( cd $(TB_DIR)/runs && flock ../$$build.toggle.lock \
+	      $(PYTHON_RUN) $(CURDIR)/dv/tb/toggle_report.py $$name.toggle ) >> $$log 2>&1; then :; \
 	  else status=FAIL; fi; \
 	fi; \
 	echo "$$status $$name $$(( $$(date +%s) - start ))s" > $@; \
