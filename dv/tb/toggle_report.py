@@ -32,9 +32,10 @@ import covdata  # noqa: E402
 TOP = "tmx_tb_top.dut."
 
 
-def read_toggles(path, scopes, ram_signals):
+def read_toggles(path, scopes, ram_signals, registers_only):
     """Map (hierarchy, signal, direction, page) to count for the toggle points
-    under the scopes, and for the named signals of every RAM wrapper."""
+    under the scopes (registers only if no check of the file reads more), and
+    for the named signals of every RAM wrapper."""
     prefixes = tuple(TOP + scope for scope in scopes)
     below = tuple(prefix + "." for prefix in prefixes)
     points = {}
@@ -43,24 +44,29 @@ def read_toggles(path, scopes, ram_signals):
         signal, _, direction = fields["o"].rpartition(":")
         page = fields.get("page", "")
         inside = hierarchy in prefixes or hierarchy.startswith(below)
+        if inside and registers_only and not base_name(signal).endswith("_reg"):
+            inside = False
         if not inside and not ("tmx_ram" in page and signal in ram_signals):
             continue
-        points[(sys.intern(hierarchy), signal, direction, sys.intern(page))] = count
+        key = (sys.intern(hierarchy), sys.intern(signal), sys.intern(direction), sys.intern(page))
+        points[key] = count
     return points
 
 
 def files_read(words):
-    """The window files of one manifest line, each with the scopes and the RAM
-    wrapper signals that its check reads."""
+    """The window files of one manifest line, each with the scopes, whether
+    only registers are read there, and the RAM wrapper signals that its check
+    reads."""
     kind = words[0]
     if kind in ("ratio", "equal"):
-        return [(path, words[2].split(","), ()) for path in (words[4], words[5])]
+        return [(path, words[2].split(","), words[3] == "regs", ())
+                for path in (words[4], words[5])]
     if kind == "zero":
-        return [(words[4], words[2].split(","), ())]
+        return [(words[4], words[2].split(","), words[3] == "regs", ())]
     if kind == "held":
-        return [(words[3], words[2].split(","), ())]
+        return [(words[3], words[2].split(","), False, ())]
     if kind in ("rose", "fell"):
-        return [(words[4], (), (words[3],))]
+        return [(words[4], (), True, (words[3],))]
     return []
 
 
@@ -243,13 +249,16 @@ def main():
     # A shipped-build window file holds millions of points, so each file is
     # read once, keeping only what its checks select, and dropped after its
     # last check
-    wanted = defaultdict(lambda: (set(), set()))
+    scopes_of = defaultdict(set)
+    signals_of = defaultdict(set)
+    registers_of = defaultdict(lambda: True)
     last_use = {}
     for index, words in enumerate(lines):
         try:
-            for path, scopes, ram_signals in files_read(words):
-                wanted[path][0].update(scopes)
-                wanted[path][1].update(ram_signals)
+            for path, scopes, registers_only, ram_signals in files_read(words):
+                scopes_of[path].update(scopes)
+                signals_of[path].update(ram_signals)
+                registers_of[path] = registers_of[path] and registers_only
                 last_use[path] = index
         except IndexError:
             pass
@@ -257,8 +266,8 @@ def main():
 
     def load(path):
         if path not in cache:
-            scopes, ram_signals = wanted[path]
-            cache[path] = read_toggles(path, sorted(scopes), ram_signals)
+            cache[path] = read_toggles(path, sorted(scopes_of[path]), signals_of[path],
+                                       registers_of[path])
         return cache[path]
 
     passed = True

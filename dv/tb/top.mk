@@ -5,6 +5,11 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 VJOBS ?= 0
 TIMEOUT ?= 900
+# A shipped toggle simulator counts about two million toggle bits and writes
+# window files of about 650 MB, so its tests get a longer limit. It holds
+# about 2.4 GB, so only TOGGLE_SLOTS of them run at once.
+TIMEOUT_ship_toggle ?= 1800
+TOGGLE_SLOTS ?= 3
 
 TB_DIR := $(BUILD)/tb
 # The toggle report runs from the run folder, so a relative interpreter path
@@ -104,14 +109,20 @@ $(TB_DIR)/runs/%.result: $(TEST_LIST) \
 	  else args="$$args $$a"; fi; \
 	done; \
 	log=$(TB_DIR)/runs/$$name.log; \
+	limit=$(TIMEOUT); slot=""; \
+	if [ $$build = ship_toggle ]; then \
+	  limit=$(TIMEOUT_ship_toggle); \
+	  slot="flock ../ship_toggle.$$(awk -v n=$$name '$$2 == "ship_toggle" {i++} $$1 == n {print i % $(TOGGLE_SLOTS)}' \
+	    $(TEST_LIST)).lock"; \
+	fi; \
 	start=$$(date +%s); \
-	( cd $(TB_DIR)/runs && timeout $(TIMEOUT) ../$$build/obj/Vtmx_tb_top +TEST=$$test \
+	( cd $(TB_DIR)/runs && $$slot timeout $$limit ../$$build/obj/Vtmx_tb_top +TEST=$$test \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +verilator+coverage+file+$$name.cov $$args ) > $$log 2>&1; \
 	rc=$$?; \
 	status=FAIL; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log; then status=PASS; fi; \
-	if [ $$rc -eq 124 ]; then echo "wall-clock timeout after $(TIMEOUT) s" >> $$log; fi; \
+	if [ $$rc -eq 124 ]; then echo "wall-clock timeout after $$limit s" >> $$log; fi; \
 	if [ $$status = PASS ] && [ -n "$$vectors" ]; then \
 	  if $(PYTHON) dv/py/xcheck_int8.py $$vectors >> $$log 2>&1; then :; else status=FAIL; fi; \
 	fi; \
