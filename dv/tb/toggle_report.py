@@ -117,7 +117,6 @@ def result(name, value, unit, target, met):
 
 
 def check(words, load):
-
     kind, name = words[0], words[1]
     if kind == "ratio":
         scopes, select, path, reference, limit = words[2], words[3], words[4], words[5], float(words[6])

@@ -94,7 +94,7 @@ run: $(foreach t,$(SHIP_TESTS) $(filter-out $(SHIP_TESTS),$(TESTS)),$(TB_DIR)/ru
 # +FPVECTORS runs the model's floating-point vectors through dv/py/xcheck_fp.py,
 # and +TOGGLE hands the toggle windows that the test wrote to the toggle report.
 # The toggle reports of one build run one at a time, because a shipped one
-# holds the points of two large window files.
+# can hold about 800 MB.
 .SECONDEXPANSION:
 $(TB_DIR)/runs/%.result: $(TEST_LIST) \
     $$(TB_DIR)/$$(shell awk -v n=$$* '$$$$1 == n {print $$$$2}' $$(TEST_LIST))/obj/Vtmx_tb_top
