@@ -1,11 +1,13 @@
-# Ping-pong and semaphore safety of tmx_seq by k-induction, both builds
+# Ping-pong and semaphore safety of tmx_seq by k-induction, both builds.
+# The induction step closes over 9 cycles, so depth 12 proves the properties
+# with a margin of three cycles.
 [tasks]
 layout
 ship
 
 [options]
 mode prove
-depth 20
+depth 12
 
 [engines]
 smtbmc yices
