@@ -12,7 +12,12 @@ set scale_macros [expr {$build eq "ship" ? 8 : 0}]
 yosys read_slang -D TMX_MACROS --keep-hierarchy --top tmx_top -F rtl/tmx_${build}.f \
   syn/asap7_macros.v
 yosys hierarchy -top tmx_top
+
+# Only instances are counted, so we drop the logic, memories and inner wires
+# before flattening, which halves the run time on the shipped build.
+yosys delete t:\$* p:* m:* w:* x:* %d
 yosys flatten
+
 yosys select -assert-count $spm_macros t:fakeram7_64x256
 yosys select -assert-count $acc_macros t:fakeregfile_128x64
 yosys select -assert-count $scale_macros t:fakeram7_128x64
