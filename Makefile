@@ -17,10 +17,13 @@ all: lint elab test
 # Lint
 lint: lint-verilator lint-slang
 
+# Lint skips Verilator's DFG peephole pass, a fifth of the shipped build's
+# lint time. The pass only simplifies logic, so without it Verilator can
+# report more combinational loops, never fewer.
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "verilator lint $$b"; \
-	  $(VERILATOR) --lint-only $(VFLAGS_COMMON) -F rtl/tmx_$$b.f || exit 1; \
+	  $(VERILATOR) --lint-only -fno-dfg-peephole $(VFLAGS_COMMON) -F rtl/tmx_$$b.f || exit 1; \
 	done
 
 # slang fails on any warning except unused parameters and nets. The shared
