@@ -19,10 +19,10 @@ SOURCES := \
 	$(ROOT)/dv/unit/acc/tb_acc_pkg.sv \
 	$(ROOT)/dv/unit/acc/tb_acc.sv
 
-# The bench is small at run time, so the C++ is built with light optimization
+# The bench is small at run time, so the C++ is built without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Sizes to build and run; mutant runs can take the layout build alone
 CONFIGS ?= ship layout

@@ -14,7 +14,7 @@ SOURCES := \
 
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-I$(ROOT)/rtl/include --top-module tb_post -Wno-MULTITOP -j 2 \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
 layout_PARAMS := -GLANES=2 -GSPM_KB=16
