@@ -28,5 +28,6 @@ run: $(MODEL_DIR)/obj/Vtmx_model_vectors
 $(MODEL_DIR)/obj/Vtmx_model_vectors: $(MODEL_SOURCES) dv/model/model.mk
 	@mkdir -p $(MODEL_DIR)
 	$(VERILATOR) --binary -j 2 -Wno-fatal -Irtl/include --top-module tmx_model_vectors \
+	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
 	  --Mdir $(MODEL_DIR)/obj \
 	  $(MODEL_SOURCES) > $(MODEL_DIR)/build.log 2>&1 || { tail -40 $(MODEL_DIR)/build.log; exit 1; }
