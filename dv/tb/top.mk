@@ -94,7 +94,9 @@ run: $(foreach t,$(SHIP_TESTS) $(filter-out $(SHIP_TESTS),$(TESTS)),$(TB_DIR)/ru
 # +FPVECTORS runs the model's floating-point vectors through dv/py/xcheck_fp.py,
 # and +TOGGLE hands the toggle windows that the test wrote to the toggle report.
 # The toggle reports of one build run one at a time, because a shipped one
-# can hold about 800 MB.
+# can hold about 800 MB. A toggle build's own coverage file keeps only its
+# covergroup bins, which the summary merges, because its toggle points make
+# it as large as a window file.
 .SECONDEXPANSION:
 $(TB_DIR)/runs/%.result: $(TEST_LIST) \
     $$(TB_DIR)/$$(shell awk -v n=$$* '$$$$1 == n {print $$$$2}' $$(TEST_LIST))/obj/Vtmx_tb_top
@@ -120,6 +122,13 @@ $(TB_DIR)/runs/%.result: $(TEST_LIST) \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +verilator+coverage+file+$$name.cov $$args ) > $$log 2>&1; \
 	rc=$$?; \
+	case $$build in *_toggle) \
+	  if [ -f $(TB_DIR)/runs/$$name.cov ]; then \
+	    covergroup=$$(printf '\001t\002covergroup'); \
+	    LC_ALL=C grep -a -e '^[#]' -e "$$covergroup" $(TB_DIR)/runs/$$name.cov > $(TB_DIR)/runs/$$name.cov.bins; \
+	    mv $(TB_DIR)/runs/$$name.cov.bins $(TB_DIR)/runs/$$name.cov; \
+	  fi;; \
+	esac; \
 	status=FAIL; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log; then status=PASS; fi; \
 	if [ $$rc -eq 124 ]; then echo "wall-clock timeout after $$limit s" >> $$log; fi; \
