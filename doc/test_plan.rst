@@ -146,7 +146,7 @@ Top-level tests
        sub-tile row (findings 7, 10 and 11)
    * - ``toggle_zero_skip``, ``toggle_idle``, ``toggle_stall_hold``,
        ``toggle_sram_sleep``, ``toggle_held_slices``
-     - both, with toggle coverage (shipped in ``make test-energy``)
+     - both, with toggle coverage
      - The zero-skip and idle energy targets. Operands held on stalls: the
        same register toggles with and without stalls, valid flags and step
        tags aside, and no lane operand register ever zero in a stalled dense
@@ -154,7 +154,7 @@ Top-level tests
        while asleep, and all woken for a job rung while they sleep. BF16
        quad slots 1 to 3 and the unused FP16 high-part bits never toggle
    * - ``rready_pair_hold``
-     - both (layout with toggle coverage)
+     - both (layout with toggle coverage, shipped without)
      - No read beat waits two cycles under bank conflicts, with A rows of
        two lines across beat boundaries, convolutions and K×N GEMMs
 
