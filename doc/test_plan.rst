@@ -328,7 +328,7 @@ its reason. The rare bins are reached by directed jobs in ``prior_c_modes``
 Formal proofs
 -------------
 
-``make formal`` proves the sequencer by k-induction at depth 20, in the
+``make formal`` proves the sequencer by k-induction at depth 12, in the
 layout and shipped builds. The DMA's ready and reports, the drain frees and
 the parameter frees are left free within their handshake rules. The proof
 shows that compute reads a half only after its semaphores (A row groups, B
