@@ -10,16 +10,19 @@ fails without any mutant, so it is taken out of every row's list, and a row
 left with no test is no kill either.
 """
 import argparse
-import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 # Each unit bench runs one test at a time and stops at the first failure,
 # since one failure is the kill. A bench is built only when its first test
-# comes up, and the benches that compile the mutated file go first. The lane
+# comes up, and the benches that compile the mutated file go first, unless
+# dv/mutants/order.tsv names the test that killed the row last time, which
+# then runs ahead of every other. The lane
 # and accumulator benches run the layout build alone: the lane bench holds
 # the same 32-multiplier lanes and single lanes of 32, 4 and 2 multipliers,
 # every accumulator row is killed in the layout build, and the shipped-size
@@ -38,13 +41,22 @@ UNIT_ARGS = {
     "acc": ["CONFIGS=layout", "ROOT=."],
     "post": ["ROOT=."],
 }
+# Unit benches are built without Verilator's grouping of the C++ files, as the
+# top-level simulator is. With grouping, one fault in the accumulator bench
+# recompiled 130 of the bench's 202 CPU seconds, and without it 22.
+UNIT_VERILATOR = f"VERILATOR={os.environ.get('VERILATOR', 'verilator')} --output-groups 0"
 # The lane bench runs all of its tests in one simulation
 UNIT_WHOLE = {"lane"}
 # Top-level mutant simulators carry no coverage beyond the covergroups, and
 # their C++ files are compiled one by one, so that ccache rebuilds only the
 # few that a mutant changes
 TOP_ARGS = ["BUILDS=layout", "COVERAGE_LINE=", "VGROUPS=--output-groups 0"]
-PRIME_ORDER = ["top", "dma", "lane", "acc", "post"]
+# Unmutated builds start in this order, the top level first because its rows
+# take longest, then the unit benches from the cheapest up
+PRIME_ORDER = ["top", "post", "acc", "lane", "dma"]
+# Rows start longest kind first, as soon as their own unmutated build is done.
+# Proof rows (None) need no build, so they go first.
+ROW_ORDER = [None, "top", "dma", "acc", "lane", "post"]
 TIMEOUT = 1500
 
 
@@ -116,9 +128,14 @@ def bench_sources(mk, extra, src, target):
     return ""
 
 
-def check_unit(src, log, what, row):
+def first_of(items, first):
+    """The same items with the hinted one moved to the front."""
+    return sorted(items, key=lambda item: item != first)
+
+
+def check_unit(src, log, what, row, first):
     mk = f"dv/unit/{what}/run.mk"
-    extra = UNIT_ARGS.get(what, [])
+    extra = UNIT_ARGS.get(what, []) + [UNIT_VERILATOR]
     benches = {name: path.format(b="b", s=src) for name, path in UNIT_BENCHES[what].items()}
     if what in UNIT_WHOLE:
         rc = run(["make", "-f", mk, "BUILD=b"] + extra + list(benches.values()), src, log)
@@ -132,7 +149,8 @@ def check_unit(src, log, what, row):
     def compiles(name):
         return any(token == row["file"] or token.endswith("/" + row["file"])
                    for token in bench_sources(mk, extra, src, benches[name]).split())
-    order = sorted(benches, key=lambda name: not compiles(name))
+    order = first_of(sorted(benches, key=lambda name: not compiles(name)), first.split(":")[0])
+    tests = first_of(tests, first)
     built = set()
     for bench in order:
         skip = [arg for name in benches if name != bench and name not in built for arg in ("-o", benches[name])]
@@ -199,7 +217,7 @@ def prove(src, log, what):
     return "survived" if all(s == "PASS" for s in status) else "undecided"
 
 
-def check(archive, work_root, row, known):
+def check(archive, work_root, row, known, first):
     work = work_root / row["id"]
     work.mkdir(parents=True, exist_ok=True)
     log = work / "log.txt"
@@ -211,9 +229,9 @@ def check(archive, work_root, row, known):
     if kind == "formal":
         return prove(src, log, what), what
     if kind == "unit":
-        status, test, bench = check_unit(src, log, what, row)
+        status, test, bench = check_unit(src, log, what, row, first)
         return status, f"{bench} {test}".strip()
-    names = [name for name in what.split(",") if name not in known]
+    names = first_of([name for name in what.split(",") if name not in known], first)
     with open(log, "a") as out:
         for name in what.split(","):
             if name in known:
@@ -235,7 +253,7 @@ def prime(archive, work_root, key):
     if key == "top":
         cmd = ["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + ["b/tb/layout/obj/Vtmx_tb_top"]
     else:
-        cmd = (["make", "-f", f"dv/unit/{key}/run.mk", "BUILD=b"] + UNIT_ARGS.get(key, [])
+        cmd = (["make", "-f", f"dv/unit/{key}/run.mk", "BUILD=b"] + UNIT_ARGS.get(key, []) + [UNIT_VERILATOR]
                + [path.format(b="b", s=src) for path in UNIT_BENCHES[key].values()])
     try:
         return run(cmd, src, log) == 0
@@ -248,28 +266,92 @@ def row_key(row):
     return {"unit": what, "top": "top"}.get(kind)
 
 
-def check_and_clean(archive, work_root, row, known, primes):
+def check_and_clean(archive, work_root, row, known, first):
     # a mutant's copy and its builds take about half a gigabyte; only the log stays
-    if row_key(row):
-        primes[row_key(row)].result()
     start = time.time()
     try:
-        status, test = check(archive, work_root, row, known)
+        status, test = check(archive, work_root, row, known, first)
         return status, test, int(time.time() - start)
     finally:
         shutil.rmtree(work_root / row["id"] / "src", ignore_errors=True)
+
+
+def schedule(tasks, jobs):
+    """Run (name, needs, action) tasks on jobs workers. A worker takes the
+    first task in list order whose needed task has finished, so no worker
+    waits while any task could start. Returns each result, start and end
+    time."""
+    results, started, ended = {}, {}, {}
+    pending = list(tasks)
+    lock = threading.Condition()
+    origin = time.time()
+
+    def worker():
+        while True:
+            with lock:
+                while True:
+                    task = next((t for t in pending if t[1] is None or t[1] in ended), None)
+                    if task or not pending:
+                        break
+                    lock.wait()
+                if task is None:
+                    return
+                pending.remove(task)
+                started[task[0]] = int(time.time() - origin)
+            try:
+                result = task[2]()
+            except Exception as error:
+                result = error
+            with lock:
+                results[task[0]] = result
+                ended[task[0]] = int(time.time() - origin)
+                lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results, started, ended
+
+
+def read_order(path):
+    if not path.exists():
+        return {}
+    return dict(line.split("\t")[:2] for line in path.read_text().splitlines()
+                if line and not line.startswith("#"))
+
+
+def save_order(path, rows, results_path):
+    """Write the test that killed each row in a full run's results, to be
+    run first from then on."""
+    results = {row["id"]: row for row in read_table(results_path)}
+    lines = ["# Written by dv/mutants/run.py --save-order from the results of a full run",
+             "# id\ttest that killed the row, run first"]
+    for row in rows:
+        kind, what = row["test"].split(":", 1)
+        result = results.get(row["id"], {})
+        if result.get("result") == "killed" and (kind == "top" or (kind == "unit" and what not in UNIT_WHOLE)):
+            lines.append(f"{row['id']}\t{result['test'].split()[-1]}")
+    path.write_text("\n".join(lines) + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--order", default="dv/mutants/order.tsv")
+    parser.add_argument("--save-order", action="store_true")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     root = pathlib.Path.cwd()
     rows = read_table(root / args.table)
+    work_root = root / args.build
+    if args.save_order:
+        save_order(root / args.order, rows, work_root / "results.tsv")
+        return
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waived = {}
@@ -279,45 +361,49 @@ def main():
                 ident, reason = line.split("\t", 1)
                 waived[ident] = reason
     known = known_failures(root)
-    work_root = root / args.build
+    order = read_order(root / args.order)
     work_root.mkdir(parents=True, exist_ok=True)
     # committed sources only, so edits in progress never change a row
     archive = subprocess.run(["git", "archive", "HEAD", "rtl", "dv", "Makefile"], cwd=root,
                              capture_output=True, check=True).stdout
-    # The unmutated builds run one after another before the rows of their
-    # kind, the top-level simulator first. make test builds the same unit
-    # benches at the same time, so by the time their turn comes most of
-    # their objects are already in ccache. The top-level rows go last.
-    keys = [key for key in PRIME_ORDER if key in {row_key(row) for row in rows}]
-    primes = {key: concurrent.futures.Future() for key in keys}
-    order = sorted(rows, key=lambda row: row_key(row) == "top")
 
-    def prime_all():
-        for key in keys:
-            try:
-                primes[key].set_result(prime(archive, work_root, key))
-            except Exception:
-                primes[key].set_result(False)
+    # Each kind of row waits for its own unmutated build only, which puts the
+    # unchanged objects into ccache before the rows of that kind compile
+    kinds = {row_key(row) for row in rows}
+    tasks = [(f"base_{key}", None, lambda key=key: prime(archive, work_root, key))
+             for key in PRIME_ORDER if key in kinds]
+    rank = {kind: index for index, kind in enumerate(ROW_ORDER)}
+    primed = {name for name, _, _ in tasks}
+    for row in sorted(rows, key=lambda row: rank.get(row_key(row), len(rank))):
+        needs = f"base_{row_key(row)}"
+        tasks.append((row["id"], needs if needs in primed else None,
+                      lambda row=row: check_and_clean(archive, work_root, row, known, order.get(row["id"], ""))))
+    results, started, ended = schedule(tasks, args.jobs)
 
-    with concurrent.futures.ThreadPoolExecutor(args.jobs + 1) as pool:
-        pool.submit(prime_all)
-        results = dict(zip([row["id"] for row in order],
-                           pool.map(lambda row: check_and_clean(archive, work_root, row, known, primes), order)))
-    for key, future in primes.items():
-        if not future.result():
-            print(f"unmutated {key} build failed, see {work_root}/base_{key}/log.txt")
-    report = ["id\tunit\tresult\ttest\tseconds"]
+    for key in PRIME_ORDER:
+        name = f"base_{key}"
+        if name in results:
+            print(f"unmutated {key} build from {started[name]} s to {ended[name]} s")
+            if results[name] is not True:
+                print(f"unmutated {key} build failed, see {work_root}/{name}/log.txt")
+    report = ["id\tunit\tresult\ttest\tstart\tseconds"]
     bad = 0
     for row in rows:
-        status, test, seconds = results[row["id"]]
+        result = results[row["id"]]
+        if isinstance(result, Exception):
+            result = (f"error ({result})", "", 0)
+            results[row["id"]] = result
+        status, test, seconds = result
         if status == "survived" and row["id"] in waived:
             status = "survived (waived: " + waived[row["id"]] + ")"
-        elif status in ("survived", "timeout", "no-build", "line-gone", "no-test", "undecided"):
+        elif status != "killed":
             bad += 1
-        report.append(f"{row['id']}\t{row['unit']}\t{status}\t{test}\t{seconds}")
+        report.append(f"{row['id']}\t{row['unit']}\t{status}\t{test}\t{started[row['id']]}\t{seconds}")
         print(f"{row['id']} {row['unit']:7s} {status:9s} {seconds:5d} s  {test}")
     (work_root / "results.tsv").write_text("\n".join(report) + "\n")
-    killed = sum(1 for s in results.values() if s[0] == "killed")
+    killed = sum(1 for s in results.values() if isinstance(s, tuple) and s[0] == "killed")
+    first = min(started[row["id"]] for row in rows) if rows else 0
+    print(f"first mutant started {first} s into the run")
     print(f"mutants: {killed} killed, {bad} survived, timed out, did not build or lost their line")
     sys.exit(1 if bad else 0)
 
