@@ -13,6 +13,7 @@ import argparse
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -58,6 +59,9 @@ PRIME_ORDER = ["top", "post", "acc", "lane", "dma"]
 # Proof rows (None) need no build, so they go first.
 ROW_ORDER = [None, "top", "dma", "acc", "lane", "post"]
 TIMEOUT = 1500
+# Builds get longer, because a prime that times out leaves every row of its
+# kind to compile the whole simulator on a loaded machine
+BUILD_TIMEOUT = 5400
 
 
 def read_table(path):
@@ -66,14 +70,18 @@ def read_table(path):
     return [dict(zip(head, line.split("\t"))) for line in lines[1:] if line]
 
 
-def run(cmd, cwd, log):
+def run(cmd, cwd, log, timeout=TIMEOUT):
     with open(log, "a") as out:
         out.write("$ " + " ".join(cmd) + "\n")
         out.flush()
+        # a time-out stops the whole process group, since compilers and
+        # simulators left running would hold their cores and lose their folder
+        process = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            return subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT).returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return None
 
 
@@ -138,7 +146,7 @@ def check_unit(src, log, what, row, first):
     extra = UNIT_ARGS.get(what, []) + [UNIT_VERILATOR]
     benches = {name: path.format(b="b", s=src) for name, path in UNIT_BENCHES[what].items()}
     if what in UNIT_WHOLE:
-        rc = run(["make", "-f", mk, "BUILD=b"] + extra + list(benches.values()), src, log)
+        rc = run(["make", "-f", mk, "BUILD=b"] + extra + list(benches.values()), src, log, BUILD_TIMEOUT)
         if rc is None:
             return "timeout", "", ""
         if rc != 0:
@@ -154,7 +162,7 @@ def check_unit(src, log, what, row, first):
     built = set()
     for bench in order:
         skip = [arg for name in benches if name != bench and name not in built for arg in ("-o", benches[name])]
-        rc = run(["make", "-f", mk, "BUILD=b"] + extra + skip + [benches[bench]], src, log)
+        rc = run(["make", "-f", mk, "BUILD=b"] + extra + skip + [benches[bench]], src, log, BUILD_TIMEOUT)
         if rc is None:
             return "timeout", "", bench
         if rc != 0:
@@ -172,7 +180,8 @@ def check_unit(src, log, what, row, first):
 
 
 def check_top(src, log, names):
-    rc = run(["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + ["b/tb/layout/obj/Vtmx_tb_top"], src, log)
+    rc = run(["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + ["b/tb/layout/obj/Vtmx_tb_top"], src, log,
+             BUILD_TIMEOUT)
     if rc is None:
         return "timeout", ""
     if rc != 0:
@@ -256,7 +265,7 @@ def prime(archive, work_root, key):
         cmd = (["make", "-f", f"dv/unit/{key}/run.mk", "BUILD=b"] + UNIT_ARGS.get(key, []) + [UNIT_VERILATOR]
                + [path.format(b="b", s=src) for path in UNIT_BENCHES[key].values()])
     try:
-        return run(cmd, src, log) == 0
+        return run(cmd, src, log, BUILD_TIMEOUT) == 0
     finally:
         shutil.rmtree(src, ignore_errors=True)
 
