@@ -71,18 +71,27 @@ def read_table(path):
 
 
 def run(cmd, cwd, log, timeout=TIMEOUT):
+    """Exit code of the command, or None on a time-out, its own or one that
+    a bench's run rule reports as a wall-clock timeout."""
     with open(log, "a") as out:
         out.write("$ " + " ".join(cmd) + "\n")
         out.flush()
+        start = out.tell()
         # a time-out stops the whole process group, since compilers and
         # simulators left running would hold their cores and lose their folder
         process = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            return process.wait(timeout=timeout)
+            rc = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+    if rc != 0:
+        with open(log, encoding="utf-8", errors="replace") as text:
+            text.seek(start)
+            if "wall-clock timeout" in text.read():
+                return None
+    return rc
 
 
 def locate(lines, hint, old):

@@ -51,6 +51,7 @@ run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
 	  bench=$${t%%:*}; rest=$${t#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
 	  log=$(OUT)/$$bench.$$name.$$seed.log; \
 	  timeout 600 $(OUT)/$$bench/Vtb +test=$$name +verilator+seed+$$seed $(RUN_FLAGS) > $$log 2>&1; \
+	  if [ $$? -eq 124 ]; then echo "wall-clock timeout after 600 s" | tee -a $$log; fi; \
 	  reason=$$(awk -v n=$$t '$$1 == n {$$1=""; sub(/^ /, ""); print}' $(KNOWN)); \
 	  if grep -q "^RESULT PASS" $$log; then pass=$$((pass+1)); echo "PASS $$bench $$name seed $$seed"; \
 	    if [ -n "$$reason" ]; then echo "  listed as a known failure but passed"; fi; \

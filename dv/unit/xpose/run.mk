@@ -27,6 +27,7 @@ run: build
 	for t in $(TESTS); do \
 	  name=$${t%%:*}; seed=$${t##*:}; log=$(OUT)/$$name.$$seed.log; \
 	  timeout 300 $(OUT)/Vtb +test=$$name +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
+	  if [ $$? -eq 124 ]; then echo "wall-clock timeout after 300 s" | tee -a $$log; fi; \
 	  if grep -q "^RESULT PASS" $$log; then pass=$$((pass + 1)); echo "PASS xpose $$name seed $$seed"; \
 	  else fail=$$((fail + 1)); echo "FAIL xpose $$name seed $$seed ($$log)"; grep -m5 "ERROR\|%Error" $$log; fi; \
 	done; \
