@@ -39,7 +39,17 @@ VGROUPS ?=
 CXX_JOBS := $(if $(filter 0,$(VJOBS)),$(shell nproc),$(VJOBS))
 VFLAGS := --cc --exe --main --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j $(VJOBS) -CFLAGS -O1 $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j $(VJOBS) $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+
+# Code that runs once (constructors, initial values, coverage set-up) is
+# compiled at -O0 and the evaluation code at -O1. The test class goes to -O0
+# as well, without the precompiled header of the -O1 files, because Verilator
+# inlines the model's self-check into it as one function of about 500,000
+# lines, which takes gcc minutes to optimize for no gain in run time.
+TEST_CLASS_OBJ := Vtmx_tb_top_tmx_tb_pkg__03a__03atmx_tests__Vclpkg__%.o
+CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+           --eval='$(TEST_CLASS_OBJ): override OPT_FAST = -O0' \
+           --eval='$(TEST_CLASS_OBJ): override VK_PCH_I_FAST ='
 
 # Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
@@ -80,7 +90,7 @@ $(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SO
 	@mkdir -p $(TB_DIR)/$*
 	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
-	$(MAKE) -C $(TB_DIR)/$*/obj -f Vtmx_tb_top.mk -j $(CXX_JOBS) Vtmx_tb_top \
+	$(MAKE) -C $(TB_DIR)/$*/obj -f Vtmx_tb_top.mk -j $(CXX_JOBS) $(CXX_OPT) Vtmx_tb_top \
 	  >> $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
 
 # make starts the earliest ready prerequisite first, so the shipped tests,
