@@ -36,16 +36,13 @@ def read_toggles(path, scopes, ram_signals, registers_only):
     """Map (hierarchy, signal, direction, page) to count for the toggle points
     under the scopes (registers only if no check of the file reads more), and
     for the named signals of every RAM wrapper."""
-    prefixes = tuple(TOP + scope for scope in scopes)
-    below = tuple(prefix + "." for prefix in prefixes)
+    prefixes = [TOP + scope for scope in scopes]
     points = {}
     for fields, count in covdata.read_points(path, ("toggle",)):
         hierarchy = fields["h"]
         signal, _, direction = fields["o"].rpartition(":")
         page = fields.get("page", "")
-        inside = hierarchy in prefixes or hierarchy.startswith(below)
-        if inside and registers_only and not base_name(signal).endswith("_reg"):
-            inside = False
+        inside = in_scopes(hierarchy, prefixes) and (is_register(signal) or not registers_only)
         if not inside and not ("tmx_ram" in page and signal in ram_signals):
             continue
         key = (sys.intern(hierarchy), sys.intern(signal), sys.intern(direction), sys.intern(page))
@@ -74,16 +71,24 @@ def base_name(signal):
     return re.sub(r"\[[^\]]*\]", "", signal.split(".")[-1])
 
 
+def is_register(signal):
+    return base_name(signal).endswith("_reg")
+
+
+def in_scopes(hierarchy, prefixes):
+    return any(hierarchy == prefix or hierarchy.startswith(prefix + ".") for prefix in prefixes)
+
+
 def selected(points, scopes, select, cycles=None):
     prefixes = [TOP + scope for scope in scopes.split(",")]
     chosen = {}
     for key, count in points.items():
         hierarchy, signal, direction, page = key
-        if not any(hierarchy == p or hierarchy.startswith(p + ".") for p in prefixes):
+        if not in_scopes(hierarchy, prefixes):
             continue
         name = base_name(signal)
         if select == "regs":
-            if not name.endswith("_reg"):
+            if not is_register(signal):
                 continue
         elif select == "all":
             if name == "sleep" and "tmx_ram" in page:
