@@ -37,6 +37,20 @@ module fakeregfile_128x64 (
 endmodule
 
 (* blackbox *)
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    output wire [63:0] rdata_out,
+    input  wire        wen_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+endmodule
+
+(* blackbox *)
 module ICGx1_ASAP7_75t_R (
     input  wire CLK,
     input  wire ENA,

@@ -5,6 +5,6 @@ foreach group {AO INVBUF OA SIMPLE SEQ} {
     read_liberty $file
   }
 }
-foreach macro {fakeram7_64x256 fakeregfile_128x64 fakeram7_128x64} {
+foreach macro {fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeram7_128x64} {
   read_liberty $lib/$macro.lib
 }
