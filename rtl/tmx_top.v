@@ -417,6 +417,7 @@ module tmx_top #(
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .sleep           (sram_sleep),
       .m_axi_awvalid   (m_axi_awvalid),
       .m_axi_awready   (m_axi_awready),
       .m_axi_awid      (m_axi_awid),

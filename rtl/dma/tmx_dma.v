@@ -10,6 +10,7 @@ module tmx_dma #(
     clk,
     rst_n,
     flush,
+    sleep,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -119,6 +120,7 @@ module tmx_dma #(
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
 
   // AXI4 master
   output wire m_axi_awvalid;
@@ -317,6 +319,7 @@ module tmx_dma #(
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .sleep           (sleep),
       .stop_valid      (stop_valid),
       .stop_job        (stop_job),
       .oldest_job      (oldest_reg),
@@ -390,6 +393,7 @@ module tmx_dma #(
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .sleep           (sleep),
       .m_axi_awvalid   (m_axi_awvalid),
       .m_axi_awready   (m_axi_awready),
       .m_axi_awid      (m_axi_awid),

@@ -12,6 +12,7 @@ module tmx_dma_rd #(
     clk,
     rst_n,
     flush,
+    sleep,
     stop_valid,
     stop_job,
     oldest_job,
@@ -83,6 +84,7 @@ module tmx_dma_rd #(
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
 
   input wire stop_valid;
   input wire [JOB_W-1:0] stop_job;
@@ -570,21 +572,42 @@ module tmx_dma_rd #(
           .count  (info_fill)
       );
 
-      tmx_fifo #(
-          .WIDTH(AXI_DW),
-          .DEPTH(BEAT_DEPTH)
-      ) u_beat_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .flush  (flush),
-          .s_valid(beat_push[s]),
-          .s_ready(beat_room[s]),
-          .s_data (m_axi_rdata),
-          .m_valid(beat_valid),
-          .m_ready(beat_pop[s]),
-          .m_data (beat_data),
-          .count  (beat_count)
-      );
+      // Beat queues over 4,096 bits sit in fakeregfile_64x64 macros (eight
+      // for 512-bit beats), the smaller ones stay flops
+      if (BEAT_DEPTH * AXI_DW > 4096) begin : g_beat_ram
+        tmx_fifo_ram #(
+            .WIDTH(AXI_DW),
+            .DEPTH(BEAT_DEPTH)
+        ) u_beat_queue (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .flush  (flush),
+            .sleep  (sleep),
+            .s_valid(beat_push[s]),
+            .s_ready(beat_room[s]),
+            .s_data (m_axi_rdata),
+            .m_valid(beat_valid),
+            .m_ready(beat_pop[s]),
+            .m_data (beat_data),
+            .count  (beat_count)
+        );
+      end else begin : g_beat_flops
+        tmx_fifo #(
+            .WIDTH(AXI_DW),
+            .DEPTH(BEAT_DEPTH)
+        ) u_beat_queue (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .flush  (flush),
+            .s_valid(beat_push[s]),
+            .s_ready(beat_room[s]),
+            .s_data (m_axi_rdata),
+            .m_valid(beat_valid),
+            .m_ready(beat_pop[s]),
+            .m_data (beat_data),
+            .count  (beat_count)
+        );
+      end
 
       // Parameter lines leave at one record a cycle, so one cutter is enough
       tmx_dma_rd_align #(

@@ -15,6 +15,7 @@ module tmx_dma_wr #(
     clk,
     rst_n,
     flush,
+    sleep,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -83,6 +84,7 @@ module tmx_dma_wr #(
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
 
   output wire m_axi_awvalid;
   input wire m_axi_awready;
@@ -308,19 +310,20 @@ module tmx_dma_wr #(
       .oldest_job   (pack_oldest_reg)
   );
 
-  // Beat buffer
+  // Beat buffer, nine fakeregfile_64x64 macros for data and strobes
   wire                        beat_valid;
   wire                        beat_pop;
   wire [   AXI_DW+AXI_SW-1:0] beat_head;
   wire [$clog2(BEAT_DEPTH):0] unused_beat_count;
 
-  tmx_fifo #(
+  tmx_fifo_ram #(
       .WIDTH(AXI_DW + AXI_SW),
       .DEPTH(BEAT_DEPTH)
   ) u_beat_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
+      .sleep  (sleep),
       .s_valid(beat_in_valid),
       .s_ready(beat_in_ready),
       .s_data ({beat_in_strb, beat_in_data}),
@@ -396,13 +399,14 @@ module tmx_dma_wr #(
   wire [   AXI_DW+AXI_SW-1:0] sbeat_head;
   wire [$clog2(BEAT_DEPTH):0] unused_sbeat_count;
 
-  tmx_fifo #(
+  tmx_fifo_ram #(
       .WIDTH(AXI_DW + AXI_SW),
       .DEPTH(BEAT_DEPTH)
   ) u_sbeat_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
+      .sleep  (sleep),
       .s_valid(sbeat_in_valid),
       .s_ready(sbeat_in_ready),
       .s_data ({sbeat_in_strb, sbeat_in_data}),

@@ -25,6 +25,7 @@ module tb_dma #(
       .clk             (clk),
       .rst_n           (bus.rst_n),
       .flush           (bus.flush),
+      .sleep           (1'b0),
       .m_axi_awvalid   (bus.awvalid),
       .m_axi_awready   (bus.awready),
       .m_axi_awid      (bus.awid),

@@ -23,6 +23,7 @@ module tb_dma_wr;
       .clk             (clk),
       .rst_n           (bus.rst_n),
       .flush           (bus.flush),
+      .sleep           (1'b0),
       .m_axi_awvalid   (bus.awvalid),
       .m_axi_awready   (bus.awready),
       .m_axi_awid      (bus.awid),
