@@ -439,7 +439,8 @@ burst issued before it has sent its beats, and store bursts issued after it
 wait for it. Its response is matched on its own ID, since AXI does not order
 responses of different IDs. An OKAY or EXOKAY response raises
 ``m_sem_done_valid``, and SLVERR or DECERR is reported like a store error of
-that job, with the 64-byte beat address.
+that job. The error address is then the semaphore word address (bits 1:0
+zero), not the address of the 64-byte beat that carried it.
 
 Descriptor fetch
 ----------------

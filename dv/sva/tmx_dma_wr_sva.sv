@@ -268,7 +268,7 @@ module tmx_dma_wr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) b_sem |-> sem_out != 0);
 
   // Done only on OKAY, and an error of a running write is reported with the
-  // beat address
+  // word address
   a_sem_done :
   assert property (@(posedge clk) disable iff (!rst_n || flush) m_sem_done_valid |-> $past(
       b_sem && !m_axi_bresp[1]
@@ -280,7 +280,7 @@ module tmx_dma_wr_sva #(
       m_err_code == ($past(
       m_axi_bresp
   ) == AXI_RESP_DECERR ? ERR_WR_DECERR : ERR_WR_SLVERR) && m_err_job == sem_job_q &&
-      m_err_addr == {sem_addr_q[AXI_AW-1:6], 6'd0});
+      m_err_addr == {sem_addr_q[AXI_AW-1:2], 2'b00});
 
   // A stopped write gets no new address and no done
   a_sem_stopped_no_aw :

@@ -736,8 +736,7 @@ module tmx_dma_wr #(
         err_valid_reg <= 1'b1;
         err_code_reg <= (m_axi_bresp == AXI_RESP_DECERR) ? ERR_WR_DECERR : ERR_WR_SLVERR;
         err_job_reg <= local_job;
-        err_addr_reg  <= sem_resp ? {sem_addr_reg[AXI_AW-1:6], 6'd0} :
-            {slot_addr_reg[resp_slot], 6'd0};
+        err_addr_reg <= sem_resp ? {sem_addr_reg, 2'b00} : {slot_addr_reg[resp_slot], 6'd0};
       end
     end
   end

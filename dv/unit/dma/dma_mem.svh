@@ -14,6 +14,7 @@ class mem_burst;
   bit [1:0] resp;
   longint due;
   addr_t written[$];
+  addr_t word;
 endclass
 
 class mem_fault;
@@ -219,6 +220,7 @@ class dma_mem;
         // drain starts
         if (vif.wstrb == 0 && !zero_beats_ok && !write_error_given)
           violation($sformatf("beat at %h with no strobes", base));
+        for (int b = 63; b >= 0; b--) if (vif.wstrb[b]) burst.word = (base + b) & ~addr_t'(3);
         if (burst.resp == 2'b00) begin
           for (int b = 0; b < 64; b++) begin
             if (vif.wstrb[b]) begin
@@ -249,7 +251,8 @@ class dma_mem;
       foreach (burst.written[i]) acked[burst.written[i]] = 1;
       if (burst.resp != 2'b00) begin
         write_error_given = 1;
-        write_error_addr.push_back(burst.address);
+        // A SEM_SIGNAL error names its word, other bursts their address
+        write_error_addr.push_back((burst.id == 4'd9) ? burst.word : burst.address);
         write_error_resp.push_back(burst.resp);
       end
     end
