@@ -497,3 +497,49 @@ bind tmx_dma_rd_scl tmx_dma_rd_scl_sva #(
     .fill_grp  (grp_reg[fill_sel_reg]),
     .head_grp  (head_grp)
 );
+
+// Line queue occupancy
+module tmx_dma_rd_lbuf_sva #(
+    parameter integer DEPTH = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire [$clog2(DEPTH):0] count,
+    input wire [1:0] s_push,
+    input wire s_room,
+    input wire [1:0] m_valid,
+    input wire [1:0] m_pop
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  a_lbuf_count :
+  assert property (count <= DEPTH)
+  else $error("line queue holds %0d of %0d entries", count, DEPTH);
+  a_lbuf_push_room :
+  assert property (s_push != 2'b00 |-> s_room)
+  else $error("line pushed without room");
+  a_lbuf_push_order :
+  assert property (s_push[1] |-> s_push[0])
+  else $error("second line pushed without the first");
+  a_lbuf_pop :
+  assert property ((m_pop & ~m_valid) == 2'b00 && (!m_pop[1] || m_pop[0]))
+  else $error("line popped from an empty queue");
+
+endmodule
+
+bind tmx_dma_rd_lbuf tmx_dma_rd_lbuf_sva #(
+    .DEPTH(DEPTH)
+) u_tmx_dma_rd_lbuf_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .flush  (flush),
+    .count  (count),
+    .s_push (s_push),
+    .s_room (s_room),
+    .m_valid(m_valid),
+    .m_pop  (m_pop)
+);

@@ -460,6 +460,7 @@ module tmx_dma_rd #(
       localparam integer CONV = ((s == SA) || (s == SS)) ? 1 : 0;
       localparam integer INFO_DEPTH = (s == SP) ? P_BEATS : 16;
       localparam integer MAX_BEATS = (s == SP) ? P_BEATS : 16;
+      localparam integer QUEUE_DEPTH = (BEAT_DEPTH < 16) ? 16 : BEAT_DEPTH;
 
       wire                        cmd_valid;
       wire                        cmd_ready;
@@ -504,7 +505,7 @@ module tmx_dma_rd #(
       wire [                 2:0] align_mode;
       wire [                 1:0] cmd_count_unused;
       wire [$clog2(INFO_DEPTH):0] info_fill;
-      wire [$clog2(BEAT_DEPTH):0] beat_count;
+      wire [$clog2(QUEUE_DEPTH):0] beat_count;
 
       tmx_fifo #(
           .WIDTH(XCMD_W),
@@ -572,48 +573,31 @@ module tmx_dma_rd #(
           .count  (info_fill)
       );
 
-      // Beat queues over 4,096 bits sit in fakeregfile_64x64 macros (eight
-      // for 512-bit beats), the smaller ones stay flops
-      if (BEAT_DEPTH * AXI_DW > 4096) begin : g_beat_ram
-        tmx_fifo_ram #(
-            .WIDTH(AXI_DW),
-            .DEPTH(BEAT_DEPTH)
-        ) u_beat_queue (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .flush  (flush),
-            .sleep  (sleep),
-            .s_valid(beat_push[s]),
-            .s_ready(beat_room[s]),
-            .s_data (m_axi_rdata),
-            .m_valid(beat_valid),
-            .m_ready(beat_pop[s]),
-            .m_data (beat_data),
-            .count  (beat_count)
-        );
-      end else begin : g_beat_flops
-        tmx_fifo #(
-            .WIDTH(AXI_DW),
-            .DEPTH(BEAT_DEPTH)
-        ) u_beat_queue (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .flush  (flush),
-            .s_valid(beat_push[s]),
-            .s_ready(beat_room[s]),
-            .s_data (m_axi_rdata),
-            .m_valid(beat_valid),
-            .m_ready(beat_pop[s]),
-            .m_data (beat_data),
-            .count  (beat_count)
-        );
-      end
+      // Every beat queue takes eight fakeregfile_64x64 macros. The parameter
+      // queue is made 16 deep, more than its reservation, so that its 4,096
+      // bits do not stay flops in the RAM wrapper.
+      tmx_fifo_ram #(
+          .WIDTH(AXI_DW),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_beat_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .flush  (flush),
+          .sleep  (sleep),
+          .s_valid(beat_push[s]),
+          .s_ready(beat_room[s]),
+          .s_data (m_axi_rdata),
+          .m_valid(beat_valid),
+          .m_ready(beat_pop[s]),
+          .m_data (beat_data),
+          .count  (beat_count)
+      );
 
-      // Parameter lines leave at one record a cycle, so one cutter is enough
+      // Parameter and scale lines leave one a cycle, so one cutter is enough
       tmx_dma_rd_align #(
           .LANES (LANES),
           .SPM_KB(SPM_KB),
-          .PAIRS ((s == SP) ? 1 : 2)
+          .PAIRS (((s == SP) || (s == SS)) ? 1 : 2)
       ) u_align (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -868,10 +852,13 @@ module tmx_dma_rd #(
         assign cut_mode     = align_mode;
       end
 
+      // The parameter and scale writers take one line a cycle, and four
+      // entries keep them fed
       tmx_dma_rd_lbuf #(
           .LANES (LANES),
           .SPM_KB(SPM_KB),
-          .WIDTH (ENT_W)
+          .WIDTH (ENT_W),
+          .DEPTH (((s == SP) || (s == SS)) ? 4 : 8)
       ) u_lines (
           .clk(clk),
           .rst_n(rst_n),

@@ -131,14 +131,18 @@ module tmx_dma_rd_gather #(
   wire pull = !killed && s_beat_valid && (count_after != 2'd2);
   assign s_beat_ready = pull || (killed && s_beat_valid);
 
-  // Place the window bytes from the read offset at the fill position
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Place the window bytes from the read offset at the fill position. Byte
+  // i of the result is window byte (i + rotate) mod 128, and only the first
+  // stage wraps, so the later stages narrow towards the 64 bytes kept.
   wire [2*AXI_DW-1:0] both = {win_reg[1], win_reg[0]};
   wire [6:0] rotate = {1'b0, offset} - {1'b0, fill_reg[5:0]};
-  wire [2*AXI_DW-1:0] rotated_full = (both >> (8 * rotate)) |
-      (both << (8 * (8'd128 - {1'b0, rotate})));
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [AXI_DW-1:0] rotated = rotated_full[AXI_DW-1:0];
+  wire [127*8-1:0] turn6 = rotate[6] ? {both[63*8-1:0], both[128*8-1:64*8]} : both[127*8-1:0];
+  wire [95*8-1:0] turn5 = rotate[5] ? turn6[127*8-1:32*8] : turn6[95*8-1:0];
+  wire [79*8-1:0] turn4 = rotate[4] ? turn5[95*8-1:16*8] : turn5[79*8-1:0];
+  wire [71*8-1:0] turn3 = rotate[3] ? turn4[79*8-1:8*8] : turn4[71*8-1:0];
+  wire [67*8-1:0] turn2 = rotate[2] ? turn3[71*8-1:4*8] : turn3[67*8-1:0];
+  wire [65*8-1:0] turn1 = rotate[1] ? turn2[67*8-1:2*8] : turn2[65*8-1:0];
+  wire [AXI_DW-1:0] rotated = rotate[0] ? turn1[65*8-1:1*8] : turn1[64*8-1:0];
   reg [AXI_DW-1:0] keep;
   reg [AXI_DW-1:0] held;
   integer b;

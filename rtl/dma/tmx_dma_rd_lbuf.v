@@ -1,8 +1,9 @@
-// Eight-entry line queue that takes and gives up to two entries per cycle.
+// Line queue that takes and gives up to two entries per cycle
 module tmx_dma_rd_lbuf #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
-    parameter integer WIDTH  = 8
+    parameter integer WIDTH  = 8,
+    parameter integer DEPTH  = 8
 ) (
     clk,
     rst_n,
@@ -27,9 +28,10 @@ module tmx_dma_rd_lbuf #(
   output wire [2*WIDTH-1:0] m_data;
   input wire [1:0] m_pop;
 
-  localparam integer DEPTH = 8;
-  localparam integer IDX_W = 3;
-  localparam [IDX_W:0] ROOM_MAX = DEPTH[IDX_W:0] - 4'd2;
+  localparam integer IDX_W = $clog2(DEPTH);
+  localparam integer ROOM_LIMIT = DEPTH - 2;
+  localparam [IDX_W:0] ROOM_MAX = ROOM_LIMIT[IDX_W:0];
+  localparam [IDX_W:0] TWO = 2;
 
   reg  [WIDTH-1:0] mem_reg                                            [0:DEPTH-1];
   reg  [  IDX_W:0] wr_ptr_reg;
@@ -45,7 +47,7 @@ module tmx_dma_rd_lbuf #(
   // its own cycle. The queue is deep enough that two lines a cycle still
   // flow after a write port has been held for a cycle.
   assign s_room  = (count <= ROOM_MAX);
-  assign m_valid = {count >= 4'd2, count != 4'd0};
+  assign m_valid = {count >= TWO, count != {(IDX_W + 1) {1'b0}}};
   assign m_data  = {mem_reg[rd_next], mem_reg[rd_ptr_reg[IDX_W-1:0]]};
 
   always @(posedge clk) begin
