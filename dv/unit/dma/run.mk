@@ -10,8 +10,9 @@ RUN_FLAGS := +verilator+rand+reset+2
 
 TB_DEPS := $(wildcard dv/unit/dma/*.svh) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma.vlt
 WR_SRC := dv/model/tmx_load_model_pkg.sv rtl/lib/tmx_fifo.v rtl/lib/tmx_fifo_ram.v \
-	rtl/lib/tmx_ram_1r1w.v rtl/lib/tmx_ram_model_1r1w.v rtl/dma/tmx_dma_wr.v rtl/dma/tmx_dma_wr_pack.v dv/sva/tmx_dma_wr_sva.sv
-UNIT_SRC := dv/model/tmx_load_model_pkg.sv $(addprefix rtl/dma/,$(shell cat rtl/dma/tmx_dma.f)) $(wildcard dv/sva/tmx_dma_*_sva.sv)
+	rtl/lib/tmx_ram_1r1w.v rtl/lib/tmx_ram_model_1r1w.v rtl/dma/tmx_dma_wr.v rtl/dma/tmx_dma_wr_pack.v dv/sva/tmx_dma_wr_sva.sv \
+	dv/sva/tmx_lib_sva.sv
+UNIT_SRC := dv/model/tmx_load_model_pkg.sv $(addprefix rtl/dma/,$(shell cat rtl/dma/tmx_dma.f)) $(wildcard dv/sva/tmx_dma_*_sva.sv) dv/sva/tmx_lib_sva.sv
 
 # bench:test:seed
 TESTS := \
