@@ -442,6 +442,58 @@ responses of different IDs. An OKAY or EXOKAY response raises
 that job. The error address is then the semaphore word address (bits 1:0
 zero), not the address of the 64-byte beat that carried it.
 
+DMA storage
+-----------
+
+Every queue in tmx_dma that holds whole 64-byte beats sits in register-file
+macros behind ``tmx_fifo_ram``. The four read beat queues take 512-bit words
+and the two write beat buffers take 576-bit words (data and strobes), so each
+read queue is eight ``fakeregfile_64x64`` macros and each write buffer nine.
+A queue shows its head from a two-entry register stage, so a beat can enter
+and leave every cycle and the realigners see the head from flops. A beat
+pushed into an empty queue reaches the head in the next cycle, as with a flop
+FIFO, but one that went into the RAM can take up to two cycles more. The
+read streams still issue a burst only when the queue has room for it, and
+``count`` includes the register stage, so the reservations are unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Queue
+     - Words
+     - Width
+     - Macros
+   * - A and B read beats
+     - 16 each
+     - 512
+     - 8 each
+   * - Scale read beats
+     - 32
+     - 512
+     - 8
+   * - Parameter read beats
+     - 16
+     - 512
+     - 8
+   * - Store and scale write beats
+     - 16 each
+     - 576
+     - 9 each
+
+The parameter queue holds 16 words although its reservation is 8 beats. At 8
+words it would be exactly 4,096 bits, which the RAM wrapper keeps as flops.
+``sleep`` comes from tmx_pmu and reaches every one of these RAMs. tmx_pmu
+raises it only while the block is idle, and the assertions of the RAM wrapper
+check that no queue is read or written while it is high.
+
+The line queues behind the realigners, the realigner windows and the
+transposer stay in flops. A line queue takes and gives two lines a cycle,
+which one macro port cannot do, and each one holds at most 2,296 bits. The
+parameter and scale writers take one line a cycle, so their realigners have
+one line cutter and their line queues four entries, against two cutters and
+eight entries for A and B.
+
 Descriptor fetch
 ----------------
 
