@@ -638,6 +638,7 @@ module tmx_top #(
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .sleep           (sram_sleep),
       .s_blk_valid     (blk_valid),
       .s_blk_par       (blk_par),
       .s_blk_info      (blk_info),

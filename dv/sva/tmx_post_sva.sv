@@ -166,8 +166,11 @@ module tmx_post_mx_sva #(
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic sleep,
     input logic advance,
     input logic stall,
+    input logic write,
+    input logic read,
     input logic [PTR_W:0] write_ptr,
     input logic [PTR_W:0] release_ptr,
     input logic [PTR_W:0] read_ptr,
@@ -187,6 +190,17 @@ module tmx_post_mx_sva #(
   a_queue_depth :
   assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(held) <= DEPTH)
   else $error("tmx_post_mx: %0d segments held in a queue of %0d", held, DEPTH);
+
+  // The queue RAM returns undefined data for a read of the slot written in
+  // the same cycle
+  a_queue_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (write && read) |-> write_ptr[PTR_W-1:0] != read_ptr[PTR_W-1:0])
+  else $error("tmx_post_mx: queue slot %0d written and read in one cycle", read_ptr[PTR_W-1:0]);
+
+  a_queue_sleep :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep |-> !write && !read)
+  else $error("tmx_post_mx: queue accessed while asleep");
 
   a_release_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush) released <= held)
@@ -217,8 +231,11 @@ bind tmx_post_mx tmx_post_mx_sva #(
     .clk        (clk),
     .rst_n      (rst_n),
     .flush      (flush),
+    .sleep      (sleep),
     .advance    (advance),
     .stall      (stall),
+    .write      (write),
+    .read       (read),
     .write_ptr  (write_ptr_reg),
     .release_ptr(release_ptr_reg),
     .read_ptr   (read_ptr_reg),

@@ -9,6 +9,7 @@ module tmx_post (
     clk,
     rst_n,
     flush,
+    sleep,
     s_blk_valid,
     s_blk_par,
     s_blk_info,
@@ -64,6 +65,7 @@ module tmx_post (
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
 
   input wire s_blk_valid;
   input wire s_blk_par;
@@ -132,31 +134,6 @@ module tmx_post (
       leaky_reg[s_blk_par] <= s_blk_info[PJ_LEAKY+:32];
     end
   end
-
-  // Per-column parameters by parity and column
-  wire [2*BLK*32-1:0] scale_words;
-  wire [2*BLK*32-1:0] mult_words;
-  wire [ 2*BLK*6-1:0] shift_words;
-
-  genvar col;
-  generate
-    for (col = 0; col < 2 * BLK; col = col + 1) begin : g_param
-      localparam [BLK_W:0] INDEX = col;
-      reg [31:0] scale_reg;
-      reg [31:0] mult_reg;
-      reg [ 5:0] shift_reg;
-      always @(posedge clk) begin
-        if (s_prm_valid && rst_n && {s_prm_par, s_prm_col} == INDEX) begin
-          scale_reg <= s_prm_data[P_SCALE+:32];
-          mult_reg  <= s_prm_data[P_MULT+:32];
-          shift_reg <= s_prm_data[P_SHIFT+:6];
-        end
-      end
-      assign scale_words[col*32+:32] = scale_reg;
-      assign mult_words[col*32+:32]  = mult_reg;
-      assign shift_words[col*6+:6]   = shift_reg;
-    end
-  endgenerate
 
   wire unused_prm = ^{s_prm_data[P_SCALE-1:0], s_prm_data[PARAM_W-1:P_SHIFT+6],
       s_blk_info[PJ_COLS+:2*ROWS_W], s_blk_info[PJ_JOB+:JOB_W]};
@@ -257,7 +234,7 @@ module tmx_post (
   endgenerate
 
   wire unused_modes = ^{is_int32[FRONT-1:9], is_int8[FRONT-1:9], is_leaky[FRONT-1], is_leaky[8:1],
-      stage_par[FRONT-1:10], stage_par[6:2]};
+      stage_par[FRONT-1:10], stage_par[6:1]};
 
   wire [5:2] load_mul = load[5:2] & ~is_int32[4:1];
   wire [8:2] load_word = load[8:2] & is_int32[7:1];
@@ -268,9 +245,38 @@ module tmx_post (
   wire [2:0] act_7 = meta_reg[7][M_ACT+:3];
   wire [2:0] act_8 = meta_reg[8][M_ACT+:3];
   wire [ACC_W-1:0] acc_1 = meta_reg[1][M_ACC+:ACC_W];
-  wire [BLK_W-SEG_SHIFT:0] segment_1 = {
-    stage_par[1], meta_reg[1][M_COL+SEG_SHIFT+:BLK_W-SEG_SHIFT]
+
+  // Column parameter banks. Every element reads its own column record each
+  // cycle, 16 records at once in the shipped build, so one wide RAM word per
+  // cycle cannot serve them. We keep them in flops, one bank per element
+  // position (column mod SEG) holding both parities, each bank well under
+  // 4,096 bits (1,120 in both builds).
+  localparam integer PRM_W = 70;
+  localparam integer BANK_DEPTH = 2 * BLK / SEG;
+  localparam integer BANK_W = $clog2(BANK_DEPTH);
+
+  wire [PRM_W-1:0] prm_record = {
+    s_prm_data[P_SHIFT+:6], s_prm_data[P_MULT+:32], s_prm_data[P_SCALE+:32]
   };
+  wire [BANK_W-1:0] prm_address = {s_prm_par, s_prm_col[BLK_W-1:SEG_SHIFT]};
+  wire [BANK_W-1:0] read_address = {stage_par[1], meta_reg[1][M_COL+SEG_SHIFT+:BLK_W-SEG_SHIFT]};
+  wire [SEG*PRM_W-1:0] prm_words;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < SEG; bank = bank + 1) begin : g_bank
+      localparam [SEG_SHIFT-1:0] POSITION = bank;
+      reg [PRM_W-1:0] bank_reg[0:BANK_DEPTH-1];
+
+      always @(posedge clk) begin
+        if (s_prm_valid && rst_n && s_prm_col[SEG_SHIFT-1:0] == POSITION) begin
+          bank_reg[prm_address] <= prm_record;
+        end
+      end
+
+      assign prm_words[bank*PRM_W+:PRM_W] = bank_reg[read_address];
+    end
+  endgenerate
 
   // Elements up to the activated value
   wire [SEG*32-1:0] front_y;
@@ -279,9 +285,6 @@ module tmx_post (
   genvar e;
   generate
     for (e = 0; e < SEG; e = e + 1) begin : g_elem
-      localparam [SEG_SHIFT-1:0] E = e;
-      wire [BLK_W:0] index = {segment_1, E};
-
       tmx_post_elem u_elem (
           .clk        (clk),
           .load       (load),
@@ -291,9 +294,9 @@ module tmx_post (
           .load_word  (load_word),
           .load_leaky (load_leaky),
           .s_value    (value_1_reg[e*32+:32]),
-          .s_scale    (scale_words[index*32+:32]),
-          .s_mult     (mult_words[index*32+:32]),
-          .s_shift    (shift_words[index*6+:6]),
+          .s_scale    (prm_words[e*PRM_W+:32]),
+          .s_mult     (prm_words[e*PRM_W+32+:32]),
+          .s_shift    (prm_words[e*PRM_W+64+:6]),
           .acc_fp32   (acc_1 == ACC_FP32),
           .acc_fp16   (acc_1 == ACC_FP16),
           .out_int8   (is_int8[1]),
@@ -331,6 +334,7 @@ module tmx_post (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
+      .sleep       (sleep),
       .advance     (advance),
       .stall       (mx_stall),
       .s_valid     (valid_reg[FRONT]),

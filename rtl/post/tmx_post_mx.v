@@ -12,6 +12,7 @@ module tmx_post_mx #(
     clk,
     rst_n,
     flush,
+    sleep,
     advance,
     stall,
     s_valid,
@@ -50,6 +51,7 @@ module tmx_post_mx #(
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
   input wire advance;
   output wire stall;
 
@@ -135,19 +137,39 @@ module tmx_post_mx #(
     end
   endfunction
 
-  // Segment queue, written at stage 17
-  reg [SLOT_W-1:0] entry_reg[0:DEPTH-1];
+  // Segment queue, written at stage 17. The shipped build's queue is 8 words
+  // of SLOT_W - 1 bits (5,440 bits), so it goes into macros through the RAM
+  // wrapper. The layout build's queue is under 4,096 bits and stays in flops.
+  // The block-end marks live in flops beside it, because the reader needs the
+  // head's mark in the cycle it reads.
+  reg [DEPTH-1:0] end_reg;
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] release_ptr_reg;
   reg [PTR_W:0] read_ptr_reg;
   wire write = advance && s_valid;
   wire block_end = !s_mx || s_rowend || last_column;
+  wire read;
+  wire [SLOT_W-2:0] queue_data;
 
   always @(posedge clk) begin
     if (write) begin
-      entry_reg[write_ptr_reg[PTR_W-1:0]] <= {block_end, s_meta, s_key, s_y};
+      end_reg[write_ptr_reg[PTR_W-1:0]] <= block_end;
     end
   end
+
+  tmx_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(SLOT_W - 1)
+  ) u_queue (
+      .clk  (clk),
+      .sleep(sleep),
+      .ren  (read),
+      .raddr(read_ptr_reg[PTR_W-1:0]),
+      .rdata(queue_data),
+      .wen  (write),
+      .waddr(write_ptr_reg[PTR_W-1:0]),
+      .wdata({s_meta, s_key, s_y})
+  );
 
   // Block state, stages 17 and 18
   reg valid_17_reg;
@@ -289,9 +311,8 @@ module tmx_post_mx #(
 
   // Reader, stage 20
   wire readable = (read_ptr_reg != release_ptr_reg);
-  wire read = advance && readable;
-  wire [SLOT_W-1:0] head = entry_reg[read_ptr_reg[PTR_W-1:0]];
-  wire head_end = head[SLOT_W-1];
+  wire head_end = end_reg[read_ptr_reg[PTR_W-1:0]];
+  assign read = advance && readable;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -313,29 +334,40 @@ module tmx_post_mx #(
     end
   end
 
+  // The RAM output is good only in the cycle after a read. If the pipeline
+  // stalls in that cycle we copy it into the hold register and serve the
+  // segment from there until the stall ends.
   reg out_valid_reg;
-  reg [SLOT_W-2:0] out_reg;
+  reg fresh_reg;
+  reg [SLOT_W-2:0] hold_reg;
   reg [INFO_W-1:0] out_info_reg;
+  wire [SLOT_W-2:0] out_segment = fresh_reg ? queue_data : hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       out_valid_reg <= 1'b0;
-    end else if (advance) begin
-      out_valid_reg <= readable;
+      fresh_reg <= 1'b0;
+    end else begin
+      fresh_reg <= read;
+      if (advance) begin
+        out_valid_reg <= readable;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (fresh_reg && !advance) begin
+      hold_reg <= queue_data;
+    end
     if (read) begin
-      out_reg <= head[SLOT_W-2:0];
       out_info_reg <= info_reg[info_read_reg[PTR_W-1:0]];
     end
   end
 
   assign m_valid = out_valid_reg;
-  assign m_y = out_reg[SEG*32-1:0];
-  assign m_key = out_reg[SEG*32+:SEG*KEY_W];
-  assign m_meta = out_reg[SEG*(32+KEY_W)+:META_W];
+  assign m_y = out_segment[SEG*32-1:0];
+  assign m_key = out_segment[SEG*32+:SEG*KEY_W];
+  assign m_meta = out_segment[SEG*(32+KEY_W)+:META_W];
   assign m_x = out_info_reg[7:0];
   assign m_special = out_info_reg[8];
 

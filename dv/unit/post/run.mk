@@ -7,6 +7,8 @@ OUT := $(abspath $(BUILD))/unit/post
 MODEL ?= $(ROOT)/dv/model/tmx_model_pkg.sv
 
 SOURCES := \
+	$(ROOT)/rtl/lib/tmx_ram_1r1w.v \
+	$(ROOT)/rtl/lib/tmx_ram_model_1r1w.v \
 	$(addprefix $(ROOT)/rtl/post/,$(shell cat $(ROOT)/rtl/post/tmx_post.f)) \
 	$(ROOT)/dv/sva/tmx_post_sva.sv \
 	$(MODEL) \

@@ -21,6 +21,7 @@ module tb_post;
   logic clk = 1'b0;
   logic rst_n;
   logic flush;
+  logic sleep;
 
   always #1 clk = ~clk;
 
@@ -62,6 +63,7 @@ module tb_post;
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .sleep           (sleep),
       .s_blk_valid     (blk_valid),
       .s_blk_par       (blk_par),
       .s_blk_info      (blk_info),
@@ -850,6 +852,7 @@ module tb_post;
     parity_free = '{1'b1, 1'b1};
     rst_n = 1'b0;
     flush = 1'b0;
+    sleep = 1'b1;
     blk_valid = 1'b0;
     prm_valid = 1'b0;
     drn_valid = 1'b0;
@@ -866,6 +869,10 @@ module tb_post;
     drn_par = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
+
+    // Asleep out of reset, woken before the first segment
+    repeat (3) @(posedge clk);
+    sleep = 1'b0;
 
     check_spec_figures();
     build_test();
@@ -887,6 +894,8 @@ module tb_post;
       @(posedge clk);
     repeat (20) @(posedge clk);
     if (out_valid || sout_valid) fail("output left over after the last block");
+    sleep = 1'b1;
+    repeat (10) @(posedge clk);
 
     if (test_name == "rate") begin
       automatic longint span = last_accept - first_accept + 1;
