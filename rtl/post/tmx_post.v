@@ -233,16 +233,14 @@ module tmx_post (
     end
   endgenerate
 
-  wire unused_modes = ^{is_int32[FRONT-1:9], is_int8[FRONT-1:9], is_leaky[FRONT-1], is_leaky[8:1],
-      stage_par[FRONT-1:10], stage_par[6:1]};
+  wire unused_modes = ^{is_int32[FRONT-1:9], is_int8[FRONT-1:9], is_int8[7:2], is_leaky[FRONT-1],
+      is_leaky[8:1], stage_par[FRONT-1:10], stage_par[7:2]};
 
   wire [5:2] load_mul = load[5:2] & ~is_int32[4:1];
   wire [8:2] load_word = load[8:2] & is_int32[7:1];
-  wire [8:6] load_fp = load[8:6] & ~is_int32[7:5] & ~is_int8[7:5];
-  wire [8:6] load_int8 = load[8:6] & is_int8[7:5];
+  wire [8:6] load_round = load[8:6] & ~is_int32[7:5];
   wire [15:10] load_leaky = load[15:10] & is_leaky[14:9];
 
-  wire [2:0] act_7 = meta_reg[7][M_ACT+:3];
   wire [2:0] act_8 = meta_reg[8][M_ACT+:3];
   wire [ACC_W-1:0] acc_1 = meta_reg[1][M_ACC+:ACC_W];
 
@@ -289,8 +287,7 @@ module tmx_post (
           .clk        (clk),
           .load       (load),
           .load_mul   (load_mul),
-          .load_fp    (load_fp),
-          .load_int8  (load_int8),
+          .load_round (load_round),
           .load_word  (load_word),
           .load_leaky (load_leaky),
           .s_value    (value_1_reg[e*32+:32]),
@@ -300,10 +297,8 @@ module tmx_post (
           .acc_fp32   (acc_1 == ACC_FP32),
           .acc_fp16   (acc_1 == ACC_FP16),
           .out_int8   (is_int8[1]),
-          .relu_int8  (act_7 == ACT_RELU),
-          .clamp_int8 (act_7 == ACT_CLAMP),
-          .clamp_lo   (lo_reg[stage_par[7]]),
-          .clamp_hi   (hi_reg[stage_par[7]]),
+          .clamp_lo   (lo_reg[stage_par[8]]),
+          .clamp_hi   (hi_reg[stage_par[8]]),
           .sel_int8   (is_int8[8]),
           .sel_int32  (is_int32[8]),
           .act_relu   (act_8 == ACT_RELU),

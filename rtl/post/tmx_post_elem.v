@@ -1,17 +1,16 @@
 // One element of the post-processor up to the activated FP32 value. The
 // accumulator value is multiplied by the column scale (or, for INT8 output,
-// by the requantization multiplier) on one shared multiplier, rounded to FP32
-// or shifted with round half to even, and then activated. Leaky ReLU has a
-// second multiply and rounding, which every element passes through with
-// fixed latency, so the result leaves at stage 16 in every mode together with
-// its exponent key for the MX block maximum.
+// by the requantization multiplier) on one shared multiplier and rounded on
+// one shared rounder, then activated. Leaky ReLU has a second multiply and
+// rounding, which every element passes through with fixed latency, so the
+// result leaves at stage 16 in every mode together with its exponent key for
+// the MX block maximum.
 module tmx_post_elem (
     input wire clk,
 
     input wire [ 16:2] load,
     input wire [  5:2] load_mul,
-    input wire [  8:6] load_fp,
-    input wire [  8:6] load_int8,
+    input wire [  8:6] load_round,
     input wire [  8:2] load_word,
     input wire [15:10] load_leaky,
 
@@ -24,13 +23,9 @@ module tmx_post_elem (
     input wire        acc_fp16,
     input wire        out_int8,
 
-    // stage 7
-    input wire       relu_int8,
-    input wire       clamp_int8,
-    input wire [7:0] clamp_lo,
-    input wire [7:0] clamp_hi,
-
     // stage 8
+    input wire [ 7:0] clamp_lo,
+    input wire [ 7:0] clamp_hi,
     input wire        sel_int8,
     input wire        sel_int32,
     input wire        act_relu,
@@ -50,6 +45,7 @@ module tmx_post_elem (
   localparam [EXP_W-1:0] FP32_OFFSET = 150;
   localparam [EXP_W-1:0] FP16_OFFSET = 25;
   localparam signed [EXP_W-1:0] SLOPE_OFFSET = 316;  // both FP32 offsets and the 16-bit pad
+  localparam signed [EXP_W-1:0] INT8_OFFSET = 149;  // integer weight 1 as the FP32 subnormal LSB
 
   // Operand decode
   reg a_sign;
@@ -91,8 +87,14 @@ module tmx_post_elem (
 
   wire a_zero = (a_mag == 32'd0);
   wire b_zero = (b_mag == 32'd0);
-  wire product_nan = a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
-  wire product_inf = (a_inf || b_inf) && !product_nan;
+  wire product_nan = !out_int8 && (a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero));
+  wire product_inf = !out_int8 && (a_inf || b_inf) && !product_nan;
+
+  // The INT8 requantization reuses the FP32 rounder. We scale the product
+  // by 2^-(149 + shift), so the integer quotient lands on the subnormal
+  // significand and round to nearest even gives round half to even. Any
+  // normal result is at least 2^23 and saturates.
+  wire signed [EXP_W-1:0] int8_exp = -INT8_OFFSET - $signed({{(EXP_W - 6) {1'b0}}, s_shift});
 
   // Stage 2
   reg [31:0] a_mag_reg;
@@ -101,26 +103,23 @@ module tmx_post_elem (
   reg sign_reg[2:5];
   reg inf_reg[2:5];
   reg nan_reg[2:5];
-  reg [5:0] shift_reg[2:5];
   integer s;
 
   always @(posedge clk) begin
     if (load_mul[2]) begin
-      a_mag_reg <= a_mag;
-      b_mag_reg <= b_mag;
-      exp_reg[2] <= a_exp + b_exp;
+      a_mag_reg   <= a_mag;
+      b_mag_reg   <= b_mag;
+      exp_reg[2]  <= out_int8 ? int8_exp : a_exp + b_exp;
       sign_reg[2] <= a_sign ^ b_sign;
-      inf_reg[2] <= product_inf;
-      nan_reg[2] <= product_nan;
-      shift_reg[2] <= s_shift;
+      inf_reg[2]  <= product_inf;
+      nan_reg[2]  <= product_nan;
     end
     for (s = 3; s <= 5; s = s + 1) begin
       if (load_mul[s]) begin
-        exp_reg[s]   <= exp_reg[s-1];
-        sign_reg[s]  <= sign_reg[s-1];
-        inf_reg[s]   <= inf_reg[s-1];
-        nan_reg[s]   <= nan_reg[s-1];
-        shift_reg[s] <= shift_reg[s-1];
+        exp_reg[s]  <= exp_reg[s-1];
+        sign_reg[s] <= sign_reg[s-1];
+        inf_reg[s]  <= inf_reg[s-1];
+        nan_reg[s]  <= nan_reg[s-1];
       end
     end
   end
@@ -155,16 +154,16 @@ module tmx_post_elem (
       .product     (product)
   );
 
-  // Stages 6 to 8, scaled value to FP32
+  // Stages 6 to 8, scaled value to FP32 or requantized integer
   wire [31:0] scaled;
 
   tmx_post_round #(
       .EXP_W(EXP_W)
   ) u_round (
       .clk       (clk),
-      .load_norm (load_fp[6]),
-      .load_shift(load_fp[7]),
-      .load_round(load_fp[8]),
+      .load_norm (load_round[6]),
+      .load_shift(load_round[7]),
+      .load_round(load_round[8]),
       .s_product (product),
       .s_exp     (exp_reg[5]),
       .s_sign    (sign_reg[5]),
@@ -173,55 +172,16 @@ module tmx_post_elem (
       .result    (scaled)
   );
 
-  // Stage 6, requantization shift on the magnitude. Round half to even is
-  // symmetric, so the sign is applied afterwards.
-  wire [5:0] shift = shift_reg[5];
-  wire [63:0] quotient = product >> shift;
-  wire [63:0] half_mask = (64'd1 << shift) >> 1;
-  wire half = |(product & half_mask);
-  wire sticky = |(product & (half_mask - 64'd1));
-  wire round_up = half && (sticky || quotient[0]);
-
-  // Magnitudes from 1024 up saturate the INT8 output either way
-  wire [9:0] narrow = (|quotient[63:10]) ? 10'h3FF : quotient[9:0];
-
-  reg [9:0] narrow_reg;
-  reg round_reg;
-  reg negative_reg;
-
-  always @(posedge clk) begin
-    if (load_int8[6]) begin
-      narrow_reg   <= narrow;
-      round_reg    <= round_up;
-      negative_reg <= sign_reg[5];
-    end
-  end
-
-  // Stage 7, rounding and sign
-  wire [10:0] magnitude = {1'b0, narrow_reg} + {10'd0, round_reg};
-  reg signed [11:0] rounded;
-
-  always @(posedge clk) begin
-    if (load_int8[7]) begin
-      rounded <= negative_reg ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
-    end
-  end
-
-  // Stage 8, INT8 activation and saturation
+  // Stage 9, INT8 sign, activation and saturation. Magnitudes from 1024 up
+  // saturate the output either way.
+  wire [9:0] narrow = (|scaled[30:10]) ? 10'h3FF : scaled[9:0];
+  wire signed [11:0] rounded = scaled[31] ? -$signed({2'b00, narrow}) : $signed({2'b00, narrow});
   wire signed [11:0] low = $signed({{4{clamp_lo[7]}}, clamp_lo});
   wire signed [11:0] high = $signed({{4{clamp_hi[7]}}, clamp_hi});
-  wire signed [11:0] floored = (relu_int8 && rounded < 0) ? 12'sd0 :
-      ((clamp_int8 && rounded < low) ? low : rounded);
-  wire signed [11:0] limited = (clamp_int8 && floored > high) ? high : floored;
+  wire signed [11:0] floored = (act_relu && rounded < 0) ? 12'sd0 :
+      ((act_clamp && rounded < low) ? low : rounded);
+  wire signed [11:0] limited = (act_clamp && floored > high) ? high : floored;
   wire [7:0] saturated = (limited > 12'sd127) ? 8'h7F : ((limited < -12'sd128) ? 8'h80 : limited[7:0]);
-
-  reg [7:0] byte_reg;
-
-  always @(posedge clk) begin
-    if (load_int8[8]) begin
-      byte_reg <= saturated;
-    end
-  end
 
   // Stage 9, FP32 activation
   wire r_nan = &scaled[30:23] && scaled[22:0] != 23'd0;
@@ -236,7 +196,7 @@ module tmx_post_elem (
     if (sel_int32) begin
       activated = word_reg[8];
     end else if (sel_int8) begin
-      activated = {24'd0, byte_reg};
+      activated = {24'd0, saturated};
     end else if (act_relu) begin
       activated = r_negative || r_zero ? 32'd0 : scaled;
     end else if (act_clamp) begin

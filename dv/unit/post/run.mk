@@ -28,6 +28,7 @@ TESTS := \
 	ship:int:3:8:70:100:80 \
 	ship:ties:4:8:100:100:100 \
 	ship:ties:21:16:100:100:100 \
+	ship:requantize_ties:22:8:80:100:90 \
 	ship:scale:5:8:80:100:90 \
 	ship:special:6:8:60:100:70 \
 	ship:leaky:7:8:90:100:100 \
@@ -43,6 +44,7 @@ TESTS := \
 	layout:int:3:16:70:100:80 \
 	layout:ties:4:16:100:100:100 \
 	layout:ties:21:32:100:100:100 \
+	layout:requantize_ties:22:16:80:100:90 \
 	layout:scale:5:16:80:100:90 \
 	layout:special:6:16:60:100:70 \
 	layout:leaky:7:16:90:100:100 \

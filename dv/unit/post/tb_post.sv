@@ -360,6 +360,24 @@ module tb_post;
     return 32'(value);
   endfunction
 
+  // An INT32 accumulator value whose requantized quotient lies near the INT8
+  // range, with a tail of a tie, a tie plus or minus one, zero or all ones
+  // below the shift
+  function automatic bit [31:0] requantize_tie_value(int shift);
+    longint top = $urandom_range(0, 140);
+    longint half = (shift == 0) ? 0 : 64'd1 << (shift - 1);
+    longint value;
+    case ((shift == 0) ? 3 : $urandom_range(4))
+      0: value = (top << shift) + half;
+      1: value = (top << shift) + half - 1;
+      2: value = (top << shift) + half + 1;
+      3: value = top << shift;
+      default: value = (top << shift) + (64'd1 << shift) - 1;
+    endcase
+    if ($urandom_range(1)) value = -value;
+    return 32'(value);
+  endfunction
+
   // A value near 1 whose product with the power of two scale keeps
   // scale_exp + 149 fraction bits as an FP32 subnormal
   function automatic bit [31:0] subnormal_tie_value(bit [31:0] scale);
@@ -412,6 +430,22 @@ module tb_post;
           b.mult[c]  = $urandom();
           b.shift[c] = $urandom_range(63);
         end
+      end
+      "requantize_ties": begin
+        // A power of two multiplier 2^k with the shift raised by k leaves
+        // the quotient of value / 2^(shift - k) and its tie in place, while
+        // the product grows up to 62 bits
+        int base[BLK];
+        b = new(OUT_INT8, ACC_INT32, $urandom_range(2), rand_rows(), rand_cols());
+        b.clamp_lo = $urandom_range(255);
+        b.clamp_hi = $urandom_range(255);
+        foreach (b.mult[c]) begin
+          int k = ($urandom_range(3) == 0) ? 0 : $urandom_range(31);
+          base[c] = $urandom_range(24);
+          b.mult[c] = (k == 31 || $urandom_range(1)) ? -(longint'(1) << k) : (longint'(1) << k);
+          b.shift[c] = base[c] + k;
+        end
+        foreach (b.value[r, c]) b.value[r][c] = requantize_tie_value(base[c]);
       end
       "ties": begin
         int list[4] = '{OUT_FP16, OUT_BF16, OUT_E4M3, OUT_E5M2};
