@@ -407,6 +407,35 @@ the drain control of tmx_acc. MX scale records leave one per output row, up
 to a few cycles before the row's data beats. When two records wait and a
 third is due, the post pipeline stops, data included.
 
+Each element has one 32×32 multiplier and one FP32 rounder, shared by the
+FP32 scale and the INT8 requantization, since an element only ever needs one
+of them. For INT8 output we give the product the exponent −(149 + shift). The
+integer quotient then sits on the FP32 subnormal grid, so the rounder's round
+to nearest even is exactly the requantization's round half to even, and any
+normal result (at least 2^23) saturates. For example, a product of 1004·2^30
+with a shift of 33 is 125.5, which the rounder turns into 126. Leaky ReLU
+multiplies and rounds the same element a second time, so it keeps a
+multiplier and rounder of its own.
+
+The per-column parameters (scale, requantization multiplier and shift, 70 bits
+a column) are held in ``2·LANES`` flop banks. Bank e holds the columns whose
+index modulo ``2·LANES`` is e, for both parities, which is 16 records or 1,120
+bits in both builds. Every element reads its own column record in every cycle
+(16 records at once in the shipped build) and a RAM delivers one word a cycle,
+so these banks stay in flops (row 17 of the design review).
+
+The MX segment queue of tmx_post_mx holds the segments of the block being
+gathered and of the block being read out. It is a ``tmx_ram_1r1w`` of 8 words
+of 680 bits in the shipped build, placed on eleven ``fakeregfile_64x64``
+macros, and of 16 words of 184 bits in the layout build, which stays in flops.
+Its read data is good only in the cycle after the read, so when the pipeline
+stalls in that cycle the segment is copied into a hold register and served
+from there. The block-end marks sit in flops next to the RAM because the reader
+needs the head's mark in the cycle it reads. The queue never fills, and an
+assertion checks that no slot is written and read in one cycle. tmx_post takes ``sleep``
+from tmx_pmu and passes it to the queue RAM, which is empty whenever the SRAMs
+sleep.
+
 Stores
 ------
 

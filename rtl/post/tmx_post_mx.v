@@ -138,10 +138,10 @@ module tmx_post_mx #(
   endfunction
 
   // Segment queue, written at stage 17. The shipped build's queue is 8 words
-  // of SLOT_W - 1 bits (5,440 bits), so it goes into macros through the RAM
-  // wrapper. The layout build's queue is under 4,096 bits and stays in flops.
-  // The block-end marks live in flops beside it, because the reader needs the
-  // head's mark in the cycle it reads.
+  // of 680 bits, which the RAM wrapper places on eleven fakeregfile_64x64
+  // macros side by side. The layout build's queue is under 4,096 bits and
+  // stays in flops. The block-end marks live in flops beside it, because the
+  // reader needs the head's mark in the cycle it reads.
   reg [DEPTH-1:0] end_reg;
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] release_ptr_reg;
