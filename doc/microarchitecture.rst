@@ -436,6 +436,25 @@ assertion checks that no slot is written and read in one cycle. tmx_post takes `
 from tmx_pmu and passes it to the queue RAM, which is empty whenever the SRAMs
 sleep.
 
+The shipped tmx_post synthesizes to 428,499 cells and eleven
+``fakeregfile_64x64`` macros (``make synth-block SYN_BLOCK=post``), with a
+worst setup slack of 516 ps at the slow corner (``make sta-block
+SYN_BLOCK=post``). The cells split by function as follows, each row summed
+over its 16 instances where it has them.
+
+========================================================  =========
+Function                                                  Cells
+========================================================  =========
+Parameter banks, skid register, stage tags, beat packing  116,997
+Scale and requantization multipliers (32×32)              114,944
+Leaky slope multipliers (24×24)                           66,048
+Element decode, activation, exponent key, registers       60,551
+Output conversion                                         23,104
+FP32 rounders for scale and requantization                20,338
+FP32 rounders for the leaky slope                         20,335
+MX block maximum, segment queue glue, scale records       6,182
+========================================================  =========
+
 Stores
 ------
 
