@@ -75,6 +75,11 @@ module tmx_energy_spm_mon #(
       pair_reg[1] <= 1'b0;
     end else begin
       now <= now + 1;
+      tmx_energy_probe::clock = now;
+      if (s_step_valid) begin
+        if (tmx_energy_probe::first_step < 0) tmx_energy_probe::first_step = now;
+        tmx_energy_probe::last_step = now;
+      end
       if (tmx_energy_probe::enabled) begin
         if (bank_wait()) tmx_energy_probe::add_bank(now);
         if (stall_bank) tmx_energy_probe::actual_bank.push_back(now);

@@ -62,6 +62,11 @@ class tmx_energy_probe;
   static longint actual_load[$];
   static string notes[$];
 
+  // Monitor clock and the first and last step since the test cleared them
+  static longint clock = 0;
+  static longint first_step = -1;
+  static longint last_step = -1;
+
   static function void note(string text);
     if (notes.size() < 20) notes.push_back(text);
   endfunction
@@ -98,6 +103,7 @@ class tmx_energy_tests extends tmx_load_tests;
       "toggle_stall_hold": test_toggle_stall_hold();
       "toggle_sram_sleep": test_toggle_sram_sleep();
       "toggle_held_slices": test_toggle_held_slices();
+      "toggle_held_format_change": test_toggle_held_format_change();
       default: super.run(name);
     endcase
   endtask
@@ -501,6 +507,31 @@ class tmx_energy_tests extends tmx_load_tests;
     toggle_check({"held bf16_held_slices u_array ", bf16,
                   " a_reg:8:32:4:1,2,3:0-7 b_reg:8:32:4:1,2,3:0-7"});
     toggle_check({"held fp16_held_bits u_array ", fp16, " a_reg:8:32:4:2,3:3-7 b_reg:8:32:4:1,3:3-7"});
+    toggle_close();
+  endtask
+
+  // The unused bits of an FP16 high part hold what the job before left in
+  // them, whatever its format. A design that loads zeros there on the first
+  // FP16 step toggles them in the window of the FP16 job, which an FP16 job
+  // after FP16 cannot show.
+  task automatic test_toggle_held_format_change();
+    tmx_pair_e earlier[3] = '{PAIR_INT8, PAIR_FP8, PAIR_BF16};
+    string windows[3];
+    env.axi.set_mode_fast();
+    start(4);
+    toggle_open();
+    foreach (earlier[i]) begin
+      tmx_fp_job job = fp_job(earlier[i], 0, 0, (earlier[i] == PAIR_INT8) ? ACC_INT32 : ACC_FP32, env.blk,
+                              env.blk, env.chunk_bytes / 2, OUT_FP32);
+      job.irq = 1'b1;
+      run_one(job, {earlier[i].name(), " before FP16"});
+      toggle_mark();
+      run_one(held_job(PAIR_FP16), {"FP16 after ", earlier[i].name()});
+      windows[i] = toggle_save($sformatf("fp16_after_%0d", i));
+    end
+    foreach (earlier[i])
+      toggle_check({"held fp16_held_bits_after_", earlier[i].name(), " u_array ", windows[i],
+                    " a_reg:8:32:4:2,3:3-7 b_reg:8:32:4:1,3:3-7"});
     toggle_close();
   endtask
 endclass

@@ -601,6 +601,25 @@ class tmx_fp_tests extends tmx_tests;
     end
   endtask
 
+  // Doorbell to the first A or B read address, doorbell to the first step,
+  // and last step to the interrupt. The step monitor counts its own clock
+  // from reset, so its cycles are moved onto the testbench's count first.
+  function void report_phases(string name, longint bell);
+    longint offset = env.ctl.cycle - tmx_energy_probe::clock;
+    longint first_read = env.axi.id_first_ar[1];
+    if (env.axi.id_first_ar[2] >= 0 && (first_read < 0 || env.axi.id_first_ar[2] < first_read))
+      first_read = env.axi.id_first_ar[2];
+    if (first_read < 0 || tmx_energy_probe::first_step < 0) begin
+      tmx_report::error($sformatf("%s: no operand read or no step seen", name));
+      return;
+    end
+    $display("RESULT %s_descriptor_phase = %0d cycles (no stated target)", name, first_read - bell);
+    $display("RESULT %s_first_step = %0d cycles (no stated target)", name,
+             tmx_energy_probe::first_step + offset - bell);
+    $display("RESULT %s_tail = %0d cycles (no stated target)", name,
+             env.irq_cycle - (tmx_energy_probe::last_step + offset));
+  endfunction
+
   // A measured figure that misses its target fails the test
   function void report_figure(string name, real value, string unit, string target, bit met);
     tmx_report::figure(name, value, unit, target, met);
@@ -636,11 +655,14 @@ class tmx_fp_tests extends tmx_tests;
     job.irq = 1'b1;
     jobs.push_back(job);
     env.submit(jobs, 1'b0);
+    env.axi.clear_stats();
+    tmx_energy_probe::first_step = -1;
     env.doorbell();
     begin
       longint bell = env.axil.last_write_cycle;
       env.run_and_check({"utilization ", label}, 3000000);
       cycles = env.irq_cycle - bell;
+      report_phases({"utilization_", label}, bell);
     end
     ideal = longint'((256 + env.lanes - 1) / env.lanes) * ((256 + env.lanes - 1) / env.lanes) *
         ((1024 + terms - 1) / terms);

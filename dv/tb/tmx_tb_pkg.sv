@@ -8,6 +8,9 @@ package tmx_tb_pkg;
   import "DPI-C" function void tmx_cov_zero();
   import "DPI-C" function void tmx_cov_write(string filename);
 
+  // The step monitor's probe is read by the utilization tests ahead of its class
+  typedef class tmx_energy_probe;
+
   `include "tmx_fp.svh"
   `include "tmx_axi_mem.svh"
   `include "tmx_axil_drv.svh"
@@ -18,4 +21,5 @@ package tmx_tb_pkg;
   `include "tmx_nn_tests.svh"
   `include "tmx_load_tests.svh"
   `include "tmx_energy_tests.svh"
+  `include "tmx_tput_tests.svh"
 endpackage
