@@ -513,10 +513,19 @@ class tmx_energy_tests extends tmx_load_tests;
   // The unused bits of an FP16 high part hold what the job before left in
   // them, whatever its format. A design that loads zeros there on the first
   // FP16 step toggles them in the window of the FP16 job, which an FP16 job
-  // after FP16 cannot show.
+  // after FP16 cannot show. A second FP16 job of the same profiles follows
+  // each one as a control, so a toggle that data alone causes shows there too.
+  function tmx_fp_job typical_fp16();
+    tmx_fp_job job = held_job(PAIR_FP16);
+    job.a_profile = PROF_TYPICAL;
+    job.b_profile = PROF_TYPICAL;
+    return job;
+  endfunction
+
   task automatic test_toggle_held_format_change();
     tmx_pair_e earlier[3] = '{PAIR_INT8, PAIR_FP8, PAIR_BF16};
-    string windows[3];
+    string changed[3];
+    string control[3];
     env.axi.set_mode_fast();
     start(4);
     toggle_open();
@@ -526,12 +535,18 @@ class tmx_energy_tests extends tmx_load_tests;
       job.irq = 1'b1;
       run_one(job, {earlier[i].name(), " before FP16"});
       toggle_mark();
-      run_one(held_job(PAIR_FP16), {"FP16 after ", earlier[i].name()});
-      windows[i] = toggle_save($sformatf("fp16_after_%0d", i));
+      run_one(typical_fp16(), {"FP16 after ", earlier[i].name()});
+      changed[i] = toggle_save($sformatf("fp16_after_%0d", i));
+      toggle_mark();
+      run_one(typical_fp16(), {"FP16 control after ", earlier[i].name()});
+      control[i] = toggle_save($sformatf("fp16_control_%0d", i));
     end
-    foreach (earlier[i])
-      toggle_check({"held fp16_held_bits_after_", earlier[i].name(), " u_array ", windows[i],
+    foreach (earlier[i]) begin
+      toggle_check({"held fp16_held_bits_after_", earlier[i].name(), " u_array ", changed[i],
                     " a_reg:8:32:4:2,3:3-7 b_reg:8:32:4:1,3:3-7"});
+      toggle_check({"held fp16_held_bits_control_", earlier[i].name(), " u_array ", control[i],
+                    " a_reg:8:32:4:2,3:3-7 b_reg:8:32:4:1,3:3-7"});
+    end
     toggle_close();
   endtask
 endclass
