@@ -184,3 +184,78 @@ were accepted.
      - The B operands are isolated at each lane while its group is skipped,
        and zero A terms are loaded as zero once per sweep.
      - ``skip_isolation`` (lane unit testbench)
+
+Review of the storage and throughput changes
+--------------------------------------------
+
+The deeper drain buffer, prior C written into freed accumulator entries, the
+longer transposed and im2col bursts and the move of large storage into
+macros were reviewed again by an engineer who had no part in the change. The
+rows continue the numbering of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 13
+     - Prior C went only into entries freed by the previous block's final
+       steps, and a final step waited for it. When job n writes D0, a FENCE
+       follows and job n+1 reads D0 as prior C, job n's first final step
+       waits for C, C waits for the fence and the fence for job n's stores,
+       so no interrupt is raised. With N = 200, block (0,1) has 9 sub-tile
+       columns, and columns 72 to 127 of block (1,0) start from block
+       (0,0)'s partial sums.
+     - Hang, data corruption
+     - Prior C goes into any entry whose final step has issued or which the
+       previous block does not use, on any free write slot. A "C written"
+       flag per entry holds the first update, never a final step. The drain
+       and every job start clear the flags.
+     - ``prior_c_fence_chain``, ``prior_c_ragged`` (both builds, N = 200
+       in the shipped one), ``prior_c_slverr_drain``, ``prior_c_abort``,
+       ``prior_c_switch``
+   * - 14
+     - A prior C reservation of 32 beats holds only 4 rows of 32-bit C, but
+       the first sub-tile row needs 8, so every prior-C job of two or more
+       blocks hangs. 32 beats per round trip also carry only about 15 bytes
+       a cycle.
+     - Hang, target miss
+     - A queue of one sub-tile row of C (64 beats of 32-bit values) with
+       about 100 beats in flight. Prior-C jobs are budgeted as load-bound,
+       at about 88%.
+     - ``utilization_int8_prior_c_256`` (target 80%),
+       ``prior_c_multiblock``
+   * - 15
+     - Tap-major im2col bursts with a tap of half a line (MXFP4 with 32
+       channels, INT8 with 16 or 48) complete a line only after the rest of
+       the burst. The banks have no write mask, so the realigner either
+       writes a zero-padded half line that is overwritten later or stalls
+       the stream behind bytes that arrive later on the same ID.
+     - Data corruption or hang
+     - Tap-major bursts only when a tap is a whole number of lines, and row
+       by row otherwise. The MX scale walk follows the same rule.
+     - ``conv_channels``, ``conv_channels_b`` (16, 48 and 64 INT8 channels
+       against ConvInteger, 32 MXFP4 channels against the model)
+   * - 16
+     - A deeper drain buffer hides the store deficit of every block but the
+       last, which has no next chunk to catch up in. With a 376-cycle
+       descriptor phase, MXFP4 with FP32 output reaches about 89.7%.
+     - Target miss
+     - The first chunk's loads are issued from the descriptor's first beat
+       while the extension record is read, and the last block's tail is
+       budgeted, about 91% in all.
+     - ``utilization_mxfp4_256``
+   * - 17
+     - The transposer and the post parameters were planned as 1R1W macros,
+       but both are read across their words, so a transposed tile would
+       load at about 1 byte a cycle and every non-INT32 output would drain
+       at one element a cycle.
+     - Target miss
+     - Both are flop banks of under 4,096 bits each, with the reason written
+       beside them.
+     - ``load_rate_trans_b``, ``utilization_attn_pv_int8``,
+       ``latency_64x64x64``, the post-processor rate test

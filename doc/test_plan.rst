@@ -241,6 +241,110 @@ Top-level tests
      - shipped
      - Load rates of a transposed B and an im2col A, next to the packed B
        and row-major A of the same shape
+   * - ``prior_c_fence_chain``
+     - layout
+     - GEMM, FENCE, GEMM with the first job's D as the second's prior C, in
+       INT32, FP32 and FP16 accumulation, and a third job that reads the
+       second's D behind the fence bit of its own descriptor (third review,
+       case 13)
+   * - ``prior_c_ragged`` (and ``_ship``)
+     - both
+     - Prior C on jobs whose second block column is nine sub-tiles wide
+       (``N`` = ``blk`` + 9 × ``LANES``, 200 in the shipped build), so the
+       next block row reuses entries that the ragged block left unused, with
+       K of two chunks, of one chunk (every first update is also a final
+       one) and under one slice
+   * - ``prior_c_slverr_drain``
+     - layout
+     - SLVERR and DECERR on the first, a middle and the last prior C line of
+       a job that follows a multi-block job without a fence. The earlier job
+       retires complete, the ring halts at the prior-C job with the failing
+       burst's address, and a restart runs both to the model's result. At
+       least one round must fail a C read before the earlier job's
+       interrupt, which shows the error met the earlier job's drain
+   * - ``prior_c_abort``
+     - layout
+     - An abort 0 to 300 cycles after the first prior C read of a job behind
+       a multi-block job, then a restart of the same jobs or of a different
+       prior-C job in the head slot
+   * - ``prior_c_switch``
+     - layout
+     - Jobs with and without prior C back to back in every order, with
+       changing formats, accumulations and ragged block columns, no fence
+       between them
+   * - ``prior_c_multiblock``
+     - layout
+     - FP16 and FP32 prior C on jobs of several blocks and chunks, an FP32
+       prior C of mixed sign and size beside a cancelling BF16 product, and
+       INT32 prior C over three chunks
+   * - ``drain_full_boundary`` (and ``_ship``)
+     - both
+     - The write path slowed to 12% to 25% ready with a 150 to 300 cycle
+       response, so the finals of a one-chunk job fill the drain buffer,
+       while the next job starts in another output format and accumulation
+       (MXFP4 to requantized INT8 to FP16 with BF16 output, FP8 to INT32
+       prior C to MX output, MXFP4 with FP16 accumulation to BF16 with MXFP4
+       output). ``CNT_STALL_DRAIN`` must count in every round
+   * - ``conv_channels``, ``conv_channels_b``
+     - layout
+     - 3×3 convolutions over 16, 48 and 64 INT8 channels and 32 MXFP4
+       channels at strides 1 and 2, and 48 channels at stride 2 with
+       dilation 2. Stride-1 cases start A on a line with unpadded rows, the
+       others at random offsets. The INT8 results go to ConvInteger
+   * - ``trans_ragged``
+     - layout
+     - ATTN_PV and ``b_kn`` jobs with transposed B of 4-, 8- and 16-bit
+       elements (FP4, MXFP4, INT8, FP8, FP16, BF16) and ragged N and K,
+       under read latencies of 60 to 250 cycles, 35% to 60% read-data
+       valid, 40% address ready and, in every other round, 80 more cycles on
+       the B stream
+   * - ``toggle_held_format_change_layout``
+     - layout, with toggle coverage
+     - The unused FP16 high-part bits do not toggle in an FP16 job that
+       follows an INT8, an FP8 or a BF16 job, so a design that loads zeros
+       there at the format change is seen. A second FP16 job with the same
+       operand profiles follows each one as a control
+   * - ``utilization_conv3x3_c64``, ``utilization_conv3x3_c16``,
+       ``utilization_conv3x3_c64_s2``
+     - shipped
+     - A 3×3 INT8 convolution with padding 1, 128 output channels, a 32×32
+       output and requantized INT8 output, with 64 input channels (target
+       at least 85%), 16 input channels and stride 2 (reported). The ideal
+       step count uses K of the padded channels, 32 per tap
+   * - ``utilization_attn_pv_int8``, ``utilization_gemm_bkn_int8``,
+       ``utilization_attn_pv_mxfp4``
+     - shipped
+     - P of 256×1024 times V of 1024 rows by 128 columns in a tensor with a
+       1 KB row stride: INT8 ATTN_PV (target at least 70%), and a ``b_kn``
+       GEMM of the same shape and an MXFP4 ATTN_PV (reported)
+   * - ``utilization_int8_prior_c_256``, ``utilization_int8_int8out_256``,
+       ``utilization_fp8_e4m3out_256``
+     - shipped
+     - The 256×256×1024 GEMM with an INT32 prior C (target at least 80%),
+       and in INT8 with requantized INT8 output and FP8 with E4M3 output
+       (target at least 90%, as for wide output)
+
+All throughput tests run under the conditions of the GEMM targets: the first
+read beat 120 cycles after its address, the write response 48 cycles after
+the last beat and three beats in four on each data channel. Each figure is
+counted from the doorbell to the interrupt and prints a ``RESULT`` line, and
+a figure with a target fails its test when it misses.
+
+Same-bank line pairs
+~~~~~~~~~~~~~~~~~~~~
+
+``rready_pair_hold`` cannot form a same-bank line pair with the DMA as
+built. Line ``l`` of row ``r`` sits in bank ``(r + l) mod LANES`` of its
+group, and the DMA pairs only lines ``l`` and ``l + 1`` of one row on a port
+pair, whose banks differ by one in both builds. The directed layout of the
+test already places two lines of one source beat in one bank: with 64-byte A
+rows read from 32 bytes past a beat boundary, a beat carries line 1 of row
+``j`` and line 0 of row ``j + 1``, and both map to bank ``(j + 1) mod
+LANES``. The DMA writes those as two single-line writes, so no pair forms and
+no read beat is held. The check would see a pair only if the DMA began to
+pair lines of different rows. The im2col bursts of one tap over a run of
+output pixels pair line ``t`` of rows ``p`` and ``p + 1``, which also lie in
+different banks.
 
 Unit tests
 ----------

@@ -443,9 +443,9 @@ class tmx_tput_tests extends tmx_energy_tests;
       env.axi.r_valid_pct = 35 + 5 * p;
       env.axi.ar_ready_pct = 40;
       env.axi.id_extra_latency[2] = (p % 2 == 0) ? 80 : 0;
-      job = trans_job(OP_ATTN_PV, pairs[p], 2, env.blk + 3, env.blk + 2 * p + 1, chunk_k + 8 * p + 5);
+      job = trans_job(OP_ATTN_PV, pairs[p], 2, 11, env.blk + 2 * p + 1, chunk_k + 8 * p + 5);
       jobs.push_back(job);
-      job = trans_job(OP_GEMM, pairs[p], 1, 2 * env.blk - 5, 2 * env.blk - 2 * p - 1, 2 * chunk_k + 17);
+      job = trans_job(OP_GEMM, pairs[p], 1, env.lanes + 3, 2 * env.blk - 2 * p - 1, 2 * chunk_k + 17);
       jobs.push_back(job);
       job = trans_job(OP_ATTN_PV, pairs[p], 3, 9, env.lanes + 1, 31);
       jobs.push_back(job);
@@ -534,6 +534,10 @@ class tmx_tput_tests extends tmx_energy_tests;
     tmx_nn_job job;
     int terms = (pair == PAIR_MXFP4) ? 64 : 32;
     string name;
+    // String literals of a conditional are padded to one width by the
+    // simulator, so the parts of the name are assigned one by one
+    string kind = "gemm_bkn";
+    string format = "mxfp4";
     env.axi.set_mode_fixed();
     full_semantics();
     start(4);
@@ -546,8 +550,9 @@ class tmx_tput_tests extends tmx_energy_tests;
     job.init = INIT_ZERO;
     job.act = ACT_NONE;
     job.make_params();
-    name = $sformatf("utilization_%s_%s", (opcode == OP_ATTN_PV) ? "attn_pv" : "gemm_bkn",
-                     (pair == PAIR_INT8) ? "int8" : "mxfp4");
+    if (opcode == OP_ATTN_PV) kind = "attn_pv";
+    if (pair == PAIR_INT8) format = "int8";
+    name = {"utilization_", kind, "_", format};
     measure(job, name, ideal_steps(256, 128, 1024, terms),
             (opcode == OP_ATTN_PV && pair == PAIR_INT8) ? 70.0 : 0.0);
   endtask
