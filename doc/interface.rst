@@ -661,8 +661,8 @@ The ``fence`` bit of word 0 has the same effect as a FENCE job placed just
 before the job that carries it.
 
 A SEM_SIGNAL write is a job's store like any other. A write error response
-fails the SEM_SIGNAL with ``ERR_WR_SLVERR`` or ``ERR_WR_DECERR`` and the
-address of its burst, and the ring halts at it. During a drain (see Errors and
+fails the SEM_SIGNAL with ``ERR_WR_SLVERR`` or ``ERR_WR_DECERR``, with the
+semaphore's own word address in ``ERR_ADDR``, and the ring halts at it. During a drain (see Errors and
 abort) a SEM_SIGNAL behaves as follows.
 
 * A SEM_SIGNAL older than the failing job of an error drain is not stopped. It
@@ -1048,8 +1048,8 @@ After a drain, memory is left as follows:
   written.
 
 ``ERR_ADDR`` holds the address of the burst that received the error response
-(``awaddr`` or ``araddr``), or the descriptor address for a rejected
-descriptor or an abort. If several jobs fail, the syndrome names the oldest
+(``awaddr`` or ``araddr``), the semaphore word address for a SEM_SIGNAL
+write, or the descriptor address for a rejected descriptor or an abort. If several jobs fail, the syndrome names the oldest
 failing job, and for one job it names the first error received. ``ERR_CODE``
 and the other syndrome registers keep their value until the next error or
 abort, and ``RESTART`` does not clear them.

@@ -724,12 +724,12 @@ class tmx_nn_tests extends tmx_fp_tests;
         tmx_report::error($sformatf("sem slverr %0d: no error interrupt", round));
       env.axil.read(REG_ERR_ADDR_LO, low);
       env.axil.read(REG_ERR_ADDR_HI, high);
-      if ({high[7:0], low} != {word[39:6], 6'd0})
+      if ({high[7:0], low} != word)
         tmx_report::error($sformatf(
-                          "sem slverr %0d: ERR_ADDR %h, the semaphore burst is at %h",
+                          "sem slverr %0d: ERR_ADDR %h, the semaphore word is at %h",
                           round,
                           {high[7:0], low},
-                          {word[39:6], 6'd0}
+                          word
                           ));
       settle_halt($sformatf("sem slverr %0d", round), (round == 0) ? ERR_WR_SLVERR : ERR_WR_DECERR);
       env.axil.expect_reg(REG_RING_HEAD, signal.ring_index, 32'hFFFF, "sem slverr head at the signal");
