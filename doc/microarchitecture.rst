@@ -383,19 +383,66 @@ entry. Two stages normalize the group sums while the RAM is read, and then two
 floating-point adders of four stages each (align, add, normalize, round) run
 in series. The second adder serves the second group of an FP4 step and holds
 still otherwise. Forwarding covers updates 8, 9 and 10 cycles apart, so the
-sequencer rule stays at least 8 steps between two updates of one entry. The first update of an entry (``T_INIT``) starts from zero or
-from the column's bias instead of the stored value. The last update
-(``T_FINAL``) goes to the drain buffer slot ``tj`` instead of the RAM.
-tmx_seq keeps one busy bit per drain slot, sets it when it issues a final step
-and issues no further final step to that slot until tmx_acc pulses the slot in
-``m_drain_free``.
+sequencer rule stays at least 8 steps between two updates of one entry. The
+first update of an entry (``T_INIT``) starts from zero or from the column's
+bias instead of the stored value. The last update (``T_FINAL``) goes to the
+drain buffer instead of the RAM.
+
+The bias of both block parities (``2·BLK`` words) sits in ``2·LANES`` flop
+banks, column ``c`` of parity ``p`` in bank ``c mod 2·LANES`` at word
+``{p, c div 2·LANES}``, so an init step takes the ``LANES`` columns of its
+sub-tile from ``LANES`` different banks. The banks stay in flops (512 bits each
+in the shipped build) because the bias is written one column at a time and
+read ``LANES`` columns a step, which a RAM macro without a write mask cannot
+serve.
+
+The drain buffer has four row slots, each holding one sub-tile row of finals
+(``LANES`` output rows by ``BLK`` columns of 32-bit values). It is built from
+``2·LANES`` banks of 1R1W RAM, one per lane row and half sub-tile, addressed
+by ``{slot, tj}``. Lane row ``i`` of sub-tile ``tj`` is placed in bank row
+``(i + tj mod 2) mod LANES``. A final write then puts at most one word into
+each bank, and the segment read of output row ``r`` takes sub-tile ``2p``
+from bank row ``r`` and sub-tile ``2p+1`` from bank row ``r+1``. For example,
+in the shipped build a segment of row 3 covering columns 32 to 47 reads
+sub-tile 4 from bank row 3 and sub-tile 5 from bank row 4, two 128-bit words
+from each. Reads and writes use separate ports, so a final write and a
+segment read proceed in the same cycle every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Banks
+     - Bank shape
+     - Implementation
+     - Capacity
+   * - Shipped
+     - 16
+     - 64 × 128 bits
+     - two fakeregfile_64x64 macros each
+     - 16 KB
+   * - Layout
+     - 4
+     - 64 × 32 bits
+     - flops
+     - 1 KB
+
+tmx_seq hands the slots out in turn. The first final step of a sub-tile row
+(``tj`` 0) takes the next slot and waits only while that slot still holds a
+row, that is, while all four slots are in use. The rest of the row's finals
+follow without a check. tmx_acc pulses bit ``s`` of ``m_drain_free`` in the
+cycle after the last segment of slot ``s`` has been read, and both sides count
+slots from 0 after a reset or flush.
 
 When the final step marked ``T_ROWEND`` has been written, the sub-tile row is
 complete. tmx_acc then streams, for every lane row in the row mask and in
 output order, segments of ``2·LANES`` values (``m_drn_*``): the column of the
 first value, the count of valid values, the row end and, on the last segment
-of a block, the block end. A slot is released once its last valid row has been
-read. tmx_post converts the values with the parameters and block information
+of a block, the block end. A segment is read when the output stage is empty
+or is being taken, one per cycle while tmx_post is ready. The RAM word is
+valid only in the cycle after the read, so a segment that tmx_post does not
+take at once moves into a hold register.
+tmx_post converts the values with the parameters and block information
 of the segment's parity and packs each output row into 64-byte beats starting
 at byte 0, the last beat of a row carrying ``m_out_last`` and its byte count.
 After the block end it releases the parity.

@@ -1,5 +1,5 @@
-// Accumulator checks: update spacing, init/final bracketing, drain slots,
-// prior C against steps and the drain stream handshake.
+// Accumulator checks: update spacing, init/final bracketing, drain row
+// slots, prior C against steps and the drain stream handshake.
 module tmx_acc_sva (
     clk,
     rst_n,
@@ -30,6 +30,7 @@ module tmx_acc_sva (
   localparam integer SEG = 2 * LANES;
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer MIN_DISTANCE = 8;
+  localparam integer DRAIN_ROWS = 4;
 
   input logic clk;
   input logic rst_n;
@@ -52,7 +53,7 @@ module tmx_acc_sva (
   input logic m_drn_par;
 
   wire [ENTRY_W-1:0] entry = {s_gs_tag[T_TI+:SUB_W], s_gs_tag[T_TJ+:SUB_W]};
-  wire [SUB_W-1:0] slot = s_gs_tag[T_TJ+:SUB_W];
+  wire [SUB_W-1:0] tj = s_gs_tag[T_TJ+:SUB_W];
   wire init = s_gs_tag[T_INIT];
   wire final_ = s_gs_tag[T_FINAL];
   wire [LANES-1:0] rowm = s_gs_tag[T_ROWM+:LANES];
@@ -96,25 +97,49 @@ module tmx_acc_sva (
       (s_gs_valid && init) |-> !open_reg[entry])
   else $error("tmx_acc: init of entry %0d that was never finalized", entry);
 
-  // Drain slots
-  logic [SUB-1:0] busy_reg;
+  // Drain row slots. The first final step of a sub-tile row takes the next
+  // slot in turn, which must have been released.
+  logic [DRAIN_ROWS-1:0] busy_reg;
+  logic [1:0] slot_reg;
+  wire row_open = s_gs_valid && final_ && tj == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       busy_reg <= '0;
+      slot_reg <= '0;
     end else begin
-      busy_reg <= (busy_reg & ~m_drain_free) | ((s_gs_valid && final_) ? (SUB'(1) << slot) : '0);
+      busy_reg <= (busy_reg & ~m_drain_free[DRAIN_ROWS-1:0]) | (row_open ? (DRAIN_ROWS'(1) << slot_reg) : '0);
+      if (s_gs_valid && s_gs_tag[T_ROWEND]) slot_reg <= slot_reg + 1'b1;
     end
   end
 
   a_final_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (s_gs_valid && final_) |-> !busy_reg[slot])
-  else $error("tmx_acc: final into busy drain slot %0d", slot);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) row_open |-> !busy_reg[slot_reg])
+  else $error("tmx_acc: sub-tile row of finals opened into busy drain slot %0d", slot_reg);
 
   a_free_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (m_drain_free & ~busy_reg) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (m_drain_free & ~SUB'(busy_reg)) == '0)
   else $error("tmx_acc: release of a drain slot that holds nothing");
+
+  // A row of finals starts at tj 0 and runs without gaps in tj
+  logic [SUB_W-1:0] next_tj_reg;
+  logic row_filling_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      row_filling_reg <= 1'b0;
+      next_tj_reg <= '0;
+    end else if (s_gs_valid && final_) begin
+      row_filling_reg <= !s_gs_tag[T_ROWEND];
+      next_tj_reg <= tj + 1'b1;
+    end
+  end
+
+  a_final_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (s_gs_valid && final_) |-> (row_filling_reg ? tj == next_tj_reg : tj == '0))
+  else $error("tmx_acc: final step of column %0d out of order", tj);
 
   // Step tags. Two-group (FP4) steps never accumulate in INT32 in a job,
   // but the accumulator handles them, so only the encodings are checked.
@@ -172,21 +197,70 @@ module tmx_acc_sva (
 
 endmodule
 
-// The drain queue holds the row being streamed and one behind it. A third
-// row needs slots that only the second row's drain releases.
+// Drain buffer slots: a complete row is never written again before it has
+// been read, each complete row is read once in slot order, and a flush or
+// reset empties the buffer.
 module tmx_acc_drain_sva (
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic wr_valid,
     input logic row_valid,
+    input logic take,
     input logic head_pop,
-    input logic next_valid_reg
+    input logic read_valid_reg,
+    input logic hold_valid_reg,
+    input logic [3:0] complete_reg,
+    input logic [1:0] write_slot_reg,
+    input logic [1:0] read_slot_reg,
+    input logic [3:0] m_drain_free,
+    input logic m_drn_valid
 );
 
-  a_queue :
+  a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      row_valid |-> !next_valid_reg || head_pop)
-  else $error("tmx_acc: drain row queue overflow");
+      wr_valid |-> !complete_reg[write_slot_reg])
+  else $error("tmx_acc: final written into drain slot %0d before it was read", write_slot_reg);
+
+  a_row_write :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) row_valid |-> wr_valid)
+  else $error("tmx_acc: sub-tile row completed without its final write");
+
+  a_read_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      take |-> complete_reg[read_slot_reg])
+  else $error("tmx_acc: drain slot %0d read before its row was complete", read_slot_reg);
+
+  // Rows complete in slot order, so the complete slots are a run that starts
+  // at the read slot and ends just before the write slot
+  logic [2:0] complete_count;
+  logic [7:0] run;
+
+  always_comb begin
+    complete_count = '0;
+    for (int s = 0; s < 4; s++) complete_count += 3'(complete_reg[s]);
+    run = {4'd0, 4'((5'd1 << complete_count) - 5'd1)} << read_slot_reg;
+  end
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      complete_reg == (run[3:0] | run[7:4]) && 2'(write_slot_reg - read_slot_reg) == 2'(complete_count))
+  else $error("tmx_acc: drain slots %b complete between read %0d and write %0d", complete_reg,
+              read_slot_reg, write_slot_reg);
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      head_pop |=> m_drain_free == (4'(1) << $past(read_slot_reg)))
+  else $error("tmx_acc: drain slot released other than once after its last read");
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !(read_valid_reg && hold_valid_reg))
+  else $error("tmx_acc: drain segment read while another is held");
+
+  a_flush_empty :
+  assert property (@(posedge clk) (!rst_n || flush) |=> complete_reg == '0 && !m_drn_valid &&
+      m_drain_free == '0 && write_slot_reg == '0 && read_slot_reg == '0)
+  else $error("tmx_acc: drain buffer not empty after a flush or reset");
 
 endmodule
 
@@ -219,7 +293,15 @@ bind tmx_acc_drain tmx_acc_drain_sva u_drain_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
+    .wr_valid      (wr_valid),
     .row_valid     (row_valid),
+    .take          (take),
     .head_pop      (head_pop),
-    .next_valid_reg(next_valid_reg)
+    .read_valid_reg(read_valid_reg),
+    .hold_valid_reg(hold_valid_reg),
+    .complete_reg  (complete_reg),
+    .write_slot_reg(write_slot_reg),
+    .read_slot_reg (read_slot_reg),
+    .m_drain_free  (m_drain_free),
+    .m_drn_valid   (m_drn_valid)
 );

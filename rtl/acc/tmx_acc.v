@@ -42,6 +42,7 @@ module tmx_acc (
   localparam integer BANK_DEPTH = SUB * SUB / 2;
   localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer COUNT_W = $clog2(2 * LANES + 1);
+  localparam integer DRAIN_ROWS = 4;
 
   // Control carried with each stage
   localparam integer C_ROWM = 0;
@@ -160,20 +161,30 @@ module tmx_acc (
   wire [1:0] start_in = !read_in ? (bias_in ? START_BIAS : START_ZERO) :
       (hit_in ? START_BYPASS : START_RAM);
 
-  // Bias buffers by block parity
-  wire [2*BLK*32-1:0] bias_words;
+  // Bias banks. The bias is written one column at a time and read for LANES
+  // columns on a step, so it cannot sit in a RAM macro, which would deliver
+  // one word a cycle. We keep it in 2*LANES flop banks of 512 bits (shipped
+  // build), column c of parity p in bank c mod 2*LANES at word {p, c div
+  // 2*LANES}, so a sub-tile's columns come from LANES different banks.
+  localparam integer BIAS_BANKS = 2 * LANES;
+  localparam integer BIAS_SHIFT = $clog2(BIAS_BANKS);
+  localparam integer BIAS_WORDS = 2 * BLK / BIAS_BANKS;
 
-  genvar col;
+  wire [BLK_W-BIAS_SHIFT:0] bias_waddr = {s_prm_par, s_prm_col[BLK_W-1:BIAS_SHIFT]};
+  wire [BLK_W-BIAS_SHIFT:0] bias_raddr = {s_gs_tag[T_PAR], s_gs_tag[T_TJ+1+:SUB_W-1]};
+  wire [31:0] bias_words[0:BIAS_BANKS-1];
+
+  genvar bank;
   generate
-    for (col = 0; col < 2 * BLK; col = col + 1) begin : g_bias
-      localparam [BLK_W:0] INDEX = col;
-      reg [31:0] word_reg;
+    for (bank = 0; bank < BIAS_BANKS; bank = bank + 1) begin : g_bias
+      localparam [BIAS_SHIFT-1:0] BANK = bank;
+      reg [31:0] word_reg[0:BIAS_WORDS-1];
       always @(posedge clk) begin
-        if (s_prm_valid && rst_n && {s_prm_par, s_prm_col} == INDEX) begin
-          word_reg <= s_prm_data[P_BIAS+:32];
+        if (s_prm_valid && rst_n && s_prm_col[BIAS_SHIFT-1:0] == BANK) begin
+          word_reg[bias_waddr] <= s_prm_data[P_BIAS+:32];
         end
       end
-      assign bias_words[col*32+:32] = word_reg;
+      assign bias_words[bank] = word_reg[bias_raddr];
     end
   endgenerate
 
@@ -187,11 +198,11 @@ module tmx_acc (
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_bias_col
       localparam [LANE_W-1:0] J = j;
-      wire [BLK_W:0] bias_index = {s_gs_tag[T_PAR], s_gs_tag[T_TJ+:SUB_W], J};
+      wire [BIAS_SHIFT-1:0] bias_bank = {s_gs_tag[T_TJ], J};
       wire [15:0] bias_half;
       always @(posedge clk) begin
         if (arrive && init_in && bias_in && s_gs_tag[T_COLM+j]) begin
-          bias_1_col[j] <= bias_words[bias_index*32+:32];
+          bias_1_col[j] <= bias_words[bias_bank];
         end
       end
       tmx_acc_half u_half (
@@ -324,7 +335,8 @@ module tmx_acc (
   wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_KHALF], s_gs_tag[T_JOB+:JOB_W],
       s_prm_data[PARAM_W-1:P_BIAS+32], pc_busy};
 
-  // Drain
+  // Drain buffer, one free pulse per row slot
+  wire [DRAIN_ROWS-1:0] drain_free;
 
   tmx_acc_drain #(
       .LANES (LANES),
@@ -333,8 +345,9 @@ module tmx_acc (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
+      .sleep       (sleep),
       .wr_valid    (write_valid && write_final),
-      .wr_slot     (write_entry[SUB_W-1:0]),
+      .wr_col      (write_entry[SUB_W-1:0]),
       .wr_lanes    (active_write),
       .wr_data     (write_values),
       .row_valid   (write_valid && write_final && write_ctl[C_ROWEND]),
@@ -342,7 +355,7 @@ module tmx_acc (
       .row_colm    (write_ctl[C_COLM+:LANES]),
       .row_blkend  (write_ctl[C_BLKEND]),
       .row_par     (write_ctl[C_PAR]),
-      .m_drain_free(m_drain_free),
+      .m_drain_free(drain_free),
       .m_drn_valid (m_drn_valid),
       .m_drn_ready (m_drn_ready),
       .m_drn_data  (m_drn_data),
@@ -352,5 +365,7 @@ module tmx_acc (
       .m_drn_blkend(m_drn_blkend),
       .m_drn_par   (m_drn_par)
   );
+
+  assign m_drain_free = {{(SUB - DRAIN_ROWS) {1'b0}}, drain_free};
 
 endmodule

@@ -1,14 +1,24 @@
-// Drain buffer of the accumulator. Final updates land in slot tj, one
-// sub-tile per step, and once a sub-tile row is complete it is streamed to
-// tmx_post as row segments of 2*LANES values in output order. A slot is
-// released as soon as its last valid row has been read, so the next sub-tile
-// row can refill the low slots while the high ones are still draining.
+// Drain buffer of the accumulator. The final updates of a sub-tile row land
+// in one of ROWS row slots, taken in turn, and a complete row is streamed to
+// tmx_post as segments of 2*LANES values in output order. The slot is freed
+// once its last segment has been read, and tmx_seq opens a new sub-tile row
+// of finals only while it holds a free slot.
+//
+// We keep the slots in 2*LANES banks of 1R1W RAM, one per lane row and half
+// sub-tile, addressed by {slot, tj}. Lane row i of sub-tile tj goes to bank
+// row (i + tj) mod LANES (tj taken mod 2), so a final write puts one whole
+// word into every bank, and a segment read of output row r takes sub-tile 2p
+// from bank row r and sub-tile 2p+1 from bank row r+1. Writes and reads use
+// separate ports, so the two never wait on each other. In the shipped build
+// a bank is 64 x 128 bits (two fakeregfile_64x64 macros, 32 in all), and in
+// the layout build 64 x 32 bits, which stays in flops.
 module tmx_acc_drain (
     clk,
     rst_n,
     flush,
+    sleep,
     wr_valid,
-    wr_slot,
+    wr_col,
     wr_lanes,
     wr_data,
     row_valid,
@@ -32,17 +42,21 @@ module tmx_acc_drain (
 
   `include "tmx_defs.vh"
 
+  localparam integer ROWS = 4;
+  localparam integer SLOT_W = 2;
   localparam integer SEG = 2 * LANES;
   localparam integer SEG_SHIFT = $clog2(SEG);
   localparam integer SEGS = BLK / SEG;
   localparam integer SEG_IDX_W = (SEGS > 1) ? $clog2(SEGS) : 1;
   localparam integer COUNT_W = $clog2(SEG + 1);
-  localparam integer CELLS = SUB * NLANE;
+  localparam integer HALF = LANES / 2;
+  localparam integer WORD_W = 32 * HALF;
+  localparam integer DEPTH = ROWS * SUB;
 
   // Row descriptor fields
   localparam integer R_LAST_ROW = 0;
-  localparam integer R_LAST_SLOT = R_LAST_ROW + LANE_W;
-  localparam integer R_LAST_COLS = R_LAST_SLOT + SUB_W;
+  localparam integer R_LAST_COL = R_LAST_ROW + LANE_W;
+  localparam integer R_LAST_COLS = R_LAST_COL + SUB_W;
   localparam integer R_BLKEND = R_LAST_COLS + LANE_W + 1;
   localparam integer R_PAR = R_BLKEND + 1;
   localparam integer ROWD_W = R_PAR + 1;
@@ -50,9 +64,10 @@ module tmx_acc_drain (
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
 
   input wire wr_valid;
-  input wire [SUB_W-1:0] wr_slot;
+  input wire [SUB_W-1:0] wr_col;
   input wire [NLANE-1:0] wr_lanes;
   input wire [NLANE*32-1:0] wr_data;
 
@@ -62,7 +77,7 @@ module tmx_acc_drain (
   input wire row_blkend;
   input wire row_par;
 
-  output wire [SUB-1:0] m_drain_free;
+  output wire [ROWS-1:0] m_drain_free;
   output wire m_drn_valid;
   input wire m_drn_ready;
   output wire [SEG*32-1:0] m_drn_data;
@@ -96,71 +111,58 @@ module tmx_acc_drain (
     end
   endfunction
 
-  // Buffer cells, one per slot and lane
-  wire [CELLS*32-1:0] cells;
+  // Slot being filled
+  reg [SLOT_W-1:0] write_slot_reg;
 
-  genvar slot, lane;
-  generate
-    for (slot = 0; slot < SUB; slot = slot + 1) begin : g_slot
-      for (lane = 0; lane < NLANE; lane = lane + 1) begin : g_lane
-        reg [31:0] cell_reg;
-        always @(posedge clk) begin
-          if (wr_valid && wr_lanes[lane] && wr_slot == slot) begin
-            cell_reg <= wr_data[lane*32+:32];
-          end
-        end
-        assign cells[(slot*NLANE+lane)*32+:32] = cell_reg;
-      end
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_slot_reg <= {SLOT_W{1'b0}};
+    end else if (row_valid) begin
+      write_slot_reg <= write_slot_reg + 1'b1;
     end
-  endgenerate
+  end
 
-  // Completed rows waiting for the stream
+  // Complete rows, kept by slot
   wire [ROWD_W-1:0] row_in;
   assign row_in[R_LAST_ROW+:LANE_W] = top(row_rowm);
-  assign row_in[R_LAST_SLOT+:SUB_W] = wr_slot;
+  assign row_in[R_LAST_COL+:SUB_W] = wr_col;
   assign row_in[R_LAST_COLS+:LANE_W+1] = ones(row_colm);
   assign row_in[R_BLKEND] = row_blkend;
   assign row_in[R_PAR] = row_par;
 
-  // Two-entry queue: the row being streamed and one that completed behind it
-  reg head_valid_reg;
-  reg next_valid_reg;
-  reg [ROWD_W-1:0] head_reg;
-  reg [ROWD_W-1:0] next_reg;
+  reg [ROWS-1:0] complete_reg;
+  reg [ROWD_W-1:0] rowd_reg[0:ROWS-1];
+  reg [SLOT_W-1:0] read_slot_reg;
   wire head_pop;
-  wire [ROWD_W-1:0] head = head_reg;
-  wire head_valid = head_valid_reg;
+  wire [ROWS-1:0] complete_set = row_valid ? ({{(ROWS - 1) {1'b0}}, 1'b1} << write_slot_reg) :
+      {ROWS{1'b0}};
+  wire [ROWS-1:0] complete_clear = head_pop ? ({{(ROWS - 1) {1'b0}}, 1'b1} << read_slot_reg) :
+      {ROWS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      head_valid_reg <= 1'b0;
-      next_valid_reg <= 1'b0;
+      complete_reg  <= {ROWS{1'b0}};
+      read_slot_reg <= {SLOT_W{1'b0}};
     end else begin
+      complete_reg <= (complete_reg & ~complete_clear) | complete_set;
       if (head_pop) begin
-        head_valid_reg <= next_valid_reg || row_valid;
-        next_valid_reg <= next_valid_reg && row_valid;
-      end else if (row_valid) begin
-        head_valid_reg <= 1'b1;
-        next_valid_reg <= head_valid_reg;
+        read_slot_reg <= read_slot_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (row_valid && (!head_valid_reg || (head_pop && !next_valid_reg))) begin
-      head_reg <= row_in;
-    end else if (head_pop && next_valid_reg) begin
-      head_reg <= next_reg;
-    end
-    if (row_valid && head_valid_reg && !(head_pop && !next_valid_reg)) begin
-      next_reg <= row_in;
+    if (row_valid) begin
+      rowd_reg[write_slot_reg] <= row_in;
     end
   end
 
+  wire head_valid = complete_reg[read_slot_reg];
+  wire [ROWD_W-1:0] head = rowd_reg[read_slot_reg];
   wire [LANE_W-1:0] last_row = head[R_LAST_ROW+:LANE_W];
-  wire [SUB_W-1:0] last_slot = head[R_LAST_SLOT+:SUB_W];
+  wire [SUB_W-1:0] last_col = head[R_LAST_COL+:SUB_W];
   wire [LANE_W:0] last_cols = head[R_LAST_COLS+:LANE_W+1];
-  wire [SEG_IDX_W-1:0] last_seg = last_slot[SUB_W-1:1];
+  wire [SEG_IDX_W-1:0] last_seg = last_col[SUB_W-1:1];
 
   // Stream position
   reg [LANE_W-1:0] row_reg;
@@ -168,8 +170,13 @@ module tmx_acc_drain (
   wire seg_last = (seg_reg == last_seg);
   wire row_last = (row_reg == last_row);
 
-  reg out_valid_reg;
-  wire take = head_valid && (!out_valid_reg || m_drn_ready);
+  // A segment is read when the output stage is empty or leaves this cycle.
+  // The RAM word is valid for one cycle only, so a segment that tmx_post
+  // does not take at once moves into the hold register.
+  reg read_valid_reg;
+  reg hold_valid_reg;
+  wire out_valid = read_valid_reg || hold_valid_reg;
+  wire take = head_valid && (!out_valid || m_drn_ready);
   assign head_pop = take && seg_last && row_last;
 
   always @(posedge clk) begin
@@ -186,26 +193,65 @@ module tmx_acc_drain (
     end
   end
 
-  // Segment read
+  // Banks
+  wire [LANE_W-1:0] row_next = row_reg + 1'b1;
+  wire odd_needed = !seg_last || last_col[0];
+  wire [WORD_W-1:0] bank_rdata[0:2*LANES-1];
+
+  genvar bank_row, part;
+  generate
+    for (bank_row = 0; bank_row < LANES; bank_row = bank_row + 1) begin : g_bank_row
+      localparam integer ROW_EVEN = bank_row;
+      localparam integer ROW_ODD = (bank_row + LANES - 1) % LANES;
+      localparam [LANE_W-1:0] BANK_ROW = bank_row;
+      wire read_even = take && row_reg == BANK_ROW;
+      wire read_odd = take && odd_needed && row_next == BANK_ROW;
+      for (part = 0; part < 2; part = part + 1) begin : g_part
+        localparam integer LANE_EVEN = ROW_EVEN * LANES + part * HALF;
+        localparam integer LANE_ODD = ROW_ODD * LANES + part * HALF;
+        wire [HALF-1:0] used = wr_col[0] ? wr_lanes[LANE_ODD+:HALF] : wr_lanes[LANE_EVEN+:HALF];
+        wire [WORD_W-1:0] word = wr_col[0] ? wr_data[LANE_ODD*32+:WORD_W] :
+            wr_data[LANE_EVEN*32+:WORD_W];
+        tmx_ram_1r1w #(
+            .DEPTH(DEPTH),
+            .WIDTH(WORD_W)
+        ) u_bank (
+            .clk  (clk),
+            .sleep(sleep),
+            .ren  (read_even || read_odd),
+            .raddr({read_slot_reg, seg_reg, read_odd}),
+            .rdata(bank_rdata[2*bank_row+part]),
+            .wen  (wr_valid && (|used)),
+            .waddr({write_slot_reg, wr_col}),
+            .wdata(word)
+        );
+      end
+    end
+  endgenerate
+
+  // Segment from the words of the read
+  reg  [LANE_W-1:0] read_row_reg;
   wire [SEG*32-1:0] segment;
 
   genvar e;
   generate
     for (e = 0; e < SEG; e = e + 1) begin : g_elem
-      localparam integer HI = e / LANES;
-      localparam integer LO = e % LANES;
-      wire [SUB_W+2*LANE_W-1:0] index = {seg_reg, HI[0], row_reg, LO[LANE_W-1:0]};
-      assign segment[e*32+:32] = cells[index*32+:32];
+      localparam integer ODD = e / LANES;
+      localparam integer PART = (e % LANES) / HALF;
+      localparam integer POS = (e % LANES) % HALF;
+      wire [LANE_W-1:0] source_row = read_row_reg + ODD[LANE_W-1:0];
+      wire [WORD_W-1:0] word = bank_rdata[{source_row, PART[0]}];
+      assign segment[e*32+:32] = word[POS*32+:32];
     end
   endgenerate
 
-  // The last segment of a row covers the even slot of its pair in full
-  // when the last slot is odd, plus the valid columns of the last slot.
-  wire [COUNT_W-1:0] count_last = {1'b0, last_slot[0], {LANE_W{1'b0}}} + {1'b0, last_cols};
+  // The last segment of a row covers the even sub-tile of its pair in full
+  // when the last sub-tile is odd, plus the valid columns of the last one.
+  wire [COUNT_W-1:0] count_last = {1'b0, last_col[0], {LANE_W{1'b0}}} + {1'b0, last_cols};
   wire [COUNT_W-1:0] count = seg_last ? count_last : SEG[COUNT_W-1:0];
 
-  // Output register
-  reg [SEG*32-1:0] data_reg;
+  // Output stage
+  reg [SEG*32-1:0] hold_reg;
   reg [BLK_W-1:0] col_reg;
   reg [COUNT_W-1:0] count_reg;
   reg rowend_reg;
@@ -214,52 +260,43 @@ module tmx_acc_drain (
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      out_valid_reg <= 1'b0;
-    end else if (take) begin
-      out_valid_reg <= 1'b1;
-    end else if (m_drn_ready) begin
-      out_valid_reg <= 1'b0;
+      read_valid_reg <= 1'b0;
+      hold_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= take;
+      hold_valid_reg <= out_valid && !m_drn_ready;
     end
   end
 
   always @(posedge clk) begin
     if (take) begin
-      data_reg   <= segment;
-      col_reg    <= {seg_reg, {SEG_SHIFT{1'b0}}};
-      count_reg  <= count;
-      rowend_reg <= seg_last;
-      blkend_reg <= seg_last && row_last && head[R_BLKEND];
-      par_reg    <= head[R_PAR];
+      read_row_reg <= row_reg;
+      col_reg      <= {seg_reg, {SEG_SHIFT{1'b0}}};
+      count_reg    <= count;
+      rowend_reg   <= seg_last;
+      blkend_reg   <= seg_last && row_last && head[R_BLKEND];
+      par_reg      <= head[R_PAR];
+    end
+    if (read_valid_reg && !m_drn_ready) begin
+      hold_reg <= segment;
     end
   end
 
-  // Slot release after the last row's read
-  reg  [SUB-1:0] free_reg;
-  wire [SUB-1:0] free_next;
-
-  genvar t;
-  generate
-    for (t = 0; t < SUB; t = t + 1) begin : g_free
-      localparam [SUB_W-1:0] SLOT = t;
-      if (t % 2 == 0) begin : g_even
-        assign free_next[t] = take && row_last && seg_reg == SLOT[SUB_W-1:1];
-      end else begin : g_odd
-        assign free_next[t] = take && row_last && seg_reg == SLOT[SUB_W-1:1] && (!seg_last || last_slot[0]);
-      end
-    end
-  endgenerate
+  // Slot release after its last read
+  reg  [ROWS-1:0] free_reg;
+  wire [ROWS-1:0] free_next = complete_clear;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      free_reg <= {SUB{1'b0}};
+      free_reg <= {ROWS{1'b0}};
     end else begin
       free_reg <= free_next;
     end
   end
 
   assign m_drain_free = free_reg;
-  assign m_drn_valid = out_valid_reg;
-  assign m_drn_data = data_reg;
+  assign m_drn_valid = out_valid;
+  assign m_drn_data = hold_valid_reg ? hold_reg : segment;
   assign m_drn_col = col_reg;
   assign m_drn_count = count_reg;
   assign m_drn_rowend = rowend_reg;

@@ -1,7 +1,7 @@
 // Compute walker of the sequencer. It walks each loaded chunk in ti, k, tj
 // order, with the slice half between k and tj for 16-bit formats, and issues
 // one step per cycle when the half's semaphores, the block's parameters, its
-// prior C and the drain slot allow it. A sweep over tj that is shorter than
+// prior C and a drain row slot allow it. A sweep over tj that is shorter than
 // the accumulator read-to-write distance is padded with idle cycles, so two
 // updates of one entry are never closer than MIN_GAP cycles.
 module tmx_seq_step #(
@@ -55,6 +55,8 @@ module tmx_seq_step #(
   localparam integer GROUP_W = SUB_W + 1;
   localparam integer GAP_LAST = MIN_GAP - 1;
   localparam [SUB_W-1:0] GAP_LIMIT = GAP_LAST[SUB_W-1:0];
+  localparam integer DRAIN_ROWS = 4;
+  localparam integer DRAIN_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -146,7 +148,8 @@ module tmx_seq_step #(
   reg khalf_reg;
   reg [SUB_W-1:0] tj_reg;
   reg [GAP_W-1:0] gap_reg;
-  reg [SUB-1:0] busy_reg;
+  reg [DRAIN_ROWS-1:0] busy_reg;
+  reg [DRAIN_W-1:0] drain_slot_reg;
 
   wire [SUB_W-1:0] cur_ti_last = ti_last_reg[half_reg];
   wire [SUB_W-1:0] cur_tj_last = tj_last_reg[half_reg];
@@ -168,7 +171,8 @@ module tmx_seq_step #(
   wire prm_ok = !need_prm_reg[half_reg] || prm_done[cur_par];
   wire prior_ok = !need_prior_reg[half_reg] || prior_done[half_reg];
   wire gap_ok = (tj_reg != {SUB_W{1'b0}}) || (gap_reg == {GAP_W{1'b0}});
-  wire drain_ok = !last_update || !busy_reg[tj_reg];
+  wire row_open = last_update && (tj_reg == {SUB_W{1'b0}});
+  wire drain_ok = !row_open || !busy_reg[drain_slot_reg];
   wire inputs_ok = load_ok && prm_ok && prior_ok;
   wire issue = active && inputs_ok && gap_ok && drain_ok;
 
@@ -222,16 +226,23 @@ module tmx_seq_step #(
     end
   end
 
-  // Drain slots
-  wire [SUB-1:0] busy_set = (issue && last_update) ? ({{(SUB - 1) {1'b0}}, 1'b1} << tj_reg) : {SUB{1'b0}};
+  // Drain row slots, taken by the first final step of a sub-tile row
+  wire [DRAIN_ROWS-1:0] busy_set = (issue && row_open) ?
+      ({{(DRAIN_ROWS - 1) {1'b0}}, 1'b1} << drain_slot_reg) : {DRAIN_ROWS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      busy_reg <= {SUB{1'b0}};
+      busy_reg <= {DRAIN_ROWS{1'b0}};
+      drain_slot_reg <= {DRAIN_W{1'b0}};
     end else begin
-      busy_reg <= (busy_reg & ~s_drain_free) | busy_set;
+      busy_reg <= (busy_reg & ~s_drain_free[DRAIN_ROWS-1:0]) | busy_set;
+      if (issue && last_update && tj_end) begin
+        drain_slot_reg <= drain_slot_reg + 1'b1;
+      end
     end
   end
+
+  wire unused_free = ^s_drain_free[SUB-1:DRAIN_ROWS];
 
   // Step tag
   reg [TAG_W-1:0] tag;
@@ -304,6 +315,6 @@ module tmx_seq_step #(
   assign stall_load = stall_load_reg;
   assign stall_drain = stall_drain_reg;
   assign chunk_held = held_reg;
-  assign drain_busy = busy_reg != {SUB{1'b0}};
+  assign drain_busy = busy_reg != {DRAIN_ROWS{1'b0}};
 
 endmodule

@@ -19,6 +19,7 @@ module tb_acc;
   localparam integer ERROR_LIMIT = 20;
   localparam integer ACC_STAGES = 10;  // read to write, in cycles
   localparam integer CDONE_DELAY = 6;  // last prior C line to the first step
+  localparam integer DRAIN_ROWS = 4;  // row slots of the drain buffer
 
   // Clock and reset
   logic clk = 1'b0;
@@ -168,6 +169,7 @@ module tb_acc;
   int reset_on_release;
   bit interrupting;
   bit steps_done;
+  int block_started;
   longint last_step_cycle;
   bit pc_taken;
   logic [NLANE-1:0] active_hist[16];
@@ -181,7 +183,9 @@ module tb_acc;
   block_t blocks[$];
   bit params_ready[];
   bit parity_free[2];
-  bit [SUB-1:0] slot_busy;
+  bit [DRAIN_ROWS-1:0] slot_busy;
+  int drain_slot;
+  int full_waits;
   longint last_issue[SUB*SUB];
   bit last_was_final[SUB*SUB];
   int unsigned model[];
@@ -232,8 +236,12 @@ module tb_acc;
       end
       "reset", "mixed_reset": begin
         // Blocks before the reset and the flush end with a one-row sub-tile
-        // row, whose first segment releases a slot from an idle drain
-        if (index < 2 * (n_blocks / 3)) b.rows = LANES * $urandom_range(0, SUB - 1) + 1;
+        // row one segment wide, so that its only segment releases a row slot
+        // from an idle drain
+        if (index < 2 * (n_blocks / 3)) begin
+          b.rows = LANES * $urandom_range(0, SUB - 1) + 1;
+          b.cols = $urandom_range(1, SEG);
+        end
         // Blocks that need no parameters put a step in the first cycle after
         // each reset or flush
         if (index == n_blocks / 3 || index == 2 * (n_blocks / 3)) begin
@@ -434,7 +442,8 @@ module tb_acc;
       last_rowend_cycle = cycle;
       last_rowend_block = b.index;
     end
-    if (final_) slot_busy[tj] = 1'b1;
+    if (final_ && tj == 0) slot_busy[drain_slot] = 1'b1;
+    if (tag[T_ROWEND]) drain_slot = (drain_slot + 1) % DRAIN_ROWS;
     if (resume_pending) begin
       resume_pending = 1'b0;
       resumes++;
@@ -520,6 +529,7 @@ module tb_acc;
   task automatic run_block(block_t b);
     int chunks = b.chunks();
     int index = b.index;
+    block_started = index;
     wait (params_ready[index] || abort_traffic);
     if (b.init == INIT_PRIOR && !abort_traffic) load_prior(b);
     for (int c = 0; c < chunks; c++) begin
@@ -532,7 +542,11 @@ module tb_acc;
             int entry = ti * SUB + tj;
             if (abort_traffic) return;
             while (!init && cycle - last_issue[entry] < MIN_DISTANCE && !abort_traffic) idle_cycle();
-            while (final_ && slot_busy[tj] && !abort_traffic) idle_cycle();
+            // The first final step of a sub-tile row waits for a free row slot
+            if (final_ && tj == 0 && slot_busy[drain_slot] && !abort_traffic) begin
+              full_waits++;
+              while (slot_busy[drain_slot] && !abort_traffic) idle_cycle();
+            end
             while ($urandom_range(0, 99) < b.bubble_pct && !abort_traffic) idle_cycle();
             if (abort_traffic) return;
             issue_step(b, ti, tj, init, final_);
@@ -546,6 +560,7 @@ module tb_acc;
     steps_done = 1'b0;
     for (int n = first; n <= last && !abort_traffic; n++) run_block(blocks[n]);
     steps_done = 1'b1;
+    if (verbose) $display("cycle %0d: steps of blocks %0d to %0d done", cycle, first, last);
   endtask
 
   // Parameters and block information, one parity ahead at most
@@ -601,15 +616,17 @@ module tb_acc;
     exp_beat.delete();
     exp_free.delete();
     slot_busy = '0;
+    drain_slot = 0;
     parity_free[0] = 1'b1;
     parity_free[1] = 1'b1;
     foreach (last_issue[e]) last_issue[e] = -1000;
   endtask
 
   // Stops traffic at a random cycle of the phase, then resets or flushes
-  task automatic interrupt(longint at, bit use_flush);
+  task automatic interrupt(longint at, int last_block, bit use_flush);
     int length = 1;
-    while (cycle < at) @(negedge clk);
+    // Short phases are interrupted in their last block at the latest
+    while (cycle < at && block_started != last_block) @(negedge clk);
     // Aim at a cycle in which the drain releases a slot, because that release
     // must be dropped. tmx_post lowers its ready during a reset or flush, so
     // only a release taken with the drain output register empty is still
@@ -643,7 +660,7 @@ module tb_acc;
   endtask
 
   function automatic bit release_unstalled();
-    return u_acc.u_drain.free_next != '0 && !u_acc.u_drain.out_valid_reg;
+    return u_acc.u_drain.free_next != '0 && !u_acc.u_drain.out_valid;
   endfunction
 
   // Monitors
@@ -685,7 +702,7 @@ module tb_acc;
       if (u_acc.hit_2) hit_count[mode_hist[(cycle-2)%16]][2]++;
       check_toggles();
       if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
-      if (u_acc.u_drain.row_valid && u_acc.u_drain.head_valid_reg && !u_acc.u_drain.head_pop)
+      if (u_acc.u_drain.row_valid && u_acc.u_drain.complete_reg != '0 && !u_acc.u_drain.head_pop)
         queue_waits++;
       if (verbose && u_acc.u_drain.row_valid) $display("cycle %0d: sub-tile row complete", cycle);
       if (verbose && u_acc.u_drain.head_pop) $display("cycle %0d: drain row done", cycle);
@@ -833,7 +850,7 @@ module tb_acc;
   always @(posedge clk) drn_offered <= drn_valid && drn_gate && !post_drn_ready;
 
   always @(negedge clk) begin
-    automatic bit pop_waits = u_acc.u_drain.head_valid_reg && u_acc.u_drain.out_valid_reg &&
+    automatic bit pop_waits = u_acc.u_drain.head_valid && u_acc.u_drain.out_valid &&
         u_acc.u_drain.row_last && u_acc.u_drain.seg_last;
     automatic bit row_coming = last_rowend_block[1] ? cycle - last_rowend_cycle <= ACC_STAGES + 1 :
         cycle - last_rowend_cycle <= ACC_STAGES && !u_acc.u_drain.row_valid;
@@ -912,14 +929,18 @@ module tb_acc;
       $display("ERROR: no row completed behind a row still being drained");
       pass = 0;
     end
+    if (test_name == "random" && full_waits == 0) begin
+      $display("ERROR: no sub-tile row waited for a full drain buffer");
+      pass = 0;
+    end
     if (test_name == "narrow" && bypass_cases == 0) begin
       $display("ERROR: no update met a write of the same entry");
       pass = 0;
     end
     $display("%s: %0d segments, %0d beats, %0d releases checked, %0d errors", test_name,
              seg_checks, beat_checks, free_checks, errors);
-    $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d queue waits, %0d stall cycles",
-             test_name, bypass_cases, bypass_hits, queue_meets, queue_waits, stall_cycles);
+    $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d queue waits, %0d full waits, %0d stall cycles",
+             test_name, bypass_cases, bypass_hits, queue_meets, queue_waits, full_waits, stall_cycles);
     $display("%s: steps by mode %0d %0d %0d, two-group %0d %0d %0d, prior lines %0d %0d %0d",
              test_name, mode_steps[0], mode_steps[1], mode_steps[2], two_steps[0], two_steps[1],
              two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
@@ -980,12 +1001,12 @@ module tb_acc;
       automatic int third = n_blocks / 3;
       fork
         run_phase(0, third - 1);
-        interrupt(cycle + $urandom_range(200, 3000), 1'b0);
+        interrupt(cycle + $urandom_range(200, 3000), third - 1, 1'b0);
       join
       abort_traffic = 1'b0;
       fork
         run_phase(third, 2 * third - 1);
-        interrupt(cycle + $urandom_range(200, 3000), 1'b1);
+        interrupt(cycle + $urandom_range(200, 3000), 2 * third - 1, 1'b1);
       join
       abort_traffic = 1'b0;
       run_phase(2 * third, n_blocks - 1);
