@@ -141,11 +141,14 @@ module tmx_acc_sva (
       (s_gs_valid && final_) |-> (row_filling_reg ? tj == next_tj_reg : tj == '0))
   else $error("tmx_acc: final step of column %0d out of order", tj);
 
-  // Step tags. Two-group (FP4) steps never accumulate in INT32 in a job,
-  // but the accumulator handles them, so only the encodings are checked.
+  // Step tags. Two-group (FP4) steps never accumulate in INT32, because
+  // tmx_cmd rejects that pair, and the second adder has no INT32 path.
+  wire two = s_gs_tag[T_FMT_A+:FMT_W] inside {FMT_FP4, FMT_MXFP4};
+
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       s_gs_valid |-> s_gs_tag[T_ACC+:ACC_W] inside {ACC_INT32, ACC_FP32, ACC_FP16} &&
+      !(two && s_gs_tag[T_ACC+:ACC_W] == ACC_INT32) &&
       (!init || s_gs_tag[T_INITSEL+:2] inside {INIT_ZERO, INIT_BIAS, INIT_PRIOR}) &&
       rowm != '0 && ((rowm & (rowm + 1'b1)) == '0) &&
       colm != '0 && ((colm & (colm + 1'b1)) == '0) &&

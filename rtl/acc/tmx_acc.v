@@ -280,7 +280,7 @@ module tmx_acc (
       for (j = 0; j < LANES; j = j + 1) begin : g_col
         localparam integer L = i * LANES + j;
         wire [STAGES:0] active;
-        wire [STAGES:0] two;
+        wire [6:0] two;
         wire [STAGES:1] load;
 
         assign active[0] = s_gs_tag[T_ROWM+i] && s_gs_tag[T_COLM+j];
@@ -297,7 +297,9 @@ module tmx_acc (
         end
         for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_stage
           assign active[stage] = ctl_reg[stage][C_ROWM+i] && ctl_reg[stage][C_COLM+j];
-          assign two[stage] = ctl_reg[stage][C_TWO];
+          if (stage <= 6) begin : g_two
+            assign two[stage] = ctl_reg[stage][C_TWO];
+          end
           if (stage < STAGES) begin : g_load
             assign load[stage+1] = valid_reg[stage] && active[stage];
           end
@@ -316,7 +318,6 @@ module tmx_acc (
             .acc16_2     (ctl_reg[2][C_ACC+:ACC_W] == ACC_FP16),
             .int_2       (ctl_reg[2][C_ACC+:ACC_W] == ACC_INT32),
             .acc16_6     (ctl_reg[6][C_ACC+:ACC_W] == ACC_FP16),
-            .int_6       (ctl_reg[6][C_ACC+:ACC_W] == ACC_INT32),
             .start       (start_1_reg),
             .take_write_1(hit_1),
             .take_write_2(hit_2),

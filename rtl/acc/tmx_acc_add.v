@@ -19,6 +19,7 @@ module tmx_acc_add (
 
   parameter integer LANES = 8;
   parameter integer SPM_KB = 128;
+  parameter integer INT_PATH = 1;
 
   `include "tmx_defs.vh"
 
@@ -51,6 +52,19 @@ module tmx_acc_add (
   input wire [GS_SPC_W-1:0] s_spc;
   output wire [31:0] m_sum;
 
+  // A lane's second adder is built without the INT32 sum, because FP4 steps
+  // never accumulate in INT32
+  wire int_step;
+
+  generate
+    if (INT_PATH != 0) begin : g_int
+      assign int_step = int_mode;
+    end else begin : g_no_int
+      assign int_step = 1'b0;
+      wire unused_int = int_mode;
+    end
+  endgenerate
+
   // Stored value
   wire [7:0] exp32 = s_acc[30:23];
   wire [4:0] exp16 = s_acc[14:10];
@@ -73,12 +87,12 @@ module tmx_acc_add (
   wire make_nan = acc_nan || sum_nan || (acc_inf && sum_inf && acc_sign != sum_inf_sign);
   wire [31:0] sum_inf_value = acc16 ? {16'd0, sum_inf_sign, 5'h1F, 10'd0} :
       {sum_inf_sign, 8'hFF, 23'd0};
-  wire direct = int_mode || keep || make_nan || acc_inf || sum_inf;
+  wire direct = int_step || keep || make_nan || acc_inf || sum_inf;
 
   reg [31:0] direct_value;
 
   always @(*) begin
-    if (int_mode) begin
+    if (int_step) begin
       direct_value = s_acc + s_mant[31:0];
     end else if (keep) begin
       direct_value = acc_kept;

@@ -1,8 +1,9 @@
 // One accumulator lane. The group sums are normalized while the entry is
 // read, then slot 0 joins the start value on the first adder and, on FP4
 // steps, slot 1 joins that rounded result on the second adder. Other steps
-// pass the first result down a delay line and leave the second adder still,
-// so every step reaches the write stage ten cycles after its read.
+// pass the first result through the second adder as an exact-zero group,
+// which rides its pass-through registers, so every step reaches the write
+// stage ten cycles after its read.
 module tmx_acc_lane (
     clk,
     load,
@@ -11,7 +12,6 @@ module tmx_acc_lane (
     acc16_2,
     int_2,
     acc16_6,
-    int_6,
     start,
     take_write_1,
     take_write_2,
@@ -37,12 +37,11 @@ module tmx_acc_lane (
 
   input wire clk;
   input wire [STAGES:1] load;
-  input wire [STAGES:0] two;
+  input wire [6:0] two;
   input wire [ACC_W-1:0] acc_in;
   input wire acc16_2;
   input wire int_2;
   input wire acc16_6;
-  input wire int_6;
   input wire [1:0] start;
   input wire take_write_1;
   input wire take_write_2;
@@ -53,8 +52,7 @@ module tmx_acc_lane (
   input wire [GS_W-1:0] s_gs1;
   output wire [31:0] m_value;
 
-  wire [STAGES:1] load_two;
-  wire [STAGES:1] load_one;
+  wire [6:1] load_two;
 
   // The arriving step's mode is decoded in every lane. One decoder in
   // tmx_acc driving the group-sum negation of all 64 lanes missed the cycle
@@ -64,9 +62,8 @@ module tmx_acc_lane (
 
   genvar stage;
   generate
-    for (stage = 1; stage <= STAGES; stage = stage + 1) begin : g_load
+    for (stage = 1; stage <= 6; stage = stage + 1) begin : g_load
       assign load_two[stage] = load[stage] && two[stage-1];
-      assign load_one[stage] = load[stage] && !two[stage-1];
     end
   endgenerate
 
@@ -100,8 +97,9 @@ module tmx_acc_lane (
   wire [GS_SPC_W-1:0] spc1;
 
   tmx_acc_norm #(
-      .LANES (LANES),
-      .SPM_KB(SPM_KB)
+      .LANES   (LANES),
+      .SPM_KB  (SPM_KB),
+      .INT_PATH(0)
   ) u_norm1 (
       .clk     (clk),
       .load    (load_two[2:1]),
@@ -180,42 +178,27 @@ module tmx_acc_lane (
 
   wire [G_W-1:0] group1 = group1_reg[6];
 
-  // Second adder, stages 7 to 10, FP4 steps only
-  wire [31:0] second_sum;
+  // Second adder, stages 7 to 10. Single-group steps present an exact-zero
+  // group, which leaves the first result unchanged.
+  wire group1_zero = two[6] ? group1[GS_SPC_W] : 1'b1;
+  wire [GS_SPC_W-1:0] group1_spc = two[6] ? group1[GS_SPC_W-1:0] : SPC_FINITE;
 
   tmx_acc_add #(
-      .LANES (LANES),
-      .SPM_KB(SPM_KB)
+      .LANES   (LANES),
+      .SPM_KB  (SPM_KB),
+      .INT_PATH(0)
   ) u_add1 (
       .clk     (clk),
-      .load    (load_two[10:7]),
+      .load    (load[10:7]),
       .acc16   (acc16_6),
-      .int_mode(int_6),
+      .int_mode(1'b0),
       .s_acc   (first_sum),
       .s_sign  (group1[G_W-1]),
       .s_mant  (group1[G_W-2-:GS_MANT_W]),
       .s_exp   (group1[GS_SPC_W+1+:EXP_W]),
-      .s_zero  (group1[GS_SPC_W]),
-      .s_spc   (group1[GS_SPC_W-1:0]),
-      .m_sum   (second_sum)
+      .s_zero  (group1_zero),
+      .s_spc   (group1_spc),
+      .m_sum   (m_value)
   );
-
-  // Single-group steps
-  reg [31:0] one_reg[7:10];
-
-  always @(posedge clk) begin
-    if (load_one[7]) begin
-      one_reg[7] <= first_sum;
-    end
-    for (s = 8; s <= 10; s = s + 1) begin
-      if (load_one[s]) begin
-        one_reg[s] <= one_reg[s-1];
-      end
-    end
-  end
-
-  assign m_value = two[STAGES] ? second_sum : one_reg[10];
-
-  wire unused_load = ^load_one[6:1];
 
 endmodule

@@ -18,6 +18,7 @@ module tmx_acc_norm (
 
   parameter integer LANES = 8;
   parameter integer SPM_KB = 128;
+  parameter integer INT_PATH = 1;
 
   `include "tmx_defs.vh"
 
@@ -40,9 +41,21 @@ module tmx_acc_norm (
   output wire m_zero;
   output wire [GS_SPC_W-1:0] m_spc;
 
+  // Slot 1 carries FP4 groups only and is built without the INT32 pass
+  wire int_step;
+
+  generate
+    if (INT_PATH != 0) begin : g_int
+      assign int_step = int_mode;
+    end else begin : g_no_int
+      assign int_step = 1'b0;
+      wire unused_int = int_mode;
+    end
+  endgenerate
+
   // Magnitude and leading zeros
   wire [GS_MANT_W-1:0] sum = s_gs[GS_MANT+:GS_MANT_W];
-  wire negative = sum[GS_MANT_W-1] && !int_mode;
+  wire negative = sum[GS_MANT_W-1] && !int_step;
   wire [GS_MANT_W-1:0] magnitude = negative ? -sum : sum;
   wire [LZC_W-1:0] zeros;
 
@@ -66,7 +79,7 @@ module tmx_acc_norm (
   always @(posedge clk) begin
     if (load[1]) begin
       sign_1_reg  <= negative;
-      int_1_reg   <= int_mode;
+      int_1_reg   <= int_step;
       acc16_1_reg <= acc16;
       zero_1_reg  <= (sum == {GS_MANT_W{1'b0}});
       mag_1_reg   <= magnitude;

@@ -297,6 +297,8 @@ module tb_acc;
       end
     endcase
     if (b.acc != ACC_MODE_INT32) b.fmt_d = OUT_INT32;
+    // Jobs never accumulate FP4 in INT32, and the second adder has no INT32 path
+    if (b.acc == ACC_MODE_INT32) b.two = 1'b0;
     b.fill_params();
     foreach (b.prior[n]) b.prior[n] = random_prior(b.acc);
     return b;
@@ -736,8 +738,8 @@ module tb_acc;
         assign digest[gi*LANES+gj] = fold({
           u_acc.g_row[gi].g_col[gj].u_lane.bypass_reg,
           u_acc.g_row[gi].g_col[gj].u_lane.start_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.one_reg[7],
-          u_acc.g_row[gi].g_col[gj].u_lane.one_reg[10],
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.value_1_reg,
+          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.value_3_reg,
           u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[3],
           u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[6],
           u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mag_1_reg,
