@@ -381,8 +381,11 @@ tmx_acc reads the entry of each arriving step, adds the group sums and writes
 the entry back ten cycles later, bypassing any pending write to the same
 entry. Two stages normalize the group sums while the RAM is read, and then two
 floating-point adders of four stages each (align, add, normalize, round) run
-in series. The second adder serves the second group of an FP4 step and holds
-still otherwise. Forwarding covers updates 8, 9 and 10 cycles apart, so the
+in series. The second adder serves the second group of an FP4 step. Every
+other step passes through it as an exact-zero group, which loads only its
+pass-through registers, so no separate delay line is needed. FP4 steps never
+accumulate in INT32, so the second normalizer and adder have no INT32 path.
+Forwarding covers updates 8, 9 and 10 cycles apart, so the
 sequencer rule stays at least 8 steps between two updates of one entry. The
 first update of an entry (``T_INIT``) starts from zero or from the column's
 bias instead of the stored value. The last update (``T_FINAL``) goes to the

@@ -161,11 +161,12 @@ module tmx_acc (
   wire [1:0] start_in = !read_in ? (bias_in ? START_BIAS : START_ZERO) :
       (hit_in ? START_BYPASS : START_RAM);
 
-  // Bias banks. The bias is written one column at a time and read for LANES
-  // columns on a step, so it cannot sit in a RAM macro, which would deliver
-  // one word a cycle. We keep it in 2*LANES flop banks of 512 bits (shipped
-  // build), column c of parity p in bank c mod 2*LANES at word {p, c div
-  // 2*LANES}, so a sub-tile's columns come from LANES different banks.
+  // Bias banks. The bias is written one column at a time and an init step
+  // reads LANES columns at once, which a RAM macro without a write mask
+  // cannot serve, so it stays in flops, split into 2*LANES banks of 512 bits
+  // (shipped build) to keep each array under 4,096 bits. Column c of parity p
+  // sits in bank c mod 2*LANES at word {p, c div 2*LANES}, so the columns of
+  // a sub-tile come from LANES different banks.
   localparam integer BIAS_BANKS = 2 * LANES;
   localparam integer BIAS_SHIFT = $clog2(BIAS_BANKS);
   localparam integer BIAS_WORDS = 2 * BLK / BIAS_BANKS;

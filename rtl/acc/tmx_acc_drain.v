@@ -233,15 +233,15 @@ module tmx_acc_drain (
   reg  [LANE_W-1:0] read_row_reg;
   wire [SEG*32-1:0] segment;
 
-  genvar e;
+  genvar odd;
   generate
-    for (e = 0; e < SEG; e = e + 1) begin : g_elem
-      localparam integer ODD = e / LANES;
-      localparam integer PART = (e % LANES) / HALF;
-      localparam integer POS = (e % LANES) % HALF;
-      wire [LANE_W-1:0] source_row = read_row_reg + ODD[LANE_W-1:0];
-      wire [WORD_W-1:0] word = bank_rdata[{source_row, PART[0]}];
-      assign segment[e*32+:32] = word[POS*32+:32];
+    for (odd = 0; odd < 2; odd = odd + 1) begin : g_odd
+      localparam [LANE_W-1:0] ODD = odd;
+      wire [LANE_W-1:0] source_row = read_row_reg + ODD;
+      for (part = 0; part < 2; part = part + 1) begin : g_part
+        localparam [0:0] PART = part;
+        assign segment[(odd*LANES+part*HALF)*32+:WORD_W] = bank_rdata[{source_row, PART}];
+      end
     end
   endgenerate
 
