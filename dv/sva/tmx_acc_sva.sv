@@ -1,5 +1,5 @@
-// Accumulator checks: update spacing, init/final bracketing, drain row
-// slots, prior C against steps and the drain stream handshake.
+// Accumulator checks: update spacing, init/final bracketing, drain slots,
+// prior C against steps and the drain stream handshake.
 module tmx_acc_sva (
     clk,
     rst_n,
