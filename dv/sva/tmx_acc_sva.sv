@@ -1,5 +1,5 @@
 // Accumulator checks: update spacing, init/final bracketing, drain slots,
-// prior C against steps and the drain stream handshake.
+// the prior C handshake and the drain stream handshake.
 module tmx_acc_sva (
     clk,
     rst_n,
@@ -126,17 +126,6 @@ module tmx_acc_sva (
       colm != '0 && ((colm & (colm + 1'b1)) == '0) &&
       (!s_gs_tag[T_ROWEND] || final_) && (!s_gs_tag[T_BLKEND] || s_gs_tag[T_ROWEND]))
   else $error("tmx_acc: unsupported or inconsistent step tag %h", s_gs_tag);
-
-  // Prior C is written while no step is in the pipeline, and a step never
-  // arrives before the last line of its block is in the banks
-  a_prior_step :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) s_gs_valid |-> !pc_busy)
-  else $error("tmx_acc: step arrived while a prior C line was still being written");
-
-  a_prior_write :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (pc_wen != '0) |-> (valid_reg == '0) && !s_gs_valid)
-  else $error("tmx_acc: prior C write with a step in the pipeline");
 
   a_prior_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)

@@ -27,7 +27,7 @@ module tmx_dma_rd_sva #(
     input wire [4*SLICE_W-1:0] m_spw_slice,
     input wire [1023:0] m_spw_data,
     input wire [4:0] outstanding,
-    input wire [4:0] p_reserved,
+    input wire [7:0] p_reserved,
     input wire [4:0] p_grant_beats,
     input wire [5:0] s_reserved,
     input wire [4:0] s_grant_beats,
@@ -60,9 +60,10 @@ module tmx_dma_rd_sva #(
     input wire m_ld_cdone_valid
 );
 
-  localparam integer P_BEATS = 8;
   localparam integer S_BEATS = 32;
   localparam integer BLK = (SPM_KB < 32) ? 32 : SPM_KB;
+  localparam integer C_ROW_BEATS = (LANES * BLK * 4) / 64;
+  localparam integer P_BEATS = (2 * C_ROW_BEATS < 8) ? 8 : 2 * C_ROW_BEATS;
   localparam integer CHUNK_BYTES = (SPM_KB * 1024) / (4 * BLK);
   localparam integer SLICES = CHUNK_BYTES / 32;
 
@@ -113,7 +114,7 @@ module tmx_dma_rd_sva #(
   // Destination room. Parameter beats are reserved at issue, every burst
   // has a slot for its job and address, and only A or B beats can wait.
   a_p_room :
-  assert property ((burst_grant[2]) |-> (p_reserved + p_grant_beats) <= P_BEATS[4:0])
+  assert property ((burst_grant[2]) |-> ({1'b0, p_reserved} + {4'd0, p_grant_beats}) <= P_BEATS[8:0])
   else $error("parameter read issued without room for its beats");
   a_s_room :
   assert property ((burst_grant[3]) |-> ({1'b0, s_reserved} + {2'b00, s_grant_beats}) <= S_BEATS[6:0])

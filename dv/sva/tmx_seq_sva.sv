@@ -526,9 +526,7 @@ module tmx_seq_sva #(
   logic prior_pend_sh;
   logic prior_half_sh;
   logic [1:0] prior_done_sh;
-  logic [SINCE_W-1:0] since_step_sh;
-  logic [2:0] blk_started_sh;
-  logic [2:0] blk_ended_sh;
+  logic [SINCE_W-1:0] since_init_sh;
   logic ld_wait_sh;
 
   // A command first offered in this cycle
@@ -540,9 +538,7 @@ module tmx_seq_sva #(
       prior_pend_sh <= 1'b0;
       prior_half_sh <= 1'b0;
       prior_done_sh <= '0;
-      since_step_sh <= SINCE_W'(PRIOR_GAP);
-      blk_started_sh <= '0;
-      blk_ended_sh <= '0;
+      since_init_sh <= SINCE_W'(PRIOR_GAP);
     end else begin
       ld_wait_sh <= m_ld_valid && !m_ld_ready;
       if (ld_take && ld_prior) begin
@@ -555,10 +551,8 @@ module tmx_seq_sva #(
         if (release_valid && release_half == h[0]) prior_done_sh[h] <= 1'b0;
         else if (s_ld_cdone_valid && prior_half_sh == h[0]) prior_done_sh[h] <= 1'b1;
       end
-      if (m_step_valid) since_step_sh <= SINCE_W'(1);
-      else if (int'(since_step_sh) < PRIOR_GAP) since_step_sh <= since_step_sh + 1'b1;
-      if (m_blk_valid) blk_started_sh <= blk_started_sh + 1'b1;
-      if (step_blkend) blk_ended_sh <= blk_ended_sh + 1'b1;
+      if (m_step_valid && m_step_tag[T_INIT]) since_init_sh <= SINCE_W'(1);
+      else if (int'(since_init_sh) < PRIOR_GAP) since_init_sh <= since_init_sh + 1'b1;
     end
   end
 
@@ -725,29 +719,24 @@ module tmx_seq_sva #(
 
   // The remaining checks use sequence operators that the formal front end does not take
 `ifndef FORMAL
-  // Prior C, checked in simulation only: the LD_PRIOR of a block waits for
-  // every earlier block's last step and PRIOR_GAP cycles after the last step,
-  // and the block's steps wait for cdone.
-  // While a prior C load is out, compute waits on the block's first chunk
-  wire walk_need_prior = u_step.need_prior_reg[u_step.half_reg];
-
-  a_prior_walker :
-  assert property (@(posedge clk) !live || !prior_pend_sh ||
-                   (chunk_held[walk_half] && walk_need_prior && (prior_half_sh == walk_half) &&
-                    !prior_done_reg[walk_half] && !m_step_valid));
-
-  a_prior_no_step :
-  assert property (@(posedge clk) !live || !m_step_valid || !prior_pend_sh);
+  // Prior C, checked in simulation only: the LD_PRIOR of a block waits until
+  // the other half holds no first chunk and PRIOR_GAP cycles have passed
+  // since the last first update, and the block's steps wait for cdone while
+  // the other half goes on.
+  a_prior_hold :
+  assert property (@(posedge clk) !live || !m_step_valid || !prior_pend_sh ||
+                   (m_step_half != prior_half_sh));
 
   a_prior_init_after_cdone :
   assert property (@(posedge clk) !live || !m_step_valid || !m_step_tag[T_INIT] ||
                    (m_step_tag[T_INITSEL+:2] != INIT_PRIOR) || prior_done_sh[m_step_half]);
 
-  a_prior_blocks_ended :
-  assert property (@(posedge clk) !live || !ld_prior_new || (blk_started_sh - blk_ended_sh == 3'd1));
+  a_prior_first_left :
+  assert property (@(posedge clk) !live || !ld_prior_new ||
+                   !(chunk_held[!ld_half] && u_step.first_reg[!ld_half]));
 
   a_prior_gap :
-  assert property (@(posedge clk) !live || !ld_prior_new || (int'(since_step_sh) >= PRIOR_GAP));
+  assert property (@(posedge clk) !live || !ld_prior_new || (int'(since_init_sh) >= PRIOR_GAP));
 
   // A lines are read on the first step of a sweep and reused by the rest of it
   logic [SLICE_W-1:0] sweep_k;

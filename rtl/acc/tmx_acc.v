@@ -212,20 +212,25 @@ module tmx_acc (
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_prior (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .hold      (arrive || (|valid_reg)),
-      .s_pc_valid(s_pc_valid),
-      .s_pc_ready(s_pc_ready),
-      .s_pc_row  (s_pc_row),
-      .s_pc_line (s_pc_line),
-      .s_pc_c16  (s_pc_c16),
-      .s_pc_data (s_pc_data),
-      .m_busy    (pc_busy),
-      .m_wen     (pc_wen),
-      .m_waddr   (pc_waddr),
-      .m_wdata   (pc_wdata)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .open_valid (arrive && init_in && !s_gs_tag[T_FINAL]),
+      .open_entry (entry_in),
+      .close_valid(write_valid && write_final),
+      .close_entry(write_entry),
+      .step_write (write_ram),
+      .step_half  (write_entry[0]),
+      .s_pc_valid (s_pc_valid),
+      .s_pc_ready (s_pc_ready),
+      .s_pc_row   (s_pc_row),
+      .s_pc_line  (s_pc_line),
+      .s_pc_c16   (s_pc_c16),
+      .s_pc_data  (s_pc_data),
+      .m_busy     (pc_busy),
+      .m_wen      (pc_wen),
+      .m_waddr    (pc_waddr),
+      .m_wdata    (pc_wdata)
   );
 
   // Banks, one per lane pair and entry half

@@ -1,12 +1,19 @@
-// Prior C lines into the accumulator banks. A line is cut into beats of at
-// most two sub-tiles, one bank write per pair of lanes and entry half, so a
-// beat never needs two writes of one bank. The shipped build writes every
-// line in one beat and the layout build in two (FP32, INT32) or four (FP16).
+// Prior C lines into the accumulator banks. A beat carries one lane row of
+// one sub-tile, so it writes a single entry half in the lane pairs of that
+// row, and it goes out on any cycle in which no step writes that half and no
+// earlier block still holds the entry. An entry is held from its first update
+// until its final step reaches the write stage. The line is taken with its
+// last beat, so the take of a block's last line means all of its C is in.
 module tmx_acc_prior (
     clk,
     rst_n,
     flush,
-    hold,
+    open_valid,
+    open_entry,
+    close_valid,
+    close_entry,
+    step_write,
+    step_half,
     s_pc_valid,
     s_pc_ready,
     s_pc_row,
@@ -27,26 +34,34 @@ module tmx_acc_prior (
   localparam integer PAIRS = NLANE / 2;
   localparam integer BANKS = 2 * PAIRS;
   localparam integer BANK_AW = ENTRY_W - 1;
-  localparam integer PER_BEAT16 = 2 * LANES;
-  localparam integer PER_BEAT32 = (2 * LANES < 8) ? 2 * LANES : 8;
-  localparam integer BEATS16 = 16 / PER_BEAT16;
-  localparam integer BEATS32 = 8 / PER_BEAT32;
+  localparam integer ENTRIES = SUB * SUB;
+  localparam integer BEATS32 = 8 / LANES;
+  localparam integer BEATS16 = 16 / LANES;
   localparam integer BEAT_W = (BEATS16 > 1) ? $clog2(BEATS16) : 1;
-  // Bits consumed per beat, no shift when a line is a single beat
-  localparam integer STEP16 = (BEATS16 > 1) ? 16 * PER_BEAT16 : 0;
-  localparam integer STEP32 = (BEATS32 > 1) ? 32 * PER_BEAT32 : 0;
-  localparam integer PAIR_W = SUB_W - 1;
-  // Both entry halves are written when a beat spans two sub-tiles
-  localparam integer SPAN32 = (PER_BEAT32 == 2 * LANES) ? 1 : 0;
-  localparam integer LAST16_I = BEATS16 - 1;
-  localparam [BEAT_W-1:0] LAST16 = LAST16_I[BEAT_W-1:0];
+  localparam integer SHIFT32 = $clog2(BEATS32);
+  localparam integer SHIFT16 = $clog2(BEATS16);
+  localparam integer STEP32_SH = $clog2(32 * LANES);
+  localparam integer STEP16_SH = $clog2(16 * LANES);
   localparam integer LAST32_I = BEATS32 - 1;
+  localparam integer LAST16_I = BEATS16 - 1;
   localparam [BEAT_W-1:0] LAST32 = LAST32_I[BEAT_W-1:0];
+  localparam [BEAT_W-1:0] LAST16 = LAST16_I[BEAT_W-1:0];
+  // The first update is marked held three cycles late. A final of the same
+  // entry from the block before may reach the write stage up to two cycles
+  // after the next block's first update arrives, and its release must not
+  // undo the new hold.
+  localparam integer OPEN_DELAY = 3;
 
   input wire clk;
   input wire rst_n;
   input wire flush;
-  input wire hold;
+
+  input wire open_valid;
+  input wire [ENTRY_W-1:0] open_entry;
+  input wire close_valid;
+  input wire [ENTRY_W-1:0] close_entry;
+  input wire step_write;
+  input wire step_half;
 
   input wire s_pc_valid;
   output wire s_pc_ready;
@@ -60,61 +75,79 @@ module tmx_acc_prior (
   output wire [BANK_AW-1:0] m_waddr;
   output wire [BANKS*64-1:0] m_wdata;
 
-  // Line being written
-  reg busy_reg;
-  reg [BEAT_W-1:0] beat_reg;
-  reg [LINE_W-1:0] data_reg;
-  reg [BLK_W-1:0] row_reg;
-  reg [PC_LINE_W-1:0] line_reg;
-  reg c16_reg;
-
-  wire go = busy_reg && !hold;
-  wire last = (beat_reg == (c16_reg ? LAST16 : LAST32));
-  wire accept = s_pc_valid && s_pc_ready;
-
-  assign s_pc_ready = rst_n && !flush && (!busy_reg || (go && last));
+  // Entries held by a block
+  reg [ENTRIES-1:0] held_reg;
+  reg [OPEN_DELAY-1:0] open_valid_reg;
+  reg [ENTRY_W-1:0] open_entry_reg[0:OPEN_DELAY-1];
+  integer d;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      busy_reg <= 1'b0;
-      beat_reg <= {BEAT_W{1'b0}};
-    end else if (accept) begin
-      busy_reg <= 1'b1;
-      beat_reg <= {BEAT_W{1'b0}};
-    end else if (go) begin
-      busy_reg <= !last;
-      beat_reg <= beat_reg + 1'b1;
+      held_reg <= {ENTRIES{1'b0}};
+      open_valid_reg <= {OPEN_DELAY{1'b0}};
+    end else begin
+      open_valid_reg <= {open_valid_reg[OPEN_DELAY-2:0], open_valid};
+      if (close_valid) begin
+        held_reg[close_entry] <= 1'b0;
+      end
+      if (open_valid_reg[OPEN_DELAY-1]) begin
+        held_reg[open_entry_reg[OPEN_DELAY-1]] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (accept) begin
-      data_reg <= s_pc_data;
-      row_reg  <= s_pc_row;
-      line_reg <= s_pc_line;
-      c16_reg  <= s_pc_c16;
-    end else if (go) begin
-      data_reg <= c16_reg ? data_reg >> STEP16 : data_reg >> STEP32;
+    open_entry_reg[0] <= open_entry;
+    for (d = 1; d < OPEN_DELAY; d = d + 1) begin
+      open_entry_reg[d] <= open_entry_reg[d-1];
     end
   end
 
-  // Entry pair of the beat
-  localparam integer INDEX_W = PC_LINE_W + BEAT_W;
-  localparam integer SHIFT16 = $clog2(BEATS16);
-  localparam integer SHIFT32 = $clog2(BEATS32);
-  wire [INDEX_W-1:0] line_wide = {{BEAT_W{1'b0}}, line_reg};
-  wire [INDEX_W-1:0] beat_wide = {{PC_LINE_W{1'b0}}, beat_reg};
-  wire [INDEX_W-1:0] index16 = (line_wide << SHIFT16) + beat_wide;
-  wire [INDEX_W-1:0] index32 = (line_wide << SHIFT32) + beat_wide;
-  wire span = c16_reg || (SPAN32 == 1);
-  wire [INDEX_W-1:0] pair_wide = c16_reg ? index16 : (SPAN32 == 1) ? index32 : line_wide >> 1;
-  wire [PAIR_W-1:0] pair = pair_wide[PAIR_W-1:0];
-  wire unused_pair = ^pair_wide;
-  wire [1:0] halves = span ? 2'b11 : (line_reg[0] ? 2'b10 : 2'b01);
-  wire [LANE_W-1:0] lane_row = row_reg[LANE_W-1:0];
+  // Beat position
+  reg [BEAT_W-1:0] beat_reg;
 
-  assign m_busy  = busy_reg;
-  assign m_waddr = {row_reg[BLK_W-1:LANE_W], pair};
+  wire [SUB_W-1:0] line_wide = {{(SUB_W - PC_LINE_W) {1'b0}}, s_pc_line};
+  wire [SUB_W-1:0] beat_wide = {{(SUB_W - BEAT_W) {1'b0}}, beat_reg};
+  wire [SUB_W-1:0] tj = s_pc_c16 ? (line_wide << SHIFT16) + beat_wide :
+      (line_wide << SHIFT32) + beat_wide;
+  wire [SUB_W-1:0] ti = s_pc_row[BLK_W-1:LANE_W];
+  wire [ENTRY_W-1:0] entry = {ti, tj};
+  wire half = tj[0];
+  wire [LANE_W-1:0] lane_row = s_pc_row[LANE_W-1:0];
+
+  // Entry and write slot checks
+  reg opening;
+  always @(*) begin
+    opening = open_valid && (open_entry == entry);
+    for (d = 0; d < OPEN_DELAY; d = d + 1) begin
+      opening = opening || (open_valid_reg[d] && (open_entry_reg[d] == entry));
+    end
+  end
+
+  wire entry_free = !held_reg[entry] && !opening;
+  wire slot_free = !(step_write && (step_half == half));
+  wire go = s_pc_valid && rst_n && !flush && entry_free && slot_free;
+  wire last = beat_reg == (s_pc_c16 ? LAST16 : LAST32);
+
+  assign s_pc_ready = go && last;
+  assign m_busy = beat_reg != {BEAT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      beat_reg <= {BEAT_W{1'b0}};
+    end else if (go) begin
+      beat_reg <= last ? {BEAT_W{1'b0}} : beat_reg + 1'b1;
+    end
+  end
+
+  // Values of the beat
+  localparam integer BASE_W = $clog2(LINE_W);
+  wire [  BASE_W-1:0] base16 = {{(BASE_W - BEAT_W) {1'b0}}, beat_reg & LAST16} << STEP16_SH;
+  wire [  BASE_W-1:0] base32 = {{(BASE_W - BEAT_W) {1'b0}}, beat_reg & LAST32} << STEP32_SH;
+  wire [16*LANES-1:0] values16 = s_pc_data[base16+:16*LANES];
+  wire [32*LANES-1:0] values32 = s_pc_data[base32+:32*LANES];
+
+  assign m_waddr = {ti, tj[SUB_W-1:1]};
 
   genvar p, h;
   generate
@@ -122,15 +155,14 @@ module tmx_acc_prior (
       localparam integer ROW = (2 * p) / LANES;
       localparam integer COL = (2 * p) % LANES;
       localparam [LANE_W-1:0] ROW_SEL = ROW[LANE_W-1:0];
+      wire [15:0] low16 = values16[16*COL+:16];
+      wire [15:0] high16 = values16[16*(COL+1)+:16];
+      wire [31:0] low32 = values32[32*COL+:32];
+      wire [31:0] high32 = values32[32*(COL+1)+:32];
+      wire [63:0] word = s_pc_c16 ? {16'd0, high16, 16'd0, low16} : {high32, low32};
       for (h = 0; h < 2; h = h + 1) begin : g_half
-        localparam integer BANK = 2 * p + h;
-        localparam integer AT = COL + h * LANES;
-        wire [15:0] low16 = data_reg[16*AT+:16];
-        wire [15:0] high16 = data_reg[16*(AT+1)+:16];
-        wire [31:0] low32 = data_reg[32*(SPAN32*AT+(1-SPAN32)*COL)+:32];
-        wire [31:0] high32 = data_reg[32*(SPAN32*AT+(1-SPAN32)*COL+1)+:32];
-        assign m_wen[BANK] = go && lane_row == ROW_SEL && halves[h];
-        assign m_wdata[BANK*64+:64] = c16_reg ? {16'd0, high16, 16'd0, low16} : {high32, low32};
+        assign m_wen[2*p+h] = go && (lane_row == ROW_SEL) && (half == h);
+        assign m_wdata[(2*p+h)*64+:64] = word;
       end
     end
   endgenerate

@@ -172,7 +172,12 @@ module tmx_dma_rd #(
   localparam integer SP = 2;
   localparam integer SS = 3;
   localparam integer MAX_OUTSTANDING = 16;
-  localparam integer P_BEATS = 8;  // parameter beat queue, reserved at issue
+  // Parameter beat queue, reserved at issue. Prior C runs through it too, so
+  // it holds two sub-tile rows of 32-bit C, enough for about 100 beats in
+  // flight at the read latency.
+  localparam integer C_ROW_BEATS = (LANES * BLK * 4) / AXI_SW;
+  localparam integer P_BEATS = (2 * C_ROW_BEATS < 8) ? 8 : 2 * C_ROW_BEATS;
+  localparam integer P_BURST = (P_BEATS < 16) ? P_BEATS : 16;
   localparam integer S_BEATS = 32;  // scale beat queue, reserved at issue
   localparam integer A_BEATS = 16;  // A beat queue, reserved at issue during im2col
   localparam integer B_BEATS = 16;  // B beat queue, reserved at issue for transposed loads
@@ -406,7 +411,7 @@ module tmx_dma_rd #(
   // because the packer may take them slower than they arrive
   wire [STREAMS-1:0] conv_mode;
   reg [4:0] a_reserved_reg;
-  reg [4:0] p_reserved_reg;
+  reg [7:0] p_reserved_reg;
   reg [5:0] s_reserved_reg;
   wire [4:0] a_grant_beats = (burst_grant[SA] && conv_mode[SA]) ? {1'b0, burst_len[SA]} + 5'd1 :
       5'd0;
@@ -434,18 +439,19 @@ module tmx_dma_rd #(
   wire tr_desc_valid;
   assign credit[SB] = !(b_trans_reg || tr_busy || tr_desc_valid) ? 5'd16 :
       ((b_held >= B_BEATS[9:0]) ? 5'd0 : B_BEATS[4:0] - b_held[4:0]);
-  assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
+  wire [7:0] p_room = P_BEATS[7:0] - p_reserved_reg;
+  assign credit[SP] = (p_room > 8'd16) ? 5'd16 : p_room[4:0];
   wire [5:0] s_room = S_BEATS[5:0] - s_reserved_reg;
   assign credit[SS] = s_room[5] ? 5'd16 : s_room[4:0];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       a_reserved_reg <= 5'd0;
-      p_reserved_reg <= 5'd0;
+      p_reserved_reg <= 8'd0;
       s_reserved_reg <= 6'd0;
     end else begin
       a_reserved_reg <= a_reserved_reg + a_grant_beats - {4'd0, beat_pop[SA] && conv_mode[SA]};
-      p_reserved_reg <= p_reserved_reg + p_grant_beats - {4'd0, beat_pop[SP]};
+      p_reserved_reg <= p_reserved_reg + {3'd0, p_grant_beats} - {7'd0, beat_pop[SP]};
       s_reserved_reg <= s_reserved_reg + {1'b0, s_grant_beats} - {5'd0, beat_pop[SS]};
     end
   end
@@ -456,8 +462,8 @@ module tmx_dma_rd #(
       localparam integer BEAT_DEPTH = (s == SP) ? P_BEATS : ((s == SS) ? S_BEATS :
           ((s == SA) ? A_BEATS : B_BEATS));
       localparam integer CONV = ((s == SA) || (s == SS)) ? 1 : 0;
-      localparam integer INFO_DEPTH = (s == SP) ? P_BEATS : 16;
-      localparam integer MAX_BEATS = (s == SP) ? P_BEATS : 16;
+      localparam integer INFO_DEPTH = (s == SP) ? P_BURST : 16;
+      localparam integer MAX_BEATS = (s == SP) ? P_BURST : 16;
 
       wire                        cmd_valid;
       wire                        cmd_ready;

@@ -393,8 +393,9 @@ localparam integer PC_LINES = (BLK * 4) / LINE_BYTES;
 localparam integer PC_LINE_W = $clog2(PC_LINES);
 
 // tmx_seq issues an LD_PRIOR command no earlier than PRIOR_GAP cycles after
-// the last step of every earlier block, and tmx_acc finishes the RAM write of
-// a step within PRIOR_GAP cycles of its issue, so prior C never meets a step.
+// the last first update of every earlier block, and tmx_acc finishes the RAM
+// write of a step within PRIOR_GAP cycles of its issue, so every entry that
+// an earlier block uses is marked held before a prior C line can reach it.
 localparam integer PRIOR_GAP = 32;
 
 // MX output scales, tmx_post to tmx_dma: one record per output row of a

@@ -55,7 +55,6 @@ module tmx_seq #(
   localparam integer SLOT_W = 2;
   localparam integer PENDING_W = 8;
   localparam integer GROUP_W = SUB_W + 1;
-  localparam integer BLKCNT_W = 3;
   localparam integer PGAP_W = $clog2(PRIOR_GAP);
   localparam integer PGAP_START = PRIOR_GAP - 2;  // ld_valid follows the go by one cycle
   localparam [PGAP_W-1:0] PGAP_LOAD = PGAP_START[PGAP_W-1:0];
@@ -191,44 +190,34 @@ module tmx_seq #(
     end
   end
 
-  // Prior C. An LD_PRIOR goes out once compute has issued the last step of
-  // every earlier block and PRIOR_GAP cycles have passed since its last step.
-  // Its L_HALF names the half of the block's first chunk, which waits for
-  // cdone. Only one prior C load is outstanding, because the next one waits
-  // for this block's steps.
-  reg [BLKCNT_W-1:0] blk_started_reg;
-  reg [BLKCNT_W-1:0] blk_ended_reg;
+  // Prior C. An LD_PRIOR goes out once the other half holds no first chunk
+  // and PRIOR_GAP cycles have passed since the last first update, so every
+  // earlier block has marked its entries in the accumulator before the lines
+  // arrive. The lines then wait only for the entries they land in. L_HALF
+  // names the half of the block's first chunk, which waits for cdone, and
+  // only one prior C load is outstanding.
+  reg [1:0] first_held_reg;
   reg [PGAP_W-1:0] prior_gap_reg;
   reg prior_half_reg;
   reg prior_wait_reg;
   reg [1:0] prior_done_reg;
 
-  wire step_blkend = m_step_valid && m_step_tag[T_ROWEND] && m_step_tag[T_BLKEND];
+  wire step_init = m_step_valid && m_step_tag[T_INIT];
   wire prior_offered = m_ld_valid && (m_ld_cmd[L_KIND+:LK_W] == LD_PRIOR);
   wire prior_take = prior_offered && m_ld_ready;
-  wire [BLKCNT_W-1:0] blk_open = blk_started_reg - blk_ended_reg;
 
-  // The block count already keeps a second LD_PRIOR back until cdone, and
-  // the explicit wait terms make that visible to the semaphore proof.
-  assign prior_ok = (blk_open == {{(BLKCNT_W - 1) {1'b0}}, 1'b1}) &&
-      (prior_gap_reg == {PGAP_W{1'b0}}) && !m_step_valid && !prior_wait_reg && !prior_offered;
+  assign prior_ok = !first_held_reg[!chunk_half] && (prior_gap_reg == {PGAP_W{1'b0}}) &&
+      !step_init && !prior_wait_reg && !prior_offered;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      blk_started_reg <= {BLKCNT_W{1'b0}};
-      blk_ended_reg   <= {BLKCNT_W{1'b0}};
-      prior_gap_reg   <= {PGAP_W{1'b0}};
-      prior_half_reg  <= 1'b0;
-      prior_wait_reg  <= 1'b0;
-      prior_done_reg  <= 2'b00;
+      first_held_reg <= 2'b00;
+      prior_gap_reg  <= {PGAP_W{1'b0}};
+      prior_half_reg <= 1'b0;
+      prior_wait_reg <= 1'b0;
+      prior_done_reg <= 2'b00;
     end else begin
-      if (block_issue) begin
-        blk_started_reg <= blk_started_reg + 1'b1;
-      end
-      if (step_blkend) begin
-        blk_ended_reg <= blk_ended_reg + 1'b1;
-      end
-      if (m_step_valid) begin
+      if (step_init) begin
         prior_gap_reg <= PGAP_LOAD;
       end else if (prior_gap_reg != {PGAP_W{1'b0}}) begin
         prior_gap_reg <= prior_gap_reg - 1'b1;
@@ -241,9 +230,15 @@ module tmx_seq #(
       end
       for (h = 0; h < 2; h = h + 1) begin
         if (release_valid && (release_half == h[0])) begin
+          first_held_reg[h] <= 1'b0;
           prior_done_reg[h] <= 1'b0;
-        end else if (s_ld_cdone_valid && (prior_half_reg == h[0])) begin
-          prior_done_reg[h] <= 1'b1;
+        end else begin
+          if (half_acquire && (chunk_half == h[0])) begin
+            first_held_reg[h] <= chunk_first;
+          end
+          if (s_ld_cdone_valid && (prior_half_reg == h[0])) begin
+            prior_done_reg[h] <= 1'b1;
+          end
         end
       end
     end

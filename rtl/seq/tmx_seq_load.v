@@ -5,7 +5,8 @@
 // queues the store command, and per chunk it claims the next scratchpad half
 // and sends the A and B tile loads, then the two scale loads of MX jobs. A
 // prior C job sends the block's LD_PRIOR after the loads of its first chunk,
-// once compute has left every earlier block (prior_ok). The walker runs ahead
+// once compute has left the first chunk of every earlier block (prior_ok), so
+// the lines overlap the previous block's last chunk. The walker runs ahead
 // of compute by at most one chunk, because a half is claimed only after
 // compute has released it. A convolution is a GEMM over batch*OH*OW output
 // pixels whose A loads carry the im2col position kept by tmx_seq_conv, and B
