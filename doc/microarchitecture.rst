@@ -156,21 +156,43 @@ Prior C
 -------
 
 A job with the prior C start value loads C into the accumulator before each
-block. tmx_seq sends an ``LD_PRIOR`` command (rows of the block, bytes per
-row, ``c_stride``, ``LF_C16`` for FP16 accumulation) after the tile loads of
-the block's first chunk, once compute has issued the last step of every
-earlier block and ``PRIOR_GAP`` cycles have passed since then. It keeps at
-most one such command outstanding and issues no step of the block before the
-DMA pulses ``m_ld_cdone``. tmx_acc holds ``s_pc_ready`` low while it writes a
-line, which takes one cycle in the shipped build and two (32-bit) or four
-(FP16) in the layout build, so the last write lands at most four cycles after
-the last handshake, long before the first step can arrive. The DMA reads C on the
-parameter stream and sends whole 256-bit lines of each C row on the ``pc``
-port (row, line index, ``c16``), and
-tmx_acc writes their values into the entries of the block through its RAM
-write ports, which no step uses during that time. The first update of each
-entry then carries ``T_INIT`` with ``T_INITSEL`` = ``INIT_PRIOR`` and starts
-from the stored value.
+block, and the load overlaps the last chunk of the block before it. tmx_seq
+sends an ``LD_PRIOR`` command (rows of the block, bytes per row,
+``c_stride``, ``LF_C16`` for FP16 accumulation) after the tile loads of the
+block's first chunk, once the other half holds no first chunk and
+``PRIOR_GAP`` cycles have passed since the last first update. At that point
+every first update of the earlier blocks has reached tmx_acc. It keeps at
+most one such command outstanding and issues no step of the block's first
+chunk before the DMA pulses ``m_ld_cdone``, while the chunk in the other half
+goes on.
+
+The DMA reads C on the parameter stream, whose beat queue holds two sub-tile
+rows of 32-bit C (128 beats in the shipped build, 8 in the layout build). As
+for every parameter read, the beats are reserved when the burst is issued, so
+up to 128 beats can be in flight. The DMA sends whole 256-bit lines of each C
+row on the ``pc`` port (row, line index, ``c16``). tmx_acc cuts a line into
+beats of one lane row of one sub-tile (``LANES`` values), so a beat writes one
+entry half in the lane pairs of that row. A line is one beat in the shipped
+build with 32-bit C and two with FP16, and four or eight in the layout build.
+
+A beat is written on any cycle in which no step writes the same entry half and
+the entry is not held. An entry is held from the arrival of its first update
+until its final update reaches the write stage, so C goes into an entry as
+soon as the previous block's final has left it, and at once into entries that
+the previous block does not use (a ragged block). The hold is set three cycles
+after the first update arrives. A final of the block before can reach the
+write stage up to two cycles after the next block's first update of the same
+entry has arrived, and its release must not clear the new hold.
+
+``s_pc_ready`` is given with the last beat of a line, so the ``m_ld_cdone``
+pulse after the block's last line means that all of its C is in the banks.
+The first update of each entry then carries ``T_INIT`` with ``T_INITSEL`` =
+``INIT_PRIOR`` and starts from the stored value. Final steps never wait for
+C. A job whose prior C is the D of the job before it, behind a FENCE, cannot
+hang, because that D is stored without any help from the next job. An abort or
+a read error drains the load like any other, and the flush at the end of the
+drain clears the held entries, the beat position and the prior C state of
+tmx_seq.
 
 Convolution and attention walks
 -------------------------------
