@@ -1,9 +1,8 @@
 // Prior C lines into the accumulator banks. A beat carries one lane row of
-// one sub-tile, so it writes a single entry half in the lane pairs of that
-// row, and it goes out on any cycle in which no step writes that half and no
-// earlier block still holds the entry. An entry is held from its first update
-// until its final step reaches the write stage. The line is taken with its
-// last beat, so the take of a block's last line means all of its C is in.
+// one sub-tile and writes that entry half in the lane pairs of the row, on any
+// cycle in which no step writes the half and no block holds the entry. A block
+// holds an entry from its first update until its final reaches the write
+// stage. The line is taken with its last beat, so cdone means all C is in.
 module tmx_acc_prior (
     clk,
     rst_n,
