@@ -194,6 +194,13 @@ a read error drains the load like any other, and the flush at the end of the
 drain clears the held entries, the beat position and the prior C state of
 tmx_seq.
 
+In the shipped build a 256×256×1024 INT8 GEMM with an INT32 prior C takes
+36,732 cycles against 32,768 ideal steps, 89.21% of peak, where the same job
+without prior C takes 34,624 cycles (tests utilization_int8_prior_c_256 and
+utilization_256x256x1024 of the shipped simulator built by ``make -f
+dv/tb/top.mk``, ``+MEM=fixed``). The C path carries one 32-byte line a cycle,
+so the 64 KB of C of a block need at least 2,048 cycles, one INT8 chunk.
+
 Convolution and attention walks
 -------------------------------
 
