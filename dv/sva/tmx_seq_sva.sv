@@ -154,7 +154,9 @@ module tmx_seq_sva #(
   logic [1:0] prm_needed_sh;
   logic [1:0] prm_sent_sh;
   logic [1:0] blk_end_sh;
-  logic [SUB-1:0] drain_busy_sh;
+  logic [3:0] drain_busy_sh;
+  logic [1:0] drain_slot_sh;
+  wire [3:0] final_slot = (m_step_valid && step_final && step_tj == '0) ? (4'(1) << drain_slot_sh) : '0;
   logic [1:0] sa_sent_sh;
   logic [1:0] sb_sent_sh;
   logic [1:0][1:0] s_count_sh;
@@ -172,6 +174,7 @@ module tmx_seq_sva #(
       prm_sent_sh <= '0;
       blk_end_sh <= '0;
       drain_busy_sh <= '0;
+      drain_slot_sh <= '0;
       sa_sent_sh <= '0;
       sb_sent_sh <= '0;
       s_count_sh[0] <= '0;
@@ -210,8 +213,8 @@ module tmx_seq_sva #(
             blk_end_sh[h] <= 1'b1;
         end
       end
-      drain_busy_sh <= (drain_busy_sh & ~s_drain_free) |
-          ((m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0);
+      drain_busy_sh <= (drain_busy_sh & ~s_drain_free[3:0]) | final_slot;
+      if (m_step_valid && m_step_tag[T_ROWEND]) drain_slot_sh <= drain_slot_sh + 1'b1;
     end
   end
 
@@ -369,14 +372,18 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !m_step_valid || !fmt_is_mx(step_fmt_a) ||
                    (sa_sent_sh[m_step_half] && sb_sent_sh[m_step_half]));
 
-  // Drain slots. The walker's busy bits run one step ahead of the shadow.
-  wire [SUB-1:0] final_slot = (m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0;
-
+  // Drain row slots, four, taken in turn by the first final step of each
+  // sub-tile row. The walker's busy bits and slot run one step ahead of the
+  // shadow.
   a_drain_busy_matches :
   assert property (@(posedge clk) !live || (u_step.busy_reg == (drain_busy_sh | final_slot)));
 
+  a_drain_slot_matches :
+  assert property (@(posedge clk) !live ||
+                   (u_step.drain_slot_reg == drain_slot_sh + 2'(m_step_valid && m_step_tag[T_ROWEND])));
+
   a_final_slot_free :
-  assert property (@(posedge clk) !live || !(m_step_valid && step_final) || !drain_busy_sh[step_tj]);
+  assert property (@(posedge clk) !live || (final_slot & drain_busy_sh) == '0);
 
   // Invariants on the walkers' own registers, read by hierarchical name
   wire [1:0] held_par = {u_step.par_reg[1], u_step.par_reg[0]};
@@ -682,7 +689,7 @@ module tmx_seq_sva #(
   assume property (@(posedge clk) !live || !s_prm_free_valid || (prm_busy_sh[s_prm_free_par] && blk_end_sh[s_prm_free_par]));
 
   m_drain_free_expected :
-  assume property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+  assume property (@(posedge clk) !live || ((s_drain_free & ~SUB'(drain_busy_sh)) == '0));
 
   m_cdone_expected :
   assume property (@(posedge clk) !live || !s_ld_cdone_valid || prior_pend_sh);
@@ -707,7 +714,7 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !s_prm_free_valid || (prm_busy_sh[s_prm_free_par] && blk_end_sh[s_prm_free_par]));
 
   a_drain_free_expected :
-  assert property (@(posedge clk) !live || ((s_drain_free & ~drain_busy_sh) == '0));
+  assert property (@(posedge clk) !live || ((s_drain_free & ~SUB'(drain_busy_sh)) == '0));
 
   a_cdone_expected :
   assert property (@(posedge clk) !live || !s_ld_cdone_valid || prior_pend_sh);
