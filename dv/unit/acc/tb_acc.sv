@@ -109,6 +109,7 @@ module tb_acc;
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .sleep           (1'b0),
       .s_blk_valid     (blk_valid),
       .s_blk_par       (blk_par),
       .s_blk_info      (blk_info),
@@ -312,7 +313,9 @@ module tb_acc;
   // cancellation more often than the rest
   function automatic tmx_gs_t next_gs(block_t b, int unsigned value);
     int kind;
-    case ($urandom_range(0, 19))
+    case ($urandom_range(
+        0, 19
+    ))
       0: kind = GEN_ZERO;
       1: kind = GEN_SPECIAL;
       2, 3, 4, 5: kind = GEN_TIE;
@@ -436,7 +439,7 @@ module tb_acc;
     if (!init && last_issue[entry] == cycle - MIN_DISTANCE && !last_was_final[entry])
       bypass_cases++;
     last_issue[entry] = cycle;
-    last_step_cycle = cycle;
+    last_step_cycle   = cycle;
     mode_steps[b.acc]++;
     if (b.two) two_steps[b.acc]++;
     last_was_final[entry] = final_;
@@ -487,10 +490,10 @@ module tb_acc;
           else line[32*v+:32] = value;
         end
         pc_valid = 1'b1;
-        pc_row = r[BLK_W-1:0];
-        pc_line = l[PC_LINE_W-1:0];
-        pc_c16 = (per_line == 16);
-        pc_data = line;
+        pc_row   = r[BLK_W-1:0];
+        pc_line  = l[PC_LINE_W-1:0];
+        pc_c16   = (per_line == 16);
+        pc_data  = line;
         pc_taken = 1'b0;
         @(negedge clk);
         while (!pc_taken && !abort_traffic) @(negedge clk);
@@ -513,8 +516,8 @@ module tb_acc;
     int class_out;
     bit zero_sum = (g.spc == GS_FINITE) && (g.mant == 0);
     if (acc == ACC_MODE_INT32) return result;
-    class_in = fp_class(acc, value, sign_in);
-    class_out  = fp_class(acc, result, sign_out);
+    class_in  = fp_class(acc, value, sign_in);
+    class_out = fp_class(acc, result, sign_out);
     if (zero_sum && class_in == 0 && sign_in) seen[SEEN_ZERO_ON_NEG_ZERO]++;
     if (zero_sum && class_in == 4) seen[SEEN_ZERO_ON_NAN]++;
     if (zero_sum && class_in == 3) seen[SEEN_ZERO_ON_INF]++;
@@ -543,7 +546,8 @@ module tb_acc;
             bit final_ = (c == chunks - 1 && k == chunk_len - 1);
             int entry = ti * SUB + tj;
             if (abort_traffic) return;
-            while (!init && cycle - last_issue[entry] < MIN_DISTANCE && !abort_traffic) idle_cycle();
+            while (!init && cycle - last_issue[entry] < MIN_DISTANCE && !abort_traffic)
+            idle_cycle();
             // The first final step of a sub-tile row waits for a free row slot
             if (final_ && tj == 0 && slot_busy[drain_slot] && !abort_traffic) begin
               full_waits++;
@@ -637,10 +641,10 @@ module tb_acc;
     while (!release_unstalled() && !(steps_done && exp_seg.size() == 0)) @(negedge clk);
     abort_traffic = 1'b1;
     interrupting = 1'b1;
-    gs_valid  = 1'b0;
+    gs_valid = 1'b0;
     prm_valid = 1'b0;
     blk_valid = 1'b0;
-    pc_valid  = 1'b0;
+    pc_valid = 1'b0;
     if (use_flush) begin
       flush = 1'b1;
       @(negedge clk);
@@ -695,8 +699,8 @@ module tb_acc;
       active_hist[cycle%16] = '0;
       if (gs_valid) begin
         for (int i = 0; i < LANES; i++)
-          for (int j = 0; j < LANES; j++)
-            active_hist[cycle%16][i*LANES+j] = gs_tag[T_ROWM+i] && gs_tag[T_COLM+j];
+        for (int j = 0; j < LANES; j++)
+        active_hist[cycle%16][i*LANES+j] = gs_tag[T_ROWM+i] && gs_tag[T_COLM+j];
         mode_hist[cycle%16] = gs_tag[T_ACC+:ACC_W];
       end
       if (u_acc.hit_in) hit_count[gs_tag[T_ACC+:ACC_W]][0]++;
@@ -735,28 +739,30 @@ module tb_acc;
   generate
     for (gi = 0; gi < LANES; gi++) begin : g_dig_row
       for (gj = 0; gj < LANES; gj++) begin : g_dig_col
-        assign digest[gi*LANES+gj] = fold({
-          u_acc.g_row[gi].g_col[gj].u_lane.bypass_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.start_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.value_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.value_3_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[3],
-          u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[6],
-          u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mag_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mant_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.exp_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mag_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mant_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.big_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.minor_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.value_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.mag_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.norm_3_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add0.sum_4_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.big_1_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.mag_2_reg,
-          u_acc.g_row[gi].g_col[gj].u_lane.u_add1.sum_4_reg
-        });
+        assign digest[gi*LANES+gj] = fold(
+            {
+              u_acc.g_row[gi].g_col[gj].u_lane.bypass_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.start_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add1.value_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add1.value_3_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[3],
+              u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[6],
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mag_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.mant_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm0.exp_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mag_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mant_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add0.big_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add0.minor_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add0.value_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add0.mag_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add0.norm_3_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add0.sum_4_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add1.big_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add1.mag_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_add1.sum_4_reg
+            }
+        );
       end
     end
   endgenerate
@@ -852,9 +858,13 @@ module tb_acc;
   always @(posedge clk) drn_offered <= drn_valid && drn_gate && !post_drn_ready;
 
   always @(negedge clk) begin
-    automatic bit pop_waits = u_acc.u_drain.head_valid && u_acc.u_drain.out_valid &&
+    automatic
+    bit
+    pop_waits = u_acc.u_drain.head_valid && u_acc.u_drain.out_valid &&
         u_acc.u_drain.row_last && u_acc.u_drain.seg_last;
-    automatic bit row_coming = last_rowend_block[1] ? cycle - last_rowend_cycle <= ACC_STAGES + 1 :
+    automatic
+    bit
+    row_coming = last_rowend_block[1] ? cycle - last_rowend_cycle <= ACC_STAGES + 1 :
         cycle - last_rowend_cycle <= ACC_STAGES && !u_acc.u_drain.row_valid;
     if (test_name == "queue" && pop_waits && row_coming && (!drn_gate || !drn_offered))
       drn_gate = 1'b0;
@@ -941,8 +951,9 @@ module tb_acc;
     end
     $display("%s: %0d segments, %0d beats, %0d releases checked, %0d errors", test_name,
              seg_checks, beat_checks, free_checks, errors);
-    $display("%s: %0d bypass cases (%0d hits), %0d queue meets, %0d queue waits, %0d full waits, %0d stall cycles",
-             test_name, bypass_cases, bypass_hits, queue_meets, queue_waits, full_waits, stall_cycles);
+    $display(
+        "%s: %0d bypass cases (%0d hits), %0d queue meets, %0d queue waits, %0d full waits, %0d stall cycles",
+        test_name, bypass_cases, bypass_hits, queue_meets, queue_waits, full_waits, stall_cycles);
     $display("%s: steps by mode %0d %0d %0d, two-group %0d %0d %0d, prior lines %0d %0d %0d",
              test_name, mode_steps[0], mode_steps[1], mode_steps[2], two_steps[0], two_steps[1],
              two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
@@ -952,8 +963,13 @@ module tb_acc;
     $display("%s: %0d cycles, releases met by a flush %0d and by a reset %0d", test_name, cycle,
              flush_on_release, reset_on_release);
     if (errors > 0)
-      $display("%s: %0d segments, %0d beats and %0d releases still expected", test_name,
-               exp_seg.size(), exp_beat.size(), exp_free.size());
+      $display(
+          "%s: %0d segments, %0d beats and %0d releases still expected",
+          test_name,
+          exp_seg.size(),
+          exp_beat.size(),
+          exp_free.size()
+      );
     $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
     $finish;
   endtask
