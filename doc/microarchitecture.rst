@@ -74,6 +74,11 @@ read only on steps with the A-load mark (``tj`` = 0 of a sweep). tmx_unpack
 registers its decoded rows and columns at the end of t+1, and tmx_array
 delivers the group sums ``ARRAY_LAT`` cycles after its input.
 
+A 16-bit slice takes two steps, one per half (``T_KHALF``). When the last
+slice of a job holds 8 elements or fewer, its second half is all zeros from
+the K tail, and the walker skips it. An FP16 job with K = 8 therefore takes
+one step per sub-tile, not two.
+
 Byte b of a line holds K element ``32·l + b`` of its row for 8-bit formats.
 Lane (i, j) of a step with tag ``{ti, tj}`` computes output element
 ``(ti·LANES + i, tj·LANES + j)`` of the block.

@@ -649,6 +649,11 @@ module tmx_seq_sva #(
 
   a_st_stable :
   assert property (@(posedge clk) !live || !st_held_reg || (m_st_valid && (m_st_cmd == st_cmd_last_reg)));
+
+  // A 16-bit last slice of 8 elements or fewer issues no step for its second half
+  a_short_slice :
+  assert property (@(posedge clk) !live || !u_step.issue || !u_step.khalf_reg || !u_step.k_end ||
+                   !u_step.k_short_reg[u_step.half_reg]);
 `endif
 
   a_job_reset_closed :

@@ -134,6 +134,7 @@ module tmx_seq #(
   wire [SUB_W-1:0] chunk_ti_last;
   wire [SUB_W-1:0] chunk_tj_last;
   wire [SLICE_W-1:0] chunk_k_last;
+  wire chunk_k_short;
   wire [LANES-1:0] chunk_row_mask;
   wire [LANES-1:0] chunk_col_mask;
   wire chunk_first;
@@ -380,6 +381,7 @@ module tmx_seq #(
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
+      .chunk_k_short   (chunk_k_short),
       .chunk_row_mask  (chunk_row_mask),
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),
@@ -409,6 +411,7 @@ module tmx_seq #(
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
+      .chunk_k_short   (chunk_k_short),
       .chunk_row_mask  (chunk_row_mask),
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),

@@ -51,6 +51,7 @@ module tmx_seq_load #(
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
+    chunk_k_short,
     chunk_row_mask,
     chunk_col_mask,
     chunk_first,
@@ -141,6 +142,7 @@ module tmx_seq_load #(
   output wire [SUB_W-1:0] chunk_ti_last;
   output wire [SUB_W-1:0] chunk_tj_last;
   output wire [SLICE_W-1:0] chunk_k_last;
+  output wire chunk_k_short;
   output wire [LANES-1:0] chunk_row_mask;
   output wire [LANES-1:0] chunk_col_mask;
   output wire chunk_first;
@@ -795,6 +797,7 @@ module tmx_seq_load #(
   assign chunk_ti_last = rows_m1[BLK_W-1:LANE_W];
   assign chunk_tj_last = cols_m1[BLK_W-1:LANE_W];
   assign chunk_k_last = bytes_m1[CHUNK_SH-1:LINE_SH];
+  assign chunk_k_short = wide_reg && !bytes_m1[LINE_SH-1];
   assign chunk_first = c_is_first;
   assign chunk_last = c_is_last;
 

@@ -25,6 +25,7 @@ module tmx_seq_step #(
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
+    chunk_k_short,
     chunk_row_mask,
     chunk_col_mask,
     chunk_first,
@@ -74,6 +75,7 @@ module tmx_seq_step #(
   input wire [SUB_W-1:0] chunk_ti_last;
   input wire [SUB_W-1:0] chunk_tj_last;
   input wire [SLICE_W-1:0] chunk_k_last;
+  input wire chunk_k_short;
   input wire [LANES-1:0] chunk_row_mask;
   input wire [LANES-1:0] chunk_col_mask;
   input wire chunk_first;
@@ -113,6 +115,7 @@ module tmx_seq_step #(
   reg [SUB_W-1:0] ti_last_reg[0:1];
   reg [SUB_W-1:0] tj_last_reg[0:1];
   reg [SLICE_W-1:0] k_last_reg[0:1];
+  reg k_short_reg[0:1];
   reg [LANES-1:0] row_mask_reg[0:1];
   reg [LANES-1:0] col_mask_reg[0:1];
   reg first_reg[0:1];
@@ -132,6 +135,7 @@ module tmx_seq_step #(
       ti_last_reg[chunk_half] <= chunk_ti_last;
       tj_last_reg[chunk_half] <= chunk_tj_last;
       k_last_reg[chunk_half] <= chunk_k_last;
+      k_short_reg[chunk_half] <= chunk_k_short;
       row_mask_reg[chunk_half] <= chunk_row_mask;
       col_mask_reg[chunk_half] <= chunk_col_mask;
       first_reg[chunk_half] <= chunk_first;
@@ -156,7 +160,9 @@ module tmx_seq_step #(
   wire ti_end = ti_reg == cur_ti_last;
   wire k_end = k_reg == k_last_reg[half_reg];
   wire tj_end = tj_reg == cur_tj_last;
-  wire khalf_end = khalf_reg || !wide_reg[half_reg];
+  // A 16-bit chunk whose last slice holds 8 elements or fewer skips the
+  // empty second half of that slice
+  wire khalf_end = khalf_reg || !wide_reg[half_reg] || (k_end && k_short_reg[half_reg]);
   wire slice_end = k_end && khalf_end;
   wire chunk_end = ti_end && slice_end && tj_end;
   wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}}) && !khalf_reg;
