@@ -1068,6 +1068,19 @@ retirement of a descriptor with the ``irq`` flag, so several retirements can
 share one interrupt. Software that needs to know which jobs finished reads
 ``RING_HEAD``.
 
+SRAM sleep
+----------
+
+The SRAMs sleep once the block has been idle for ``IDLE_DELAY`` cycles. The
+block is idle while no job is in flight, no descriptor can be fetched, no AXI4
+transaction is outstanding and no register access is in progress. A ring that
+cannot fetch because ``ENABLE`` is clear, the ring is halted or the fetch
+pointer equals the tail counts as idle, so descriptors left on a halted or
+disabled ring do not keep the SRAMs awake. The SRAMs wake one cycle after a
+fetch becomes possible (a doorbell, ``ENABLE`` set or ``CTRL.RESTART``), well
+before the first access. Sleep never changes a result. Quiesce has its own
+rule below, under which pending descriptors deny the request.
+
 Q-channel
 ---------
 

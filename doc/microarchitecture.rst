@@ -500,6 +500,14 @@ Power
 
 tmx_pmu derives one clock enable per lane from the valid bit and masks of the
 step at the array input and of the steps inside the array. tmx_array gates
-each lane's registers through the clock-gate wrapper with that enable. The
-SRAMs sleep after the configured idle delay and wake as soon as work is
-pending, well before the first access.
+each lane's registers through the clock-gate wrapper with that enable.
+
+The SRAMs sleep after the configured idle delay and wake as soon as a job can
+start, well before the first access. tmx_cmd drives ``cmd_idle`` while no job
+is in flight and no descriptor can be fetched, so a ring that is halted or
+disabled with descriptors left in it counts as idle. ``work_pending`` still
+covers those descriptors, and the Q-channel denies a quiesce request while it
+is set, so the two rules stay apart. A restart, a doorbell or ``ENABLE`` makes
+a fetch possible, which drops ``cmd_idle`` and wakes the SRAMs at the next
+edge. The first SRAM access of that job comes after at least one descriptor
+read.

@@ -79,10 +79,14 @@ module tmx_pmu_sva (
   assert property (@(posedge clk) disable iff (!rst_n) axil_request |-> qactive);
   assert property (@(posedge clk) disable iff (!rst_n) (!cmd_idle || work_pending) |-> qactive);
 
-  // The SRAMs are awake whenever work is pending, one edge after it appears
-  assert property (@(posedge clk) disable iff (!rst_n) work_pending && $past(
-      work_pending
+  // The SRAMs are awake while a job is in flight or the ring can fetch, one
+  // edge after that starts, and idle sleep needs an idle ring
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_idle && $past(
+      !cmd_idle
   ) && qacceptn |-> !sram_sleep);
+  assert property (@(posedge clk) disable iff (!rst_n) sram_sleep && qacceptn |-> $past(
+      cmd_idle && dma_quiet && seq_idle
+  ));
 
   // Every lane of a step at the array input is enabled
   wire [NLANE-1:0] step_lanes;

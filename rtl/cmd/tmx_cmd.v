@@ -728,9 +728,12 @@ module tmx_cmd #(
   assign ring_head    = head_reg;
   assign cmd_busy     = (count_reg != {COUNT_W{1'b0}}) || draining_reg;
   assign cmd_halted   = halted_reg;
-  assign cmd_idle     = !cmd_busy;
+  // Idle for the power controller means no job in flight and none that could
+  // be fetched now, so a halted or disabled ring with descriptors left in it
+  // is idle while it still counts as pending work for the Q-channel
+  assign cmd_idle     = !cmd_busy && !fetch_open;
   assign work_pending = (count_reg != {COUNT_W{1'b0}}) || (head_reg != cfg_tail);
-  assign cfg_commit   = cmd_idle && !launch;
+  assign cfg_commit   = !cmd_busy && !launch;
 
   assign ev_done      = ev_done_reg;
   assign ev_error     = ev_error_reg;

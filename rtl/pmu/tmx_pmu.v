@@ -170,11 +170,13 @@ module tmx_pmu #(
   assign port_closed = closed_reg;
   assign quiesced    = (state_reg == Q_STOPPED);
 
-  // Idle sleep, woken by the next edge after work appears
+  // Idle sleep, woken by the next edge after a job can start. cmd_idle counts
+  // a halted or disabled ring as idle, so descriptors left on it do not keep
+  // the SRAMs awake, while they still deny a quiesce request through busy.
   reg  [IDLE_W-1:0] idle_count_reg;
   reg               idle_sleep_reg;
 
-  wire              idle = drained && !work_pending;
+  wire              idle = drained;
   wire              idle_reached = (idle_count_reg >= cfg_idle_delay);
 
   always @(posedge clk) begin
