@@ -655,7 +655,8 @@ word 3 (semaphore address bits 31:0) and word 7 bits [7:0] (address bits
      - Waits until every earlier job has retired, then writes ``value`` to the
        semaphore address with one single-beat burst that strobes exactly its
        four bytes. It retires on the write response. Later jobs are not held
-       back unless they carry their own fence.
+       back unless they carry their own fence, and descriptor fetch goes on
+       behind waiting SEM_SIGNALs up to the limit of four jobs in flight.
 
 The ``fence`` bit of word 0 has the same effect as a FENCE job placed just
 before the job that carries it.

@@ -475,9 +475,11 @@ serving older jobs. Once every older job has retired and the DMA reports
 syndrome, halts the ring with its head at the failing job and raises the
 interrupt.
 
-A SEM_SIGNAL leaves the job slot of tmx_cmd for a register of its own, so
-later descriptors are still fetched while it waits. Once it is the oldest job
-in flight tmx_cmd offers the write on ``m_sem_*``, and it retires on
+A SEM_SIGNAL leaves the job slot of tmx_cmd for a four-entry queue of its own,
+as deep as the number of jobs in flight, so later descriptors are still
+fetched while one or more SEM_SIGNALs wait. Once the SEM_SIGNAL at the head of
+the queue is the oldest job in flight, tmx_cmd offers its write on
+``m_sem_*``, and it retires on
 ``s_sem_done_valid``. A drain that stops the job withdraws the offer, and the
 DMA answers a stopped write with neither done nor error and keeps ``quiet``
 low while it is outstanding. A write error is reported like any store error of

@@ -293,6 +293,6 @@ bind tmx_cmd tmx_cmd_sva #(
     .s_sem_done_valid(s_sem_done_valid),
     .s_err_valid (s_err_valid),
     .s_err_job   (s_err_job),
-    .sig_valid   (sig_valid_reg),
+    .sig_valid   (sig_valid),
     .sig_out     (sig_out_reg)
 );

@@ -132,89 +132,93 @@ module tmx_cmd #(
   localparam integer DSC_SHIFT = 6;  // 64-byte descriptors
 
   // Ring pointers
-  reg  [ RING_W-1:0] head_reg;
-  reg  [ RING_W-1:0] fetch_ptr_reg;
+  reg [ RING_W-1:0] head_reg;
+  reg [ RING_W-1:0] fetch_ptr_reg;
 
   // Jobs in flight, oldest first
-  reg  [  JOB_W-1:0] oldest_reg;
-  reg  [COUNT_W-1:0] count_reg;
-  reg  [   JOBS-1:0] done_reg;
-  reg  [   JOBS-1:0] irq_flag_reg;
+  reg [  JOB_W-1:0] oldest_reg;
+  reg [COUNT_W-1:0] count_reg;
+  reg [   JOBS-1:0] done_reg;
+  reg [   JOBS-1:0] irq_flag_reg;
 
   // Descriptor fetch
-  reg                req_valid_reg;
-  reg  [        1:0] rsp_pending_reg;
-  reg  [ AXI_AW-1:0] dsc_addr_reg;
-  reg  [  JOB_W-1:0] fetch_job_reg;
+  reg               req_valid_reg;
+  reg [        1:0] rsp_pending_reg;
+  reg [ AXI_AW-1:0] dsc_addr_reg;
+  reg [  JOB_W-1:0] fetch_job_reg;
 
   // Extension record fetch, one or two beats
-  reg                ext_phase_reg;
-  reg                ext_beat_reg;
-  reg                ext_two_reg;
-  reg                ext_sent_reg;
-  reg  [        5:0] ext_shift_reg;
-  reg  [ DESC_W-1:0] ext_low_reg;
+  reg               ext_phase_reg;
+  reg               ext_beat_reg;
+  reg               ext_two_reg;
+  reg               ext_sent_reg;
+  reg [        5:0] ext_shift_reg;
+  reg [ DESC_W-1:0] ext_low_reg;
 
   // Semaphore wait
-  reg                sem_phase_reg;
-  reg                sem_waiting_reg;
-  reg                sem_fence_reg;
-  reg  [        6:0] sem_gap_reg;
-  reg  [ AXI_AW-1:0] sem_addr_reg;
-  reg  [        3:0] sem_word_reg;
-  reg  [       31:0] sem_value_reg;
-  reg  [       31:0] sem_mask_reg;
+  reg               sem_phase_reg;
+  reg               sem_waiting_reg;
+  reg               sem_fence_reg;
+  reg [        6:0] sem_gap_reg;
+  reg [ AXI_AW-1:0] sem_addr_reg;
+  reg [        3:0] sem_word_reg;
+  reg [       31:0] sem_value_reg;
+  reg [       31:0] sem_mask_reg;
 
   // Decoded job waiting for tmx_seq
-  reg                job_valid_reg;
-  reg                job_fence_reg;
-  reg                job_self_reg;
-  reg                job_sig_reg;
-  reg  [ JOBD_W-1:0] job_data_reg;
-  reg  [ AXI_AW-1:0] job_sem_addr_reg;
-  reg  [       31:0] job_sem_value_reg;
+  reg               job_valid_reg;
+  reg               job_fence_reg;
+  reg               job_self_reg;
+  reg               job_sig_reg;
+  reg [ JOBD_W-1:0] job_data_reg;
+  reg [ AXI_AW-1:0] job_sem_addr_reg;
+  reg [       31:0] job_sem_value_reg;
 
   // Convolution arithmetic
-  reg                calc_phase_reg;
-  reg  [        2:0] calc_step_reg;
-  reg                conv_reg;
-  reg                ext_needed_reg;
+  reg               calc_phase_reg;
+  reg [        2:0] calc_step_reg;
+  reg               conv_reg;
+  reg               ext_needed_reg;
 
-  // Semaphore signal, one at a time
-  reg                sig_valid_reg;
-  reg                sig_out_reg;
-  reg                sig_done_reg;
-  reg  [  JOB_W-1:0] sig_job_reg;
-  reg  [ AXI_AW-1:0] sig_addr_reg;
-  reg  [       31:0] sig_value_reg;
+  // Semaphore signals waiting for their turn, oldest at the head
+  localparam integer SIG_DEPTH = 4;
+  localparam integer SIG_PTR_W = 2;
+  reg  [  SIG_PTR_W:0] sig_count_reg;
+  reg  [SIG_PTR_W-1:0] sig_head_reg;
+  reg  [SIG_PTR_W-1:0] sig_tail_reg;
+  reg                  sig_out_reg;
+  reg                  sig_done_reg;
+  reg  [    JOB_W-1:0] sig_job_reg        [0:SIG_DEPTH-1];
+  reg  [   AXI_AW-1:0] sig_addr_reg       [0:SIG_DEPTH-1];
+  reg  [         31:0] sig_value_reg      [0:SIG_DEPTH-1];
 
   // Drain and halt
-  reg                halted_reg;
-  reg                draining_reg;
-  reg                drain_abort_reg;
-  reg  [  JOB_W-1:0] drain_job_reg;
-  reg  [  ERR_W-1:0] drain_code_reg;
-  reg  [ AXI_AW-1:0] drain_addr_reg;
+  reg                  halted_reg;
+  reg                  draining_reg;
+  reg                  drain_abort_reg;
+  reg  [    JOB_W-1:0] drain_job_reg;
+  reg  [    ERR_W-1:0] drain_code_reg;
+  reg  [   AXI_AW-1:0] drain_addr_reg;
 
   // Events and syndrome
-  reg                flush_reg;
-  reg                ev_done_reg;
-  reg                ev_error_reg;
-  reg                ev_abort_reg;
-  reg  [  ERR_W-1:0] err_code_reg;
-  reg  [ RING_W-1:0] err_index_reg;
-  reg  [ AXI_AW-1:0] err_addr_reg;
+  reg                  flush_reg;
+  reg                  ev_done_reg;
+  reg                  ev_error_reg;
+  reg                  ev_abort_reg;
+  reg  [    ERR_W-1:0] err_code_reg;
+  reg  [   RING_W-1:0] err_index_reg;
+  reg  [   AXI_AW-1:0] err_addr_reg;
 
   // Decode
-  wire [ JOBD_W-1:0] decoded_job;
-  wire [  ERR_W-1:0] reject_code;
-  wire               decoded_ext;
-  wire               decoded_fence_job;
-  wire               decoded_sem_wait;
-  wire               decoded_sem_signal;
-  wire               decoded_conv;
-  wire               decoded_irq;
-  wire               decoded_fence;
+  wire [   JOBD_W-1:0] decoded_job;
+  wire [    ERR_W-1:0] reject_code;
+  wire                 decoded_ext;
+  wire                 decoded_fence_job;
+  wire                 decoded_sem_wait;
+  wire                 decoded_sem_signal;
+  wire                 decoded_conv;
+  wire                 decoded_irq;
+  wire                 decoded_fence;
 
   tmx_cmd_decode #(
       .LANES (LANES),
@@ -251,10 +255,11 @@ module tmx_cmd #(
   wire done_in_window = s_done_valid && (done_age < count_job);
   wire fence_retire;
   wire sem_match;
+  wire [JOB_W-1:0] sig_job_head = sig_job_reg[sig_head_reg];
   reg sem_done_reg;
   wire [JOBS-1:0] done_own = (fence_retire ? (1 << job_data_reg[J_JOB+:JOB_W]) : {JOBS{1'b0}}) |
       (sem_done_reg ? (1 << fetch_job_reg) : {JOBS{1'b0}}) |
-      (sig_done_reg ? (1 << sig_job_reg) : {JOBS{1'b0}});
+      (sig_done_reg ? (1 << sig_job_head) : {JOBS{1'b0}});
   wire [JOBS-1:0] done_now = done_reg | done_own |
       (done_in_window ? (1 << s_done_job) : {JOBS{1'b0}});
   wire oldest_blocked = draining_reg && (drain_age == {JOB_W{1'b0}});
@@ -583,9 +588,12 @@ module tmx_cmd #(
   assign fence_retire = job_valid_reg && job_self_reg && !job_sig_reg && job_is_oldest &&
       !oldest_blocked && !draining_reg;
 
-  // A semaphore signal leaves the slot for its own register, so later jobs
-  // can be fetched while it waits for the earlier ones to retire
-  wire sig_move = job_valid_reg && job_sig_reg && !sig_valid_reg && !draining_reg;
+  // A semaphore signal leaves the slot for its own queue, so later jobs can
+  // be fetched while it waits for the earlier ones to retire. The queue holds
+  // as many entries as jobs may be in flight, so it never refuses one.
+  wire sig_valid = sig_count_reg != {(SIG_PTR_W + 1) {1'b0}};
+  wire sig_full = sig_count_reg == SIG_DEPTH[SIG_PTR_W:0];
+  wire sig_move = job_valid_reg && job_sig_reg && !sig_full && !draining_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -636,25 +644,34 @@ module tmx_cmd #(
   wire unused_ext = ^{ext_record[DESC_W-1:X_SD_BSTR+32], ext_record[X_SD_HI+8+:8],
       ext_shifted[2*DESC_W-1:DESC_W], mul_product[PROD_W-1:AXI_AW], cin_sum[4:0]};
 
-  // Semaphore signal. The write goes out once every earlier job has retired,
-  // and a drain that stops the job withdraws the request.
-  wire sig_turn = sig_valid_reg && !sig_out_reg && (sig_job_reg == oldest_reg) && !oldest_blocked;
+  // Semaphore signal. The write at the head goes out once every earlier job
+  // has retired, and a drain that stops the job withdraws the request.
+  wire sig_turn = sig_valid && !sig_out_reg && (sig_job_head == oldest_reg) && !oldest_blocked;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sig_valid_reg <= 1'b0;
+      sig_count_reg <= {(SIG_PTR_W + 1) {1'b0}};
+      sig_head_reg  <= {SIG_PTR_W{1'b0}};
+      sig_tail_reg  <= {SIG_PTR_W{1'b0}};
       sig_out_reg   <= 1'b0;
       sig_done_reg  <= 1'b0;
     end else begin
       sig_done_reg <= s_sem_done_valid && sig_out_reg && !drain_done;
-      if (drain_done || sig_done_reg) begin
-        sig_valid_reg <= 1'b0;
+      if (drain_done) begin
+        sig_count_reg <= {(SIG_PTR_W + 1) {1'b0}};
+        sig_head_reg  <= {SIG_PTR_W{1'b0}};
+        sig_tail_reg  <= {SIG_PTR_W{1'b0}};
         sig_out_reg   <= 1'b0;
       end else begin
+        sig_count_reg <= sig_count_reg + {{SIG_PTR_W{1'b0}}, sig_move} -
+            {{SIG_PTR_W{1'b0}}, sig_done_reg};
         if (sig_move) begin
-          sig_valid_reg <= 1'b1;
+          sig_tail_reg <= sig_tail_reg + 1'b1;
         end
-        if (sig_turn && m_sem_ready) begin
+        if (sig_done_reg) begin
+          sig_head_reg <= sig_head_reg + 1'b1;
+          sig_out_reg  <= 1'b0;
+        end else if (sig_turn && m_sem_ready) begin
           sig_out_reg <= 1'b1;
         end
       end
@@ -663,9 +680,9 @@ module tmx_cmd #(
 
   always @(posedge clk) begin
     if (sig_move) begin
-      sig_job_reg   <= job_data_reg[J_JOB+:JOB_W];
-      sig_addr_reg  <= job_sem_addr_reg;
-      sig_value_reg <= job_sem_value_reg;
+      sig_job_reg[sig_tail_reg]   <= job_data_reg[J_JOB+:JOB_W];
+      sig_addr_reg[sig_tail_reg]  <= job_sem_addr_reg;
+      sig_value_reg[sig_tail_reg] <= job_sem_value_reg;
     end
   end
 
@@ -753,8 +770,8 @@ module tmx_cmd #(
   assign flush        = flush_reg;
 
   assign m_sem_valid  = sig_turn;
-  assign m_sem_job    = sig_job_reg;
-  assign m_sem_addr   = sig_addr_reg;
-  assign m_sem_data   = sig_value_reg;
+  assign m_sem_job    = sig_job_head;
+  assign m_sem_addr   = sig_addr_reg[sig_head_reg];
+  assign m_sem_data   = sig_value_reg[sig_head_reg];
 
 endmodule
