@@ -769,8 +769,11 @@ a floating-point format or ``act`` is leaky ReLU. ``P − 64`` is taken modulo
 single-beat read of each 64-byte beat it touches. When it spans two beats,
 the second read is issued right after the first is accepted, without waiting
 for its data, so the placement of the record does not change the fetch time.
-A read error on the record fails the job like one on its descriptor, with the
-address of the failing beat. An error on the first of two beats is reported
+A GEMM or attention job issues its parameter read and the A and B reads of
+its first chunk while its record is being read. A convolution reads its
+record first. A read error on the record fails the job like one on its
+descriptor, with the address of the failing beat, and no write of the job has
+been issued by then. An error on the first of two beats is reported
 with that beat's address even when the second beat returns without error.
 
 The accepted combinations are these.

@@ -454,11 +454,36 @@ the cycle its beat arrives, so a rejected descriptor issues no other read. A
 job that needs its extension record then reads the one or two 64-byte beats
 that hold P − 64 as single-beat reads on the same ID. When the record spans
 two beats, the second read is requested in the cycle after the first is
-accepted, not after its data returns, so the descriptor phase costs two read
-latencies wherever the record lies. A drain that starts between the two
-requests holds the second one back, and the first response then ends the
-phase. A read error on the first beat is reported with that beat's address,
-which tmx_cmd recovers by taking 64 from the address of the second request.
+accepted, not after its data returns, so the record costs one read latency
+wherever it lies. A drain that starts between the two requests holds the
+second one back, and the first response then ends the phase. A read error on
+the first beat is reported with that beat's address, which tmx_cmd recovers
+by taking 64 from the address of the second request.
+
+A GEMM or attention job that needs its record is offered to tmx_seq in the
+cycle after its descriptor is checked, so its parameter load and the A and B
+loads of its first chunk go out while the record is read, and the descriptor
+phase costs one read latency instead of two. tmx_seq takes such a job twice.
+The first take starts the load walker, which claims the block's parameter
+parity and its first half as usual. The second take, offered once the record
+is in (at once if it came first), loads the record fields (scale addresses
+and strides, store-scale address and stride, float clamps and leaky slope).
+Until then the walker holds everything that reads a record field:
+
+* the block's store command and its announcement on ``m_blk_*``, which wait in
+  the walker and go out in the cycle after the second take,
+* the scale loads of an MX job, and for other jobs the end of the first chunk
+  (a prior C job's ``LD_PRIOR`` included),
+* every step of the claimed half, so that no final step can reach tmx_post
+  before its block announcement.
+
+Both sides tell an early job by the same rule, an MX operand, a float output
+or leaky ReLU on any job but a convolution. A convolution needs
+``sa_stride`` from its record for its image strides, so it is offered once,
+after the record, as before. The reject checks all run on the descriptor beat,
+so a rejected descriptor still issues no memory traffic. A read error on the
+record stops the job like any load error, and the drain removes the loads it
+has already issued.
 
 Jobs, errors and flush
 ----------------------

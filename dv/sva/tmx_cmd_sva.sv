@@ -43,7 +43,9 @@ module tmx_cmd_sva (
     s_err_valid,
     s_err_job,
     sig_valid,
-    sig_out
+    sig_out,
+    early_job,
+    job_twice
 );
 
   parameter integer LANES = 8;
@@ -95,10 +97,34 @@ module tmx_cmd_sva (
   input wire [JOB_W-1:0] s_err_job;
   input wire sig_valid;
   input wire sig_out;
+  input wire early_job;
+  input wire job_twice;
 
   wire [JOB_W-1:0] count_job = {1'b0, count};
   wire [JOB_W-1:0] done_age = s_done_job - oldest_job;
   wire [JOB_W-1:0] drain_age = drain_job - oldest_job;
+
+  // Job fields
+  wire [FMT_W-1:0] job_fmt_a = m_job_data[J_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] job_fmt_b = m_job_data[J_FMT_B+:FMT_W];
+  wire [FMT_W-1:0] job_fmt_d = m_job_data[J_FMT_D+:FMT_W];
+  wire [ACC_W-1:0] job_acc = m_job_data[J_ACC+:ACC_W];
+  wire [2:0] job_act = m_job_data[J_ACT+:3];
+  wire job_int_pair = job_fmt_a == FMT_INT8 && job_fmt_b == FMT_INT8;
+  wire job_fp8_pair = job_fmt_a inside {FMT_E4M3, FMT_E5M2} && job_fmt_b inside {FMT_E4M3, FMT_E5M2};
+  wire job_mx8_pair = job_fmt_a inside {FMT_MXE4M3, FMT_MXE5M2} &&
+      job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2};
+  wire job_same_pair = job_fmt_a == job_fmt_b &&
+      job_fmt_a inside {FMT_FP4, FMT_MXFP4, FMT_FP16, FMT_BF16};
+  wire job_int_out = job_fmt_d inside {OUT_INT32, OUT_INT8};
+  wire [3:0] job_opcode = m_job_data[J_OPCODE+:4];
+  wire job_gemm = job_opcode == OP_GEMM;
+
+  // Jobs offered before their extension record is in, by the rule that
+  // tmx_seq applies to tell them apart
+  wire job_early = job_opcode != OP_CONV &&
+      (job_fmt_a inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} ||
+       job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} || !job_int_out || job_act == ACT_LEAKY);
 
   // Jobs in flight
   assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4);
@@ -159,15 +185,22 @@ module tmx_cmd_sva (
   ) && ext_phase |-> $past(
       (s_dsc_valid || calc_phase) && !drain_active
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) ext_phase |-> !m_job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ext_phase && m_job_valid |-> job_early);
+  assert property (@(posedge clk) disable iff (!rst_n) early_job |=> job_early && job_twice);
+  assert property (@(posedge clk) disable iff (!rst_n) m_job_valid && job_twice |-> job_early);
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !ext_phase);
 
-  // Job handoff
+  // Job handoff. An early job's record fields change once, when the record
+  // arrives, and tmx_seq reads them only from the second offer.
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid && !m_job_ready |=>
-                   (m_job_valid && $stable(
+                   (m_job_valid && ($stable(
       m_job_data
-  )) || flush);
+  ) || ($past(
+      ext_phase
+  ) && job_early && $stable(
+      m_job_data[J_SA_ADDR-1:0]
+  )))) || flush);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid && job_fence |-> m_job_data[J_JOB+:JOB_W] == oldest_job);
 
@@ -191,21 +224,6 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !sig_valid && !sig_out);
 
   // Only accepted combinations reach tmx_seq
-  wire [FMT_W-1:0] job_fmt_a = m_job_data[J_FMT_A+:FMT_W];
-  wire [FMT_W-1:0] job_fmt_b = m_job_data[J_FMT_B+:FMT_W];
-  wire [FMT_W-1:0] job_fmt_d = m_job_data[J_FMT_D+:FMT_W];
-  wire [ACC_W-1:0] job_acc = m_job_data[J_ACC+:ACC_W];
-  wire [2:0] job_act = m_job_data[J_ACT+:3];
-  wire job_int_pair = job_fmt_a == FMT_INT8 && job_fmt_b == FMT_INT8;
-  wire job_fp8_pair = job_fmt_a inside {FMT_E4M3, FMT_E5M2} && job_fmt_b inside {FMT_E4M3, FMT_E5M2};
-  wire job_mx8_pair = job_fmt_a inside {FMT_MXE4M3, FMT_MXE5M2} &&
-      job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2};
-  wire job_same_pair = job_fmt_a == job_fmt_b &&
-      job_fmt_a inside {FMT_FP4, FMT_MXFP4, FMT_FP16, FMT_BF16};
-  wire job_int_out = job_fmt_d inside {OUT_INT32, OUT_INT8};
-  wire [3:0] job_opcode = m_job_data[J_OPCODE+:4];
-  wire job_gemm = job_opcode == OP_GEMM;
-
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_job_valid |->
                    job_opcode inside {OP_GEMM, OP_CONV, OP_ATTN_QK, OP_ATTN_PV} &&
@@ -294,5 +312,7 @@ bind tmx_cmd tmx_cmd_sva #(
     .s_err_valid (s_err_valid),
     .s_err_job   (s_err_job),
     .sig_valid   (sig_valid),
-    .sig_out     (sig_out_reg)
+    .sig_out     (sig_out_reg),
+    .early_job   (early_job),
+    .job_twice   (job_twice_reg)
 );

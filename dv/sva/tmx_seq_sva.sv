@@ -56,7 +56,11 @@ module tmx_seq_sva #(
     s_count,
     prior_half_reg,
     prior_done_reg,
-    prior_wait_reg
+    prior_wait_reg,
+    prm_acquire,
+    chunk_par,
+    record_half_reg,
+    job_update
 );
 
   `include "tmx_defs.vh"
@@ -117,6 +121,10 @@ module tmx_seq_sva #(
   input logic prior_half_reg;
   input logic [1:0] prior_done_reg;
   input logic prior_wait_reg;
+  input logic prm_acquire;
+  input logic chunk_par;
+  input logic [1:0] record_half_reg;
+  input logic job_update;
 
   wire live = rst_n && !flush;
 
@@ -154,6 +162,8 @@ module tmx_seq_sva #(
   logic [1:0] prm_needed_sh;
   logic [1:0] prm_sent_sh;
   logic [1:0] blk_end_sh;
+  logic [1:0] announced_sh;
+  logic late_sh;
   logic [SUB-1:0] drain_busy_sh;
   logic [1:0] sa_sent_sh;
   logic [1:0] sb_sent_sh;
@@ -171,6 +181,8 @@ module tmx_seq_sva #(
       prm_needed_sh <= '0;
       prm_sent_sh <= '0;
       blk_end_sh <= '0;
+      announced_sh <= '0;
+      late_sh <= 1'b0;
       drain_busy_sh <= '0;
       sa_sent_sh <= '0;
       sb_sent_sh <= '0;
@@ -196,13 +208,18 @@ module tmx_seq_sva #(
           if (s_ld_agrp_valid && s_ld_agrp_half == h[0]) a_groups_sh[h] <= a_groups_sh[h] + 1'b1;
         end
 
-        if (m_blk_valid && m_blk_par == h[0]) begin
+        // A parity is claimed when the loader takes it for a block. The
+        // announcement to tmx_post follows at once, or once the job's
+        // extension record is in.
+        if (prm_acquire && chunk_par == h[0]) begin
           prm_busy_sh[h] <= 1'b1;
           prm_done_sh[h] <= 1'b0;
-          prm_needed_sh[h] <= m_blk_info[PJ_FMT_D+:FMT_W] != OUT_INT32;
+          prm_needed_sh[h] <= u_load.fmt_d_reg != OUT_INT32;
           prm_sent_sh[h] <= 1'b0;
           blk_end_sh[h] <= 1'b0;
+          announced_sh[h] <= 1'b0;
         end else begin
+          if (m_blk_valid && m_blk_par == h[0]) announced_sh[h] <= 1'b1;
           if (s_prm_free_valid && s_prm_free_par == h[0]) prm_busy_sh[h] <= 1'b0;
           if (s_ld_pdone_valid && s_ld_pdone_par == h[0]) prm_done_sh[h] <= 1'b1;
           if (ld_take && ld_param && ld_half == h[0]) prm_sent_sh[h] <= 1'b1;
@@ -210,6 +227,7 @@ module tmx_seq_sva #(
             blk_end_sh[h] <= 1'b1;
         end
       end
+      late_sh <= u_load.announce_go;
       drain_busy_sh <= (drain_busy_sh & ~s_drain_free) |
           ((m_step_valid && step_final) ? (SUB'(1) << step_tj) : '0);
     end
@@ -317,7 +335,8 @@ module tmx_seq_sva #(
   wire scale_a_next = u_load.state_reg == u_load.LS_SCALE_A;
   wire scale_b_next = u_load.state_reg == u_load.LS_SCALE_B;
   wire prior_next = u_load.state_reg == u_load.LS_PRIOR;
-  wire chunk_open = load_b_next || scale_a_next || scale_b_next || prior_next;
+  wire record_next = u_load.state_reg == u_load.LS_RECORD;
+  wire chunk_open = load_b_next || scale_a_next || scale_b_next || prior_next || record_next;
   wire load_half = u_load.half_reg;
 
   a_load_b_state :
@@ -344,6 +363,40 @@ module tmx_seq_sva #(
                    (!half_free_reg[load_half] && (u_load.mx_reg ? (sb_sent_sh[load_half] ||
                     (ld_scale_b && (ld_half == load_half))) : (b_sent_sh[load_half] ||
                     (ld_tile_b && (ld_half == load_half))))));
+
+  // A job waiting for its extension record stays in its first chunk, and
+  // once its block is claimed the announcement is held for the record
+  wire first_walk = (u_load.c_reg == '0) && (u_load.bi_reg == '0) && (u_load.bj_reg == '0) &&
+      (u_load.batch_reg == '0);
+  wire first_chunk_state = (u_load.state_reg == u_load.LS_PARAM) || (u_load.state_reg == u_load.LS_CHUNK) ||
+      (u_load.state_reg == u_load.LS_LOAD_B) || (u_load.state_reg == u_load.LS_SCALE_A) ||
+      (u_load.state_reg == u_load.LS_RECORD);
+
+  a_load_state_range :
+  assert property (@(posedge clk) !live || (u_load.state_reg <= u_load.LS_RECORD));
+
+  a_record_wait_walk :
+  assert property (@(posedge clk) !live || !u_load.ext_wait_reg ||
+                   (first_walk && ((u_load.state_reg == u_load.LS_BLOCK) ? !u_load.announce_due_reg :
+                                   (first_chunk_state && u_load.announce_due_reg))));
+
+  a_announce_due_walk :
+  assert property (@(posedge clk) !live || !u_load.announce_due_reg ||
+                   (first_walk && first_chunk_state && !m_blk_valid && prm_busy_reg[u_load.par_reg] &&
+                    prm_busy_sh[u_load.par_reg] && !announced_sh[u_load.par_reg] &&
+                    !blk_end_sh[u_load.par_reg]));
+
+  // The half of a job waiting for its record is held back from compute
+  wire record_wait = u_load.ext_wait_reg || u_load.announce_due_reg;
+
+  a_record_half_held :
+  assert property (@(posedge clk) !live || !record_wait ||
+                   (record_half_reg == (chunk_open ? (2'b01 << load_half) : 2'b00)));
+
+  a_record_state :
+  assert property (@(posedge clk) !live || !record_next ||
+                   (!u_load.mx_reg && !mx_half_reg[load_half] && !half_free_reg[load_half] &&
+                    (b_sent_sh[load_half] || (ld_tile_b && (ld_half == load_half)))));
 
   a_load_mx_half :
   assert property (@(posedge clk) !live || !chunk_open || (mx_half_reg[load_half] == u_load.mx_reg));
@@ -472,11 +525,12 @@ module tmx_seq_sva #(
 
   a_param_pending :
   assert property (@(posedge clk) !live || !ld_param ||
-                   ((u_load.state_reg == u_load.LS_CHUNK) && (ld_half == load_par) && !m_blk_valid));
+                   ((u_load.state_reg == u_load.LS_CHUNK) && (ld_half == load_par) && (!m_blk_valid || late_sh)));
 
   a_blk_pending :
   assert property (@(posedge clk) !live || !m_blk_valid ||
-                   (prm_busy_reg[m_blk_par] && !prm_done_reg[m_blk_par] && (m_blk_par != load_par || !block_state)));
+                   (prm_busy_reg[m_blk_par] && (!prm_done_reg[m_blk_par] || late_sh) &&
+                    (m_blk_par != load_par || !block_state)));
 
   // Parameters
   a_prm_busy_matches :
@@ -490,7 +544,8 @@ module tmx_seq_sva #(
                    (prm_busy_sh[step_par] && (!step_needs_prm || prm_done_sh[step_par])));
 
   a_block_parity_free :
-  assert property (@(posedge clk) !live || !m_blk_valid || !prm_busy_sh[m_blk_par]);
+  assert property (@(posedge clk) !live || !m_blk_valid ||
+                   (prm_busy_sh[m_blk_par] && !announced_sh[m_blk_par] && (m_blk_par == load_par)));
 
   a_param_load_owned :
   assert property (@(posedge clk) !live || !ld_param ||
@@ -557,7 +612,7 @@ module tmx_seq_sva #(
       end
       if (m_step_valid) since_step_sh <= SINCE_W'(1);
       else if (int'(since_step_sh) < PRIOR_GAP) since_step_sh <= since_step_sh + 1'b1;
-      if (m_blk_valid) blk_started_sh <= blk_started_sh + 1'b1;
+      if (prm_acquire) blk_started_sh <= blk_started_sh + 1'b1;
       if (step_blkend) blk_ended_sh <= blk_ended_sh + 1'b1;
     end
   end
@@ -649,6 +704,24 @@ module tmx_seq_sva #(
 
   a_st_stable :
   assert property (@(posedge clk) !live || !st_held_reg || (m_st_valid && (m_st_cmd == st_cmd_last_reg)));
+
+  // A job taken before its extension record is in sends no scale load, ends
+  // no chunk and announces no block until the record has been taken, and the
+  // store queue kept room for the held announcement
+  a_record_wait :
+  assert property (@(posedge clk) !live || !u_load.ext_wait_reg ||
+                   (!u_load.scale_a_go && !u_load.scale_b_go && !u_load.chunk_done &&
+                    !u_load.announce));
+
+  a_record_half :
+  assert property (@(posedge clk) !live || !u_step.issue || !record_wait || !record_half_reg[u_step.half_reg]);
+
+  // Every block is announced before its first step
+  a_announced_first :
+  assert property (@(posedge clk) !live || !m_step_valid || announced_sh[step_par]);
+
+  a_announce_room :
+  assert property (@(posedge clk) !live || !u_load.announce || u_load.store_ready);
 
   // A 16-bit last slice of 8 elements or fewer issues no step for its second half
   a_short_slice :
@@ -779,7 +852,7 @@ module tmx_seq_sva #(
       order_wr <= '0;
       order_rd <= '0;
     end else begin
-      if (s_job_valid && s_job_ready) begin
+      if (s_job_valid && s_job_ready && !job_update) begin
         order_job[order_wr[$clog2(ORDER_DEPTH)-1:0]] <= s_job_data[J_JOB+:JOB_W];
         order_wr <= order_wr + 1'b1;
       end

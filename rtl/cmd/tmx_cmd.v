@@ -1,17 +1,18 @@
 // Descriptor ring controller. We fetch one 64-byte descriptor at a time from
 // the ring, decode it into a job for tmx_seq and keep it there until tmx_seq
 // takes it, so the next job is ready while the current one runs. Jobs are
-// numbered modulo 16, at most four are in flight and they retire in order.
-// An error, a rejected descriptor or an abort drains the later jobs, lets the
+// numbered modulo 16, at most four are in flight and they retire in order. An
+// error, a rejected descriptor or an abort drains the later jobs, lets the
 // earlier ones retire, flushes the engine and halts the ring at the failed job.
 // A job with the fence bit is held here until every earlier job has retired.
 // Floating-point and MX jobs also read their 64-byte extension record below the
-// parameter records on the descriptor stream before they are handed over, and
-// a convolution first works out its pixel count, K and image strides with a
-// small sequential multiplier. FENCE and the semaphore jobs never reach
-// tmx_seq: a fence retires here once it is the oldest job, a semaphore wait
-// polls its word on the descriptor stream, and a semaphore signal hands its
-// write to tmx_dma once it is the oldest job.
+// parameter records on the descriptor stream. A GEMM or attention job is handed
+// over while the record is read and again once it is in, and a convolution
+// first works out its pixel count, K and image strides with a small sequential
+// multiplier and is handed over after its record. FENCE and the semaphore jobs
+// never reach tmx_seq: a fence retires here once it is the oldest job, a
+// semaphore wait polls its word on the descriptor stream, and a semaphore
+// signal hands its write to tmx_dma once it is the oldest job.
 module tmx_cmd #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -170,6 +171,7 @@ module tmx_cmd #(
   reg               job_fence_reg;
   reg               job_self_reg;
   reg               job_sig_reg;
+  reg               job_twice_reg;
   reg [ JOBD_W-1:0] job_data_reg;
   reg [ AXI_AW-1:0] job_sem_addr_reg;
   reg [       31:0] job_sem_value_reg;
@@ -394,9 +396,15 @@ module tmx_cmd #(
       .product     (mul_product)
   );
 
-  wire ext_start = (dsc_ok && decoded_ext && !decoded_conv) || calc_ext;
-  wire rsp_job = (dsc_ok && !decoded_ext && !decoded_sem_wait && !decoded_conv) ||
-      (ext_end && !conv_reg) || (calc_img_done && !ext_needed_reg) || calc_simg_done;
+  // A job whose record only adds scale, clamp and store-scale fields is offered
+  // to tmx_seq as soon as its descriptor is in, so its A and B loads overlap
+  // the record read. tmx_seq takes such a job twice: first to start the walk,
+  // then after the record has arrived, for the record fields. A convolution
+  // needs the record for its image strides and is offered once, as before.
+  wire early_job = dsc_ok && decoded_ext && !decoded_conv;
+  wire ext_start = early_job || calc_ext;
+  wire rsp_job = (dsc_ok && !decoded_sem_wait && !decoded_conv) || (ext_end && !conv_reg) ||
+      (calc_img_done && !ext_needed_reg) || calc_simg_done;
 
   // Semaphore polls, at least 64 cycles from one response to the next
   // request. A match marks the job done one cycle later, which keeps the
@@ -595,15 +603,28 @@ module tmx_cmd #(
   wire sig_full = sig_count_reg == SIG_DEPTH[SIG_PTR_W:0];
   wire sig_move = job_valid_reg && job_sig_reg && !sig_full && !draining_reg;
 
+  // The second offer of an early job follows its first take once the record
+  // is in, at once if it came before
+  wire job_take = job_offered && m_job_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
+      job_twice_reg <= 1'b0;
     end else if (drain_done) begin
       job_valid_reg <= 1'b0;
-    end else if (rsp_job) begin
-      job_valid_reg <= 1'b1;
-    end else if ((job_offered && m_job_ready) || fence_retire || sig_move) begin
-      job_valid_reg <= 1'b0;
+      job_twice_reg <= 1'b0;
+    end else begin
+      if (rsp_job) begin
+        job_valid_reg <= 1'b1;
+      end else if (job_take || fence_retire || sig_move) begin
+        job_valid_reg <= job_take && job_twice_reg && !ext_phase_reg;
+      end
+      if (early_job) begin
+        job_twice_reg <= 1'b1;
+      end else if (job_take) begin
+        job_twice_reg <= 1'b0;
+      end
     end
   end
 

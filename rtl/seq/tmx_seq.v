@@ -119,6 +119,8 @@ module tmx_seq #(
   wire drain_busy;
   wire load_busy;
   wire prior_ok;
+  wire job_update;
+  wire ext_wait;
 
   wire chunk_half;
   wire [JOB_W-1:0] chunk_job;
@@ -151,9 +153,25 @@ module tmx_seq #(
 
   // An MX half needs its B tile and both scale loads before the B side is complete
   wire [1:0] b_side;
+  reg [1:0] record_half_reg;
 
-  assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2));
-  assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2));
+  assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2)) &&
+      !(record_half_reg[0] && ext_wait);
+  assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2)) &&
+      !(record_half_reg[1] && ext_wait);
+
+  // A half claimed while its job waits for the extension record is not
+  // computed until the record is in, so that no final step reaches tmx_post
+  // ahead of its block announcement
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      record_half_reg <= 2'b00;
+    end else if (!ext_wait) begin
+      record_half_reg <= 2'b00;
+    end else if (half_acquire) begin
+      record_half_reg[chunk_half] <= 1'b1;
+    end
+  end
 
   integer h;
 
@@ -285,7 +303,7 @@ module tmx_seq #(
   reg done_valid_reg;
   reg [JOB_W-1:0] done_job_reg;
 
-  wire job_take = s_job_valid && s_job_ready;
+  wire job_take = s_job_valid && s_job_ready && !job_update;
   wire [SLOT_W-1:0] load_slot = tail_reg - 1'b1;
   wire head_done = slot_valid_reg[head_reg] && slot_issued_reg[head_reg] &&
       (slot_pending_reg[head_reg] == {PENDING_W{1'b0}});
@@ -387,7 +405,9 @@ module tmx_seq #(
       .chunk_first     (chunk_first),
       .chunk_last      (chunk_last),
       .load_busy       (load_busy),
-      .load_idle       (load_idle)
+      .load_idle       (load_idle),
+      .job_update      (job_update),
+      .ext_wait        (ext_wait)
   );
 
   tmx_seq_step #(

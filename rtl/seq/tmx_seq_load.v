@@ -9,7 +9,10 @@
 // of compute by at most one chunk, because a half is claimed only after
 // compute has released it. A convolution is a GEMM over batch*OH*OW output
 // pixels whose A loads carry the im2col position kept by tmx_seq_conv, and B
-// stored K x N (b_kn and ATTN_PV) is loaded with transposing commands.
+// stored K x N (b_kn and ATTN_PV) is loaded with transposing commands. A job
+// taken before its extension record is in sends its first chunk's A and B
+// loads and waits for its second take before anything that reads a record
+// field.
 module tmx_seq_load #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -57,7 +60,9 @@ module tmx_seq_load #(
     chunk_first,
     chunk_last,
     load_busy,
-    load_idle
+    load_idle,
+    job_update,
+    ext_wait
 );
 
   `include "tmx_defs.vh"
@@ -73,14 +78,16 @@ module tmx_seq_load #(
   localparam integer MX_SH = 5;  // 32 elements per MX block
   localparam integer SCL_W = CHUNK_SH + 1 - MX_SH;  // scale bytes of a row and chunk, less one
 
-  localparam [2:0] LS_IDLE = 3'd0;
-  localparam [2:0] LS_BLOCK = 3'd1;
-  localparam [2:0] LS_PARAM = 3'd2;
-  localparam [2:0] LS_CHUNK = 3'd3;
-  localparam [2:0] LS_LOAD_B = 3'd4;
-  localparam [2:0] LS_SCALE_A = 3'd5;
-  localparam [2:0] LS_SCALE_B = 3'd6;
-  localparam [2:0] LS_PRIOR = 3'd7;
+  localparam integer LS_W = 4;
+  localparam [LS_W-1:0] LS_IDLE = 4'd0;
+  localparam [LS_W-1:0] LS_BLOCK = 4'd1;
+  localparam [LS_W-1:0] LS_PARAM = 4'd2;
+  localparam [LS_W-1:0] LS_CHUNK = 4'd3;
+  localparam [LS_W-1:0] LS_LOAD_B = 4'd4;
+  localparam [LS_W-1:0] LS_SCALE_A = 4'd5;
+  localparam [LS_W-1:0] LS_SCALE_B = 4'd6;
+  localparam [LS_W-1:0] LS_PRIOR = 4'd7;
+  localparam [LS_W-1:0] LS_RECORD = 4'd8;
 
   localparam integer BLK_LAST = BLK - 1;
   localparam integer CHUNK_LAST = CHUNK_BYTES - 1;
@@ -150,6 +157,8 @@ module tmx_seq_load #(
 
   output wire load_busy;
   output wire load_idle;
+  output wire job_update;
+  output wire ext_wait;
 
   // Job fields
   wire [JOB_W-1:0] in_job = s_job_data[J_JOB+:JOB_W];
@@ -172,6 +181,15 @@ module tmx_seq_load #(
   wire in_wide = (in_fmt_a == FMT_FP16) || (in_fmt_a == FMT_BF16);
   wire in_mx = (in_fmt_a == FMT_MXE4M3) || (in_fmt_a == FMT_MXE5M2) || (in_fmt_a == FMT_MXFP4);
   wire in_mx_out = (in_fmt_d == OUT_MXE4M3) || (in_fmt_d == OUT_MXE5M2) || (in_fmt_d == OUT_MXFP4);
+
+  // Jobs that tmx_cmd offers before their extension record is in, the same
+  // rule as its decode (an MX operand, float output or leaky ReLU) without
+  // convolutions
+  wire [FMT_W-1:0] in_fmt_b = s_job_data[J_FMT_B+:FMT_W];
+  wire in_mx_b = (in_fmt_b == FMT_MXE4M3) || (in_fmt_b == FMT_MXE5M2) || (in_fmt_b == FMT_MXFP4);
+  wire in_int_out = (in_fmt_d == OUT_INT32) || (in_fmt_d == OUT_INT8);
+  wire in_early = !in_conv &&
+      (in_mx || in_mx_b || !in_int_out || (s_job_data[J_ACT+:3] == ACT_LEAKY));
 
   // K bytes of a row less one
   reg [KB_W-1:0] in_kb1;
@@ -212,7 +230,9 @@ module tmx_seq_load #(
   wire [AXI_AW-1:0] in_sb_blk_step = in_trans ? BLK_STEP :
       {{(AXI_AW - 32) {1'b0}}, s_job_data[J_SB_BLKSTR+:32]};
 
-  reg [2:0] state_reg;
+  reg [LS_W-1:0] state_reg;
+  reg ext_wait_reg;
+  reg announce_due_reg;
   reg [JOB_W-1:0] job_reg;
   reg [FMT_W-1:0] fmt_a_reg;
   reg [FMT_W-1:0] fmt_b_reg;
@@ -321,24 +341,32 @@ module tmx_seq_load #(
 
   // Handshakes
   wire job_take = s_job_valid && s_job_ready;
+  wire record_in = !ext_wait_reg && !announce_due_reg;
+  wire job_start = job_take && !ext_wait_reg;
+  wire record_take = job_take && ext_wait_reg;
   wire ld_free = !ld_valid_reg || m_ld_ready;
   wire store_ready;
-  wire block_go = (state_reg == LS_BLOCK) && !prm_busy[par_reg] && store_ready;
+  wire block_go = (state_reg == LS_BLOCK) && !prm_busy[par_reg] && store_ready && !announce_due_reg;
   wire param_go = (state_reg == LS_PARAM) && ld_free;
   wire conv_ready;
   wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg] && conv_ready;
   wire load_b_go = (state_reg == LS_LOAD_B) && ld_free;
-  wire scale_a_go = (state_reg == LS_SCALE_A) && ld_free;
+  wire scale_a_go = (state_reg == LS_SCALE_A) && ld_free && record_in;
   wire scale_b_go = (state_reg == LS_SCALE_B) && ld_free;
   wire prior_go = (state_reg == LS_PRIOR) && ld_free && prior_ok;
+  wire record_go = (state_reg == LS_RECORD) && record_in;
   wire ld_go = param_go || chunk_go || load_b_go || scale_a_go || scale_b_go || prior_go;
 
-  // The chunk ends with its last command: B, the B scales or the prior C
+  // The chunk ends with its last command (B, the B scales or the prior C). A
+  // job still waiting for its record ends its first chunk only once the
+  // record is in, because the block's store command and announcement carry
+  // record fields and the record registers would otherwise step past garbage.
   wire prior_here = prior_reg && c_is_first;
-  wire chunk_done = (load_b_go && !mx_reg && !prior_here) || (scale_b_go && !prior_here) || prior_go;
-  wire [2:0] after_b = mx_reg ? LS_SCALE_A : LS_PRIOR;
+  wire chunk_done = (load_b_go && !mx_reg && !prior_here && record_in) ||
+      (scale_b_go && !prior_here) || (record_go && !prior_here) || prior_go;
+  wire [LS_W-1:0] after_b = mx_reg ? LS_SCALE_A : !record_in ? LS_RECORD : LS_PRIOR;
 
-  assign s_job_ready = rst_n && !flush && (state_reg == LS_IDLE) && job_slot_open;
+  assign s_job_ready = rst_n && !flush && (((state_reg == LS_IDLE) && job_slot_open) || ext_wait_reg);
 
   // Address steps
   wire job_end = bi_is_last && bj_is_last && batch_is_last;
@@ -373,7 +401,7 @@ module tmx_seq_load #(
     end else begin
       case (state_reg)
         LS_IDLE: begin
-          if (job_take) begin
+          if (job_start) begin
             state_reg <= LS_BLOCK;
           end
         end
@@ -407,6 +435,11 @@ module tmx_seq_load #(
             state_reg <= LS_PRIOR;
           end
         end
+        LS_RECORD: begin
+          if (record_go && !chunk_done) begin
+            state_reg <= LS_PRIOR;
+          end
+        end
         default: ;
       endcase
 
@@ -422,9 +455,53 @@ module tmx_seq_load #(
     end
   end
 
+  // Record wait. The block announcement of the first block is held until the
+  // record fields are in.
+  wire announce_go = announce_due_reg && !ext_wait_reg;
+  wire announce = (block_go && !ext_wait_reg) || announce_go;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ext_wait_reg <= 1'b0;
+      announce_due_reg <= 1'b0;
+    end else begin
+      if (job_start) begin
+        ext_wait_reg <= in_early;
+      end else if (record_take) begin
+        ext_wait_reg <= 1'b0;
+      end
+      if (block_go && ext_wait_reg) begin
+        announce_due_reg <= 1'b1;
+      end else if (announce_go) begin
+        announce_due_reg <= 1'b0;
+      end
+    end
+  end
+
   // Job registers and loop counters
   always @(posedge clk) begin
-    if (job_take) begin
+    if (record_take) begin
+      clamp_lo_f_reg <= s_job_data[J_CLAMP_LO_F+:32];
+      clamp_hi_f_reg <= s_job_data[J_CLAMP_HI_F+:32];
+      leaky_reg <= s_job_data[J_LEAKY+:32];
+      sa_stride_reg <= s_job_data[J_SA_STRIDE+:32];
+      sb_stride_reg <= in_sb_stride;
+      sb_blk_step_reg <= in_sb_blk_step;
+      sb_chunk_step_reg <= in_sb_chunk_step;
+      sd_stride_reg <= s_job_data[J_SD_STRIDE+:32];
+      sa_bstr_reg <= s_job_data[J_SA_BSTR+:32];
+      sb_bstr_reg <= s_job_data[J_SB_BSTR+:32];
+      sd_bstr_reg <= s_job_data[J_SD_BSTR+:32];
+      sa_base_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
+      sb_base_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
+      sd_base_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
+      sa_row_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
+      sa_addr_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
+      sb_blk_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
+      sb_addr_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
+      sd_row_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
+      sd_addr_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
+    end else if (job_start) begin
       job_reg <= in_job;
       fmt_a_reg <= in_fmt_a;
       fmt_b_reg <= s_job_data[J_FMT_B+:FMT_W];
@@ -583,7 +660,7 @@ module tmx_seq_load #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
-      .job_start    (job_take && in_conv),
+      .job_start    (job_start && in_conv),
       .s_job_data   (s_job_data),
       .row_next     (conv_reg && chunk_done && c_is_last && bj_is_last && !bi_is_last),
       .chunk_next   (conv_reg && chunk_done && !c_is_last),
@@ -723,7 +800,7 @@ module tmx_seq_load #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(block_go),
+      .s_valid(announce),
       .s_ready(store_ready),
       .s_data (store_cmd),
       .m_valid(m_st_valid),
@@ -737,12 +814,12 @@ module tmx_seq_load #(
     if (!rst_n || flush) begin
       blk_valid_reg <= 1'b0;
     end else begin
-      blk_valid_reg <= block_go;
+      blk_valid_reg <= announce;
     end
   end
 
   always @(posedge clk) begin
-    if (block_go) begin
+    if (announce) begin
       blk_par_reg <= par_reg;
       blk_info_reg[PJ_FMT_D+:FMT_W] <= fmt_d_reg;
       blk_info_reg[PJ_ACC+:ACC_W] <= acc_reg;
@@ -802,6 +879,8 @@ module tmx_seq_load #(
   assign chunk_last = c_is_last;
 
   assign load_busy = state_reg != LS_IDLE;
+  assign job_update = record_take;
+  assign ext_wait = ext_wait_reg || announce_due_reg;
   assign load_idle = (state_reg == LS_IDLE) && (store_count == 0);
 
 endmodule
