@@ -1191,7 +1191,8 @@ loads of that half, the A row group of its sub-tile row, and the parameters
 or prior C of its block. A wait is counted from the cycle after the previous
 step was issued, or from the cycle after the job reached the sequencer if that
 is later, up to and including the cycle in which the last of those reports
-arrives. This holds whether or not the half of the step has been claimed yet,
+arrives. A GEMM or attention job that starts its loads before its extension
+record is in reaches the sequencer when the record does. This holds whether or not the half of the step has been claimed yet,
 and cycles that the 8-step update spacing would leave idle anyway are counted
 too. A cycle in which a step is issued never counts. For example, if the last
 step of sub-tile row 5 is issued in cycle 100 and the A row group of row 6 is

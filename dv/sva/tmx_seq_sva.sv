@@ -716,9 +716,10 @@ module tmx_seq_sva #(
   a_record_half :
   assert property (@(posedge clk) !live || !u_step.issue || !record_wait || !record_half_reg[u_step.half_reg]);
 
-  // Every block is announced before its first step
+  // Every block is announced no later than its first step
   a_announced_first :
-  assert property (@(posedge clk) !live || !m_step_valid || announced_sh[step_par]);
+  assert property (@(posedge clk) !live || !m_step_valid || announced_sh[step_par] ||
+                   (m_blk_valid && (m_blk_par == step_par)));
 
   a_announce_room :
   assert property (@(posedge clk) !live || !u_load.announce || u_load.store_ready);

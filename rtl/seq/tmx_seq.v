@@ -121,6 +121,7 @@ module tmx_seq #(
   wire prior_ok;
   wire job_update;
   wire ext_wait;
+  wire record_wait;
 
   wire chunk_half;
   wire [JOB_W-1:0] chunk_job;
@@ -154,15 +155,15 @@ module tmx_seq #(
   // An MX half needs its B tile and both scale loads before the B side is complete
   wire [1:0] b_side;
   reg [1:0] record_half_reg;
+  wire [1:0] record_hold = record_half_reg & {2{ext_wait}};
 
-  assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2)) &&
-      !(record_half_reg[0] && ext_wait);
-  assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2)) &&
-      !(record_half_reg[1] && ext_wait);
+  assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2));
+  assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2));
 
   // A half claimed while its job waits for the extension record is not
-  // computed until the record is in, so that no final step reaches tmx_post
-  // ahead of its block announcement
+  // computed until the load walker has left the chunk, which it does only
+  // once the record is in and the block is announced. That keeps the walker
+  // ahead of compute and no final step ahead of its announcement.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       record_half_reg <= 2'b00;
@@ -407,7 +408,8 @@ module tmx_seq #(
       .load_busy       (load_busy),
       .load_idle       (load_idle),
       .job_update      (job_update),
-      .ext_wait        (ext_wait)
+      .ext_wait        (ext_wait),
+      .record_wait     (record_wait)
   );
 
   tmx_seq_step #(
@@ -441,6 +443,8 @@ module tmx_seq #(
       .prm_done        (prm_done_reg),
       .prior_done      (prior_done_reg),
       .load_busy       (load_busy),
+      .record_hold     (record_hold),
+      .record_wait     (record_wait),
       .s_drain_free    (s_drain_free),
       .m_step_valid    (m_step_valid),
       .m_step_half     (m_step_half),

@@ -62,7 +62,8 @@ module tmx_seq_load #(
     load_busy,
     load_idle,
     job_update,
-    ext_wait
+    ext_wait,
+    record_wait
 );
 
   `include "tmx_defs.vh"
@@ -159,6 +160,7 @@ module tmx_seq_load #(
   output wire load_idle;
   output wire job_update;
   output wire ext_wait;
+  output wire record_wait;
 
   // Job fields
   wire [JOB_W-1:0] in_job = s_job_data[J_JOB+:JOB_W];
@@ -881,6 +883,7 @@ module tmx_seq_load #(
   assign load_busy = state_reg != LS_IDLE;
   assign job_update = record_take;
   assign ext_wait = ext_wait_reg || announce_due_reg;
+  assign record_wait = ext_wait_reg;
   assign load_idle = (state_reg == LS_IDLE) && (store_count == 0);
 
 endmodule

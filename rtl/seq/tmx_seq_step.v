@@ -35,6 +35,8 @@ module tmx_seq_step #(
     prm_done,
     prior_done,
     load_busy,
+    record_hold,
+    record_wait,
     s_drain_free,
     m_step_valid,
     m_step_half,
@@ -86,6 +88,8 @@ module tmx_seq_step #(
   input wire [1:0] prm_done;
   input wire [1:0] prior_done;
   input wire load_busy;
+  input wire [1:0] record_hold;
+  input wire record_wait;
   input wire [SUB-1:0] s_drain_free;
 
   output wire m_step_valid;
@@ -176,7 +180,7 @@ module tmx_seq_step #(
   wire gap_ok = (tj_reg != {SUB_W{1'b0}}) || (gap_reg == {GAP_W{1'b0}});
   wire drain_ok = !last_update || !busy_reg[tj_reg];
   wire inputs_ok = load_ok && prm_ok && prior_ok;
-  wire issue = active && inputs_ok && gap_ok && drain_ok;
+  wire issue = active && inputs_ok && gap_ok && drain_ok && !record_hold[half_reg];
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
   wire short_sweep = cur_tj_last < GAP_LIMIT;
@@ -284,8 +288,12 @@ module tmx_seq_step #(
       release_valid_reg <= issue && chunk_end;
       release_half_reg <= half_reg;
       // A load stall runs from the cycle after a step leaves, spacing gaps
-      // included, to the cycle of the last report the next step waits for
-      stall_load_reg <= !step_valid_reg && (active ? !inputs_ok : load_busy);
+      // included, to the cycle of the last report the next step waits for.
+      // Waiting for a job's extension record is not a load stall, because
+      // the job counts as reaching the sequencer when its record is taken.
+      stall_load_reg <= !step_valid_reg &&
+          (active ? (!inputs_ok && !(record_hold[half_reg] && record_wait)) :
+           (load_busy && !record_wait));
       stall_drain_reg <= active && gap_ok && inputs_ok && !drain_ok;
     end
   end
