@@ -73,6 +73,7 @@ coverage:
 formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/seq dv/formal/tmx_seq.sby
+	sby -f --prefix $(BUILD)/formal/cmd dv/formal/tmx_cmd.sby
 	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby
 	sby -f --prefix $(BUILD)/formal/align_equiv dv/formal/tmx_dma_rd_align_equiv.sby
 

@@ -1,4 +1,5 @@
-// Assertions bound to tmx_cmd
+// Assertions bound to tmx_cmd. The ring order section ahead of the FORMAL
+// guard is written as single clocked expressions, which the cmd proof takes.
 module tmx_cmd_sva (
     clk,
     rst_n,
@@ -45,7 +46,12 @@ module tmx_cmd_sva (
     sig_valid,
     sig_out,
     early_job,
-    job_twice
+    job_twice,
+    launch,
+    fetch_job,
+    drain_done,
+    cfg_ring_base,
+    cfg_ring_size
 );
 
   parameter integer LANES = 8;
@@ -99,6 +105,11 @@ module tmx_cmd_sva (
   input wire sig_out;
   input wire early_job;
   input wire job_twice;
+  input wire launch;
+  input wire [JOB_W-1:0] fetch_job;
+  input wire drain_done;
+  input wire [AXI_AW-1:0] cfg_ring_base;
+  input wire [RING_W-1:0] cfg_ring_size;
 
   wire [JOB_W-1:0] count_job = {1'b0, count};
   wire [JOB_W-1:0] done_age = s_done_job - oldest_job;
@@ -126,6 +137,89 @@ module tmx_cmd_sva (
       (job_fmt_a inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} ||
        job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} || !job_int_out || job_act == ACT_LEAKY);
 
+  // Ring order. The shadow counts the jobs in flight from launches,
+  // retirements and drains and keeps the ring index that each job's
+  // descriptor was read from, taken from the request address. A launch must
+  // read the slot just past the jobs in flight, so after a drain the ring
+  // starts again at its head, and no descriptor is skipped or read twice.
+  // Jobs retire in ring order, and a drain halts the ring at its failing job.
+  localparam integer JOBS = 1 << JOB_W;
+
+  logic [2:0] count_sh;
+  logic launch_sh;
+  logic [RING_W-1:0] expected_sh;
+  logic [JOB_W-1:0] launch_job_sh;
+  logic [JOBS-1:0][RING_W-1:0] index_sh;
+
+  wire [AXI_AW-1:0] dsc_offset = m_dsc_addr - cfg_ring_base;
+  wire [RING_W-1:0] dsc_index = dsc_offset[RING_W+5:6];
+  wire [RING_W+1:0] window_end = {2'b00, ring_head} + {{(RING_W - 1) {1'b0}}, count_sh};
+  wire [RING_W+1:0] ring_size_ext = {2'b00, cfg_ring_size};
+  wire [RING_W-1:0] expected_index = (window_end >= ring_size_ext) ?
+      RING_W'(window_end - ring_size_ext) : window_end[RING_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_sh  <= 3'd0;
+      launch_sh <= 1'b0;
+    end else begin
+      launch_sh <= launch;
+      if (drain_done) count_sh <= 3'd0;
+      else count_sh <= count_sh + 3'(launch) - 3'(retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      expected_sh   <= expected_index;
+      launch_job_sh <= oldest_job + JOB_W'(count_sh);
+    end
+    if (launch_sh) index_sh[launch_job_sh] <= dsc_index;
+  end
+
+  a_launch_in_order :
+  assert property (@(posedge clk) !rst_n || !launch_sh ||
+                   (m_dsc_valid && (dsc_index == expected_sh) && (dsc_offset[5:0] == 6'd0) &&
+                    (fetch_job == launch_job_sh)));
+
+  a_count_matches :
+  assert property (@(posedge clk) !rst_n || (count == count_sh));
+
+  a_retire_in_order :
+  assert property (@(posedge clk) !rst_n || !retire || (index_sh[oldest_job] == ring_head));
+
+  a_head_is_oldest :
+  assert property (@(posedge clk) !rst_n || (count_sh == 3'd0) ||
+                   (launch_sh && (launch_job_sh == oldest_job)) || (index_sh[oldest_job] == ring_head));
+
+  // The ring halts at the slot of the failing job, kept from the cycle the
+  // drain names it, or at the head if no job was in flight
+  logic drain_sh;
+  logic [JOB_W-1:0] drain_job_sh;
+  logic [RING_W-1:0] halt_sh;
+
+  wire [JOB_W-1:0] drain_offset = drain_job - oldest_job;
+  wire drain_named = drain_active && (!drain_sh || (drain_job != drain_job_sh));
+  wire [RING_W-1:0] halt_named = (drain_offset < JOB_W'(count_sh)) ? index_sh[drain_job] : ring_head;
+  wire [RING_W-1:0] halt_index = drain_named ? halt_named : halt_sh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_sh <= 1'b0;
+    end else begin
+      drain_sh <= drain_active;
+    end
+    drain_job_sh <= drain_job;
+    if (drain_named) halt_sh <= halt_named;
+  end
+
+  a_no_retire_failing :
+  assert property (@(posedge clk) !rst_n || !retire || !(drain_active && (drain_job == oldest_job)));
+
+  a_halt_at_failure :
+  assert property (@(posedge clk) !rst_n || !drain_done || (ring_head == halt_index));
+
+`ifndef FORMAL
   // Jobs in flight
   assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4);
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -262,6 +356,7 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (ev_error || ev_abort) |-> flush);
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> ev_error != ev_abort);
   assert property (@(posedge clk) disable iff (!rst_n) ev_done |-> $past(retire));
+`endif
 
 endmodule
 
@@ -314,5 +409,10 @@ bind tmx_cmd tmx_cmd_sva #(
     .sig_valid   (sig_valid),
     .sig_out     (sig_out_reg),
     .early_job   (early_job),
-    .job_twice   (job_twice_reg)
+    .job_twice   (job_twice_reg),
+    .launch      (launch),
+    .fetch_job   (fetch_job_reg),
+    .drain_done  (drain_done),
+    .cfg_ring_base(cfg_ring_base),
+    .cfg_ring_size(cfg_ring_size)
 );
