@@ -655,7 +655,8 @@ word 3 (semaphore address bits 31:0) and word 7 bits [7:0] (address bits
      - Waits until every earlier job has retired, then writes ``value`` to the
        semaphore address with one single-beat burst that strobes exactly its
        four bytes. It retires on the write response. Later jobs are not held
-       back unless they carry their own fence.
+       back unless they carry their own fence, and descriptor fetch goes on
+       behind waiting SEM_SIGNALs up to the limit of four jobs in flight.
 
 The ``fence`` bit of word 0 has the same effect as a FENCE job placed just
 before the job that carries it.
@@ -768,8 +769,11 @@ a floating-point format or ``act`` is leaky ReLU. ``P − 64`` is taken modulo
 single-beat read of each 64-byte beat it touches. When it spans two beats,
 the second read is issued right after the first is accepted, without waiting
 for its data, so the placement of the record does not change the fetch time.
-A read error on the record fails the job like one on its descriptor, with the
-address of the failing beat. An error on the first of two beats is reported
+A GEMM or attention job issues its parameter read and the A and B reads of
+its first chunk while its record is being read. A convolution reads its
+record first. A read error on the record fails the job like one on its
+descriptor, with the address of the failing beat, and no write of the job has
+been issued by then. An error on the first of two beats is reported
 with that beat's address even when the second beat returns without error.
 
 The accepted combinations are these.
@@ -1068,6 +1072,19 @@ retirement of a descriptor with the ``irq`` flag, so several retirements can
 share one interrupt. Software that needs to know which jobs finished reads
 ``RING_HEAD``.
 
+SRAM sleep
+----------
+
+The SRAMs sleep once the block has been idle for ``IDLE_DELAY`` cycles. The
+block is idle while no job is in flight, no descriptor can be fetched, no AXI4
+transaction is outstanding and no register access is in progress. A ring that
+cannot fetch because ``ENABLE`` is clear, the ring is halted or the fetch
+pointer equals the tail counts as idle, so descriptors left on a halted or
+disabled ring do not keep the SRAMs awake. The SRAMs wake one cycle after a
+fetch becomes possible (a doorbell, ``ENABLE`` set or ``CTRL.RESTART``), well
+before the first access. Sleep never changes a result. Quiesce has its own
+rule below, under which pending descriptors deny the request.
+
 Q-channel
 ---------
 
@@ -1174,7 +1191,8 @@ loads of that half, the A row group of its sub-tile row, and the parameters
 or prior C of its block. A wait is counted from the cycle after the previous
 step was issued, or from the cycle after the job reached the sequencer if that
 is later, up to and including the cycle in which the last of those reports
-arrives. This holds whether or not the half of the step has been claimed yet,
+arrives. A GEMM or attention job that starts its loads before its extension
+record is in reaches the sequencer when the record does. This holds whether or not the half of the step has been claimed yet,
 and cycles that the 8-step update spacing would leave idle anyway are counted
 too. A cycle in which a step is issued never counts. For example, if the last
 step of sub-tile row 5 is issued in cycle 100 and the A row group of row 6 is

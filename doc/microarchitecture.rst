@@ -74,6 +74,11 @@ read only on steps with the A-load mark (``tj`` = 0 of a sweep). tmx_unpack
 registers its decoded rows and columns at the end of t+1, and tmx_array
 delivers the group sums ``ARRAY_LAT`` cycles after its input.
 
+A 16-bit slice takes two steps, one per half (``T_KHALF``). When the last
+slice of a job holds 8 elements or fewer, its second half is all zeros from
+the K tail, and the walker skips it. An FP16 job with K = 8 therefore takes
+one step per sub-tile, not two.
+
 Byte b of a line holds K element ``32·l + b`` of its row for 8-bit formats.
 Lane (i, j) of a step with tag ``{ti, tj}`` computes output element
 ``(ti·LANES + i, tj·LANES + j)`` of the block.
@@ -629,11 +634,36 @@ the cycle its beat arrives, so a rejected descriptor issues no other read. A
 job that needs its extension record then reads the one or two 64-byte beats
 that hold P − 64 as single-beat reads on the same ID. When the record spans
 two beats, the second read is requested in the cycle after the first is
-accepted, not after its data returns, so the descriptor phase costs two read
-latencies wherever the record lies. A drain that starts between the two
-requests holds the second one back, and the first response then ends the
-phase. A read error on the first beat is reported with that beat's address,
-which tmx_cmd recovers by taking 64 from the address of the second request.
+accepted, not after its data returns, so the record costs one read latency
+wherever it lies. A drain that starts between the two requests holds the
+second one back, and the first response then ends the phase. A read error on
+the first beat is reported with that beat's address, which tmx_cmd recovers
+by taking 64 from the address of the second request.
+
+A GEMM or attention job that needs its record is offered to tmx_seq in the
+cycle after its descriptor is checked, so its parameter load and the A and B
+loads of its first chunk go out while the record is read, and the descriptor
+phase costs one read latency instead of two. tmx_seq takes such a job twice.
+The first take starts the load walker, which claims the block's parameter
+parity and its first half as usual. The second take, offered once the record
+is in (at once if it came first), loads the record fields (scale addresses
+and strides, store-scale address and stride, float clamps and leaky slope).
+Until then the walker holds everything that reads a record field:
+
+* the block's store command and its announcement on ``m_blk_*``, which wait in
+  the walker and go out in the cycle after the second take,
+* the scale loads of an MX job, and for other jobs the end of the first chunk
+  (a prior C job's ``LD_PRIOR`` included),
+* every step of the claimed half, so that no final step can reach tmx_post
+  before its block announcement.
+
+Both sides tell an early job by the same rule, an MX operand, a float output
+or leaky ReLU on any job but a convolution. A convolution needs
+``sa_stride`` from its record for its image strides, so it is offered once,
+after the record, as before. The reject checks all run on the descriptor beat,
+so a rejected descriptor still issues no memory traffic. A read error on the
+record stops the job like any load error, and the drain removes the loads it
+has already issued.
 
 Jobs, errors and flush
 ----------------------
@@ -650,9 +680,11 @@ serving older jobs. Once every older job has retired and the DMA reports
 syndrome, halts the ring with its head at the failing job and raises the
 interrupt.
 
-A SEM_SIGNAL leaves the job slot of tmx_cmd for a register of its own, so
-later descriptors are still fetched while it waits. Once it is the oldest job
-in flight tmx_cmd offers the write on ``m_sem_*``, and it retires on
+A SEM_SIGNAL leaves the job slot of tmx_cmd for a four-entry queue of its own,
+as deep as the number of jobs in flight, so later descriptors are still
+fetched while one or more SEM_SIGNALs wait. Once the SEM_SIGNAL at the head of
+the queue is the oldest job in flight, tmx_cmd offers its write on
+``m_sem_*``, and it retires on
 ``s_sem_done_valid``. A drain that stops the job withdraws the offer, and the
 DMA answers a stopped write with neither done nor error and keeps ``quiet``
 low while it is outstanding. A write error is reported like any store error of
@@ -675,6 +707,14 @@ Power
 
 tmx_pmu derives one clock enable per lane from the valid bit and masks of the
 step at the array input and of the steps inside the array. tmx_array gates
-each lane's registers through the clock-gate wrapper with that enable. The
-SRAMs sleep after the configured idle delay and wake as soon as work is
-pending, well before the first access.
+each lane's registers through the clock-gate wrapper with that enable.
+
+The SRAMs sleep after the configured idle delay and wake as soon as a job can
+start, well before the first access. tmx_cmd drives ``cmd_idle`` while no job
+is in flight and no descriptor can be fetched, so a ring that is halted or
+disabled with descriptors left in it counts as idle. ``work_pending`` still
+covers those descriptors, and the Q-channel denies a quiesce request while it
+is set, so the two rules stay apart. A restart, a doorbell or ``ENABLE`` makes
+a fetch possible, which drops ``cmd_idle`` and wakes the SRAMs at the next
+edge. The first SRAM access of that job comes after at least one descriptor
+read.

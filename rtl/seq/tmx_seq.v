@@ -118,6 +118,9 @@ module tmx_seq #(
   wire drain_busy;
   wire load_busy;
   wire prior_ok;
+  wire job_update;
+  wire ext_wait;
+  wire record_wait;
 
   wire chunk_half;
   wire [JOB_W-1:0] chunk_job;
@@ -133,6 +136,7 @@ module tmx_seq #(
   wire [SUB_W-1:0] chunk_ti_last;
   wire [SUB_W-1:0] chunk_tj_last;
   wire [SLICE_W-1:0] chunk_k_last;
+  wire chunk_k_short;
   wire [LANES-1:0] chunk_row_mask;
   wire [LANES-1:0] chunk_col_mask;
   wire chunk_first;
@@ -149,9 +153,25 @@ module tmx_seq #(
 
   // An MX half needs its B tile and both scale loads before the B side is complete
   wire [1:0] b_side;
+  reg [1:0] record_half_reg;
+  wire [1:0] record_hold = record_half_reg & {2{ext_wait}};
 
   assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2));
   assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2));
+
+  // A half claimed while its job waits for the extension record is not
+  // computed until the load walker has left the chunk, which it does only
+  // once the record is in and the block is announced. That keeps the walker
+  // ahead of compute and no final step ahead of its announcement.
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      record_half_reg <= 2'b00;
+    end else if (!ext_wait) begin
+      record_half_reg <= 2'b00;
+    end else if (half_acquire) begin
+      record_half_reg[chunk_half] <= 1'b1;
+    end
+  end
 
   integer h;
 
@@ -279,7 +299,7 @@ module tmx_seq #(
   reg done_valid_reg;
   reg [JOB_W-1:0] done_job_reg;
 
-  wire job_take = s_job_valid && s_job_ready;
+  wire job_take = s_job_valid && s_job_ready && !job_update;
   wire [SLOT_W-1:0] load_slot = tail_reg - 1'b1;
   wire head_done = slot_valid_reg[head_reg] && slot_issued_reg[head_reg] &&
       (slot_pending_reg[head_reg] == {PENDING_W{1'b0}});
@@ -375,12 +395,16 @@ module tmx_seq #(
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
+      .chunk_k_short   (chunk_k_short),
       .chunk_row_mask  (chunk_row_mask),
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),
       .chunk_last      (chunk_last),
       .load_busy       (load_busy),
-      .load_idle       (load_idle)
+      .load_idle       (load_idle),
+      .job_update      (job_update),
+      .ext_wait        (ext_wait),
+      .record_wait     (record_wait)
   );
 
   tmx_seq_step #(
@@ -404,6 +428,7 @@ module tmx_seq #(
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
+      .chunk_k_short   (chunk_k_short),
       .chunk_row_mask  (chunk_row_mask),
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),
@@ -413,6 +438,8 @@ module tmx_seq #(
       .prm_done        (prm_done_reg),
       .prior_done      (prior_done_reg),
       .load_busy       (load_busy),
+      .record_hold     (record_hold),
+      .record_wait     (record_wait),
       .s_drain_free    (s_drain_free),
       .m_step_valid    (m_step_valid),
       .m_step_half     (m_step_half),

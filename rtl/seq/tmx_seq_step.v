@@ -25,6 +25,7 @@ module tmx_seq_step #(
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
+    chunk_k_short,
     chunk_row_mask,
     chunk_col_mask,
     chunk_first,
@@ -34,6 +35,8 @@ module tmx_seq_step #(
     prm_done,
     prior_done,
     load_busy,
+    record_hold,
+    record_wait,
     s_drain_free,
     m_step_valid,
     m_step_half,
@@ -76,6 +79,7 @@ module tmx_seq_step #(
   input wire [SUB_W-1:0] chunk_ti_last;
   input wire [SUB_W-1:0] chunk_tj_last;
   input wire [SLICE_W-1:0] chunk_k_last;
+  input wire chunk_k_short;
   input wire [LANES-1:0] chunk_row_mask;
   input wire [LANES-1:0] chunk_col_mask;
   input wire chunk_first;
@@ -86,6 +90,8 @@ module tmx_seq_step #(
   input wire [1:0] prm_done;
   input wire [1:0] prior_done;
   input wire load_busy;
+  input wire [1:0] record_hold;
+  input wire record_wait;
   input wire [SUB-1:0] s_drain_free;
 
   output wire m_step_valid;
@@ -115,6 +121,7 @@ module tmx_seq_step #(
   reg [SUB_W-1:0] ti_last_reg[0:1];
   reg [SUB_W-1:0] tj_last_reg[0:1];
   reg [SLICE_W-1:0] k_last_reg[0:1];
+  reg k_short_reg[0:1];
   reg [LANES-1:0] row_mask_reg[0:1];
   reg [LANES-1:0] col_mask_reg[0:1];
   reg first_reg[0:1];
@@ -134,6 +141,7 @@ module tmx_seq_step #(
       ti_last_reg[chunk_half] <= chunk_ti_last;
       tj_last_reg[chunk_half] <= chunk_tj_last;
       k_last_reg[chunk_half] <= chunk_k_last;
+      k_short_reg[chunk_half] <= chunk_k_short;
       row_mask_reg[chunk_half] <= chunk_row_mask;
       col_mask_reg[chunk_half] <= chunk_col_mask;
       first_reg[chunk_half] <= chunk_first;
@@ -159,7 +167,9 @@ module tmx_seq_step #(
   wire ti_end = ti_reg == cur_ti_last;
   wire k_end = k_reg == k_last_reg[half_reg];
   wire tj_end = tj_reg == cur_tj_last;
-  wire khalf_end = khalf_reg || !wide_reg[half_reg];
+  // A 16-bit chunk whose last slice holds 8 elements or fewer skips the
+  // empty second half of that slice
+  wire khalf_end = khalf_reg || !wide_reg[half_reg] || (k_end && k_short_reg[half_reg]);
   wire slice_end = k_end && khalf_end;
   wire chunk_end = ti_end && slice_end && tj_end;
   wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}}) && !khalf_reg;
@@ -174,7 +184,7 @@ module tmx_seq_step #(
   wire row_open = last_update && (tj_reg == {SUB_W{1'b0}});
   wire drain_ok = !row_open || !busy_reg[drain_slot_reg];
   wire inputs_ok = load_ok && prm_ok && prior_ok;
-  wire issue = active && inputs_ok && gap_ok && drain_ok;
+  wire issue = active && inputs_ok && gap_ok && drain_ok && !record_hold[half_reg];
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
   wire short_sweep = cur_tj_last < GAP_LIMIT;
@@ -289,8 +299,12 @@ module tmx_seq_step #(
       release_valid_reg <= issue && chunk_end;
       release_half_reg <= half_reg;
       // A load stall runs from the cycle after a step leaves, spacing gaps
-      // included, to the cycle of the last report the next step waits for
-      stall_load_reg <= !step_valid_reg && (active ? !inputs_ok : load_busy);
+      // included, to the cycle of the last report the next step waits for.
+      // Waiting for a job's extension record is not a load stall, because
+      // the job counts as reaching the sequencer when its record is taken.
+      stall_load_reg <= !step_valid_reg &&
+          (active ? (!inputs_ok && !(record_hold[half_reg] && record_wait)) :
+           (load_busy && !record_wait));
       stall_drain_reg <= active && gap_ok && inputs_ok && !drain_ok;
     end
   end
