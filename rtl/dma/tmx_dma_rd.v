@@ -218,44 +218,35 @@ module tmx_dma_rd #(
   wire ld_scale = (ld_kind == LD_SCALE_A) || (ld_kind == LD_SCALE_B);
   wire ld_prior = (ld_kind == LD_PRIOR);
 
-  // A transposed B load goes out as one command per 32-byte column group
-  // and, past 256 K rows, per half of K, column group first
+  // A transposed B load reads whole row segments of the tile and goes out
+  // as one command per half of K past 256 K rows. A transposed B-scale load
+  // takes the same way as an 8-bit tile of K block rows, and its lines go on
+  // to the scale writer.
   wire ld_trans = (ld_kind == LD_B) && ld_flags[LF_TRANS];
-  reg [2:0] tr_group_reg;
+  wire ld_sc_trans = (ld_kind == LD_SCALE_B) && ld_flags[LF_TRANS];
+  wire ld_xpose = ld_trans || ld_sc_trans;
   reg tr_khalf_reg;
-  wire [LBYTES_W-1:0] tr_rest = ld_cmd_reg[L_BYTES+:LBYTES_W] - {{(LBYTES_W - 8) {1'b0}}, tr_group_reg, 5'd0};
-  wire [2:0] tr_groups_m1 = ld_cmd_reg[L_BYTES+5+:3] - {2'd0, ld_cmd_reg[L_BYTES+:5] == 5'd0};
   wire tr_two_halves = (ld_cmd_reg[L_ROWS+:LROWS_W] > 10'd256);
-  wire tr_last = (tr_group_reg == tr_groups_m1) && (tr_khalf_reg || !tr_two_halves);
+  wire tr_last = tr_khalf_reg || !tr_two_halves;
   wire [LROWS_W-1:0] tr_rows = tr_khalf_reg ? ld_cmd_reg[L_ROWS+:LROWS_W] - 10'd256 :
       (tr_two_halves ? 10'd256 : ld_cmd_reg[L_ROWS+:LROWS_W]);
-  wire [AXI_AW-1:0] tr_addr = ld_cmd_reg[L_ADDR+:AXI_AW] + {32'd0, tr_group_reg, 5'd0} +
+  wire [AXI_AW-1:0] tr_addr = ld_cmd_reg[L_ADDR+:AXI_AW] +
       (tr_khalf_reg ? {ld_cmd_reg[L_STRIDE+:32], 8'd0} : {AXI_AW{1'b0}});
 
-  // A plain load with planes goes out as one part per plane, and a
-  // transposed B-scale load as one part per group of LANES columns. The
-  // scale rows of a group are numbered {group, K block}, so the scale writer
-  // finds both in the row number.
-  localparam integer SCL_ROW_SH = $clog2(2 * SLICES);
-  localparam [7:0] SCL_ROW_STEP = 8'd1 << SCL_ROW_SH;
+  // A plain load with planes goes out as one part per plane
   reg [AXI_AW-1:0] part_addr_reg;
   reg [7:0] part_row_reg;
   reg [LROWS_W-1:0] part_rows_reg;  // rows left, this part included
-  reg [LBYTES_W-1:0] part_cols_reg;  // column bytes left, this part included
 
   wire [LROWS_W-1:0] pl_rows = ld_cmd_reg[L_PL_ROWS+:LROWS_W];
   wire ld_plane = !ld_flags[LF_CONV] && !ld_flags[LF_TRANS] && (pl_rows != {LROWS_W{1'b0}});
-  wire ld_sc_trans = (ld_kind == LD_SCALE_B) && ld_flags[LF_TRANS];
   wire plane_last = (part_rows_reg <= pl_rows);
-  wire sc_trans_last = (part_cols_reg <= LANES[LBYTES_W-1:0]);
-  wire part_last = ld_plane ? plane_last : (!ld_sc_trans || sc_trans_last);
+  wire part_last = !ld_plane || plane_last;
   wire [LROWS_W-1:0] part_rows = (ld_plane && !plane_last) ? pl_rows : part_rows_reg;
-  wire [LBYTES_W-1:0] part_cols = sc_trans_last ? part_cols_reg : LANES[LBYTES_W-1:0];
 
   wire [AXI_AW-1:0] ld_addr = ld_trans ? tr_addr : part_addr_reg;
   wire [LROWS_W-1:0] ld_rows = ld_trans ? tr_rows : part_rows;
-  wire [LBYTES_W-1:0] ld_bytes = ld_trans ? ((tr_rest > 12'd32) ? 12'd32 : tr_rest) :
-      (ld_sc_trans ? part_cols : ld_cmd_reg[L_BYTES+:LBYTES_W]);
+  wire [LBYTES_W-1:0] ld_bytes = ld_cmd_reg[L_BYTES+:LBYTES_W];
 
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
   wire [JOB_W-1:0] ld_age = ld_job - oldest_job;
@@ -271,15 +262,20 @@ module tmx_dma_rd #(
   wire [5:0] tail = (ld_bytes[4:0] == 5'd0) ? 6'd32 : {1'b0, ld_bytes[4:0]};
   wire [32:0] gap_limit = {21'd0, ld_bytes} + 33'd64;
   wire [32:0] row_lines = {21'd0, lines_m1 + 1'b1, 5'd0};
+  // Transposed rows of several lines are spanned only across gaps that the
+  // first 32 bytes of a row would also span, as the load model allows
+  wire tr_span = !ld_trans || (lines_m1 == 7'd0) || (ld_stride == {20'd0, ld_bytes}) ||
+      (ld_stride <= 32'd96);
   wire span = (rows_m1 == 8'd0) ||
       ((ld_stride >= {20'd0, ld_bytes}) && ({1'b0, ld_stride} <= gap_limit) &&
-       (ld_scale || ({1'b0, ld_stride} >= row_lines)));
+       ((ld_scale && !ld_sc_trans) || ({1'b0, ld_stride} >= row_lines)) && tr_span);
   wire [20:0] span_rows = {13'd0, rows_m1} * {8'd0, ld_stride[12:0]};
   wire [20:0] span_len = {15'd0, ld_addr[5:0]} + span_rows + {9'd0, ld_bytes};
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
-  wire [2:0] ld_mode = ld_scale ? {ld_sc_trans, ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
-      {1'b0, ld_prior && ld_flags[LF_C16], ld_prior || ld_trans};
+  wire [2:0] ld_mode = (ld_scale && !ld_sc_trans) ?
+      {1'b0, ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
+      {1'b0, ld_prior && ld_flags[LF_C16], ld_prior || ld_xpose};
 
   wire ld_nibble = ((ld_kind == LD_A) || (ld_kind == LD_B)) && ld_flags[LF_NIBBLE];
   wire ld_conv = ((ld_kind == LD_A) || (ld_kind == LD_SCALE_A)) && ld_flags[LF_CONV];
@@ -301,36 +297,66 @@ module tmx_dma_rd #(
     ld_job
   };
 
+  // A transposed load of another element width or column count waits for
+  // the transposer to empty, because the transposer would hold its lines,
+  // and the read data channel with them, until then. So does every B-scale
+  // tile, whose lines leave at the scale writer's pace.
+  wire tr_busy;
+  wire tr_desc_valid;
+  reg [10:0] tr_shape_reg;
+  wire [1:0] tr_width = ld_sc_trans ? 2'd1 : ld_cmd_reg[L_CV_PIX+:2];
+  wire [7:0] tr_columns = ld_sc_trans ? ld_cmd_reg[L_BYTES+:8] : ld_cmd_reg[L_CV_CBYTES+:8];
+  wire [10:0] tr_shape = {ld_sc_trans, tr_width, tr_columns};
+  wire tr_shape_hold = ((tr_shape != tr_shape_reg) || ld_sc_trans) && (tr_busy || tr_desc_valid);
+
   // Routing by kind. Unknown kinds and empty commands are dropped.
   wire [STREAMS-1:0] route_room;
   wire [STREAMS-1:0] conv_room;
   wire [STREAMS-1:0] route_to;
   assign route_to[SA] = (ld_kind == LD_A);
-  assign route_to[SB] = (ld_kind == LD_B);
+  assign route_to[SB] = (ld_kind == LD_B) || ld_sc_trans;
   assign route_to[SP] = (ld_kind == LD_PARAM) || ld_prior;
-  assign route_to[SS] = ld_scale;
+  assign route_to[SS] = ld_scale && !ld_sc_trans;
   wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
   wire tr_room;
-  wire route_go = |(route_to & (ld_conv ? conv_room : route_room)) && (!ld_trans || tr_room);
-  wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_trans || tr_last) && part_last));
+  wire scale_tag_room;
+  reg scale_tag_sent_reg;
+  wire route_go = |(route_to & (ld_conv ? conv_room : route_room)) &&
+      (!ld_xpose || (tr_room && !tr_shape_hold)) &&
+      (!ld_scale || scale_tag_sent_reg || scale_tag_room);
+  wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_xpose || tr_last) && part_last));
   wire part_next = ld_valid_reg && !route_drop && route_go && !part_last;
   wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv && route_go) ?
       route_to : {STREAMS{1'b0}};
-  wire tr_push = ld_valid_reg && !route_drop && ld_trans && route_go;
+  wire tr_push = ld_valid_reg && !route_drop && ld_xpose && route_go;
+
+  // The scale tag goes with a load's first part, because the scale writer
+  // takes no line of the load before it
+  wire scale_tag_push = ld_valid_reg && !route_drop && ld_scale && route_go && !scale_tag_sent_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush || ld_take) begin
+      scale_tag_sent_reg <= 1'b0;
+    end else if (scale_tag_push) begin
+      scale_tag_sent_reg <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush || ld_take) begin
-      tr_group_reg <= 3'd0;
       tr_khalf_reg <= 1'b0;
     end else if (tr_push) begin
-      if (tr_khalf_reg || !tr_two_halves) begin
-        tr_group_reg <= tr_group_reg + 1'b1;
-        tr_khalf_reg <= 1'b0;
-      end else begin
-        tr_khalf_reg <= 1'b1;
-      end
+      tr_khalf_reg <= 1'b1;
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tr_shape_reg <= 11'd0;
+    end else if (tr_push) begin
+      tr_shape_reg <= tr_shape;
+    end
+  end
+
   wire [STREAMS-1:0] conv_push = (ld_valid_reg && !route_drop && ld_conv && route_go) ? route_to :
       {STREAMS{1'b0}};
 
@@ -356,22 +382,14 @@ module tmx_dma_rd #(
       part_addr_reg <= {AXI_AW{1'b0}};
       part_row_reg  <= 8'd0;
       part_rows_reg <= {LROWS_W{1'b0}};
-      part_cols_reg <= {LBYTES_W{1'b0}};
     end else if (s_ld_ready && s_ld_valid) begin
       part_addr_reg <= s_ld_cmd[L_ADDR+:AXI_AW];
       part_row_reg  <= 8'd0;
       part_rows_reg <= s_ld_cmd[L_ROWS+:LROWS_W];
-      part_cols_reg <= s_ld_cmd[L_BYTES+:LBYTES_W];
     end else if (part_next) begin
-      if (ld_plane) begin
-        part_addr_reg <= part_addr_reg + ld_cmd_reg[L_PL_STRIDE+:AXI_AW];
-        part_row_reg  <= part_row_reg + pl_rows[7:0];
-        part_rows_reg <= part_rows_reg - pl_rows;
-      end else begin
-        part_addr_reg <= part_addr_reg + {{(AXI_AW - 8) {1'b0}}, LANES[7:0]};
-        part_row_reg  <= part_row_reg + SCL_ROW_STEP;
-        part_cols_reg <= part_cols_reg - LANES[LBYTES_W-1:0];
-      end
+      part_addr_reg <= part_addr_reg + ld_cmd_reg[L_PL_STRIDE+:AXI_AW];
+      part_row_reg  <= part_row_reg + pl_rows[7:0];
+      part_rows_reg <= part_rows_reg - pl_rows;
     end
   end
 
@@ -405,18 +423,19 @@ module tmx_dma_rd #(
   // A beats are reserved too while the A stream runs an im2col walk,
   // because the packer may take them slower than they arrive
   wire [STREAMS-1:0] conv_mode;
-  reg [4:0] a_reserved_reg;
+  localparam integer A_RES_W = $clog2(A_BEATS) + 2;
+  reg [A_RES_W-1:0] a_reserved_reg;
   reg [4:0] p_reserved_reg;
   reg [5:0] s_reserved_reg;
   wire [4:0] a_grant_beats = (burst_grant[SA] && conv_mode[SA]) ? {1'b0, burst_len[SA]} + 5'd1 :
       5'd0;
   wire [4:0] p_grant_beats = burst_grant[SP] ? {1'b0, burst_len[SP]} + 5'd1 : 5'd0;
   wire [4:0] s_grant_beats = burst_grant[SS] ? {1'b0, burst_len[SS]} + 5'd1 : 5'd0;
-  assign credit[SA] = conv_mode[SA] ? A_BEATS[4:0] - a_reserved_reg : 5'd16;
-  // B beats are reserved while a transposed load is issued or drains: the
-  // transposer takes one line a cycle, slower than two-line beats arrive, and
-  // plain B lines wait behind it. The reservation counts every B beat in
-  // flight or queued.
+  wire [A_RES_W-1:0] a_room = A_BEATS[A_RES_W-1:0] - a_reserved_reg;
+  assign credit[SA] = (!conv_mode[SA] || (a_room >= 16)) ? 5'd16 : a_room[4:0];
+  // Plain B beats are reserved while the transposer drains, because plain B
+  // lines wait behind it. The reservation counts every B beat in flight or
+  // queued. The transposer itself takes a beat a cycle.
   reg b_trans_reg;
   wire [4:0] b_queued;
   wire b_cmd_take;
@@ -430,9 +449,7 @@ module tmx_dma_rd #(
     end
   end
   wire [9:0] b_held = {1'b0, inflight_reg[SB]} + {5'd0, b_queued};
-  wire tr_busy;
-  wire tr_desc_valid;
-  assign credit[SB] = !(b_trans_reg || tr_busy || tr_desc_valid) ? 5'd16 :
+  assign credit[SB] = (b_trans_reg || !(tr_busy || tr_desc_valid)) ? 5'd16 :
       ((b_held >= B_BEATS[9:0]) ? 5'd0 : B_BEATS[4:0] - b_held[4:0]);
   assign credit[SP] = P_BEATS[4:0] - p_reserved_reg;
   wire [5:0] s_room = S_BEATS[5:0] - s_reserved_reg;
@@ -440,11 +457,12 @@ module tmx_dma_rd #(
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      a_reserved_reg <= 5'd0;
+      a_reserved_reg <= {A_RES_W{1'b0}};
       p_reserved_reg <= 5'd0;
       s_reserved_reg <= 6'd0;
     end else begin
-      a_reserved_reg <= a_reserved_reg + a_grant_beats - {4'd0, beat_pop[SA] && conv_mode[SA]};
+      a_reserved_reg <= a_reserved_reg + {{(A_RES_W - 5) {1'b0}}, a_grant_beats} -
+          {{(A_RES_W - 1) {1'b0}}, beat_pop[SA] && conv_mode[SA]};
       p_reserved_reg <= p_reserved_reg + p_grant_beats - {4'd0, beat_pop[SP]};
       s_reserved_reg <= s_reserved_reg + {1'b0, s_grant_beats} - {5'd0, beat_pop[SS]};
     end
@@ -1047,13 +1065,13 @@ module tmx_dma_rd #(
   // Transposed B lines. Lines of a transposed load carry mode 1 and go
   // through the transposer, and plain B lines wait until it is empty, so B
   // lines reach the scratchpad port in command order.
-  localparam integer TR_W = 24;
+  localparam integer TR_W = 23;
   wire tr_desc_ready;
   wire [TR_W-1:0] tr_desc_data;
   wire [1:0] tr_desc_count_unused;
-  wire tr_line_pop;
-  wire tr_valid;
-  wire [ENT_W-1:0] tr_data;
+  wire [1:0] tr_line_pop;
+  wire [1:0] tr_valid;
+  wire [2*ENT_W-1:0] tr_data;
   wire [1:0] spw_b_valid;
   wire [2*ENT_W-1:0] spw_b_data;
   wire [1:0] spw_b_pop;
@@ -1068,12 +1086,7 @@ module tmx_dma_rd #(
       .s_valid(tr_push),
       .s_ready(tr_room),
       .s_data({
-        tr_last,
-        ld_cmd_reg[L_CV_PIX+:2],
-        tr_group_reg,
-        tr_khalf_reg,
-        tr_rows[8:0],
-        ld_cmd_reg[L_CV_CBYTES+:8]
+        ld_flags[LF_PAIR], ld_sc_trans, tr_last, tr_width, tr_khalf_reg, tr_rows[8:0], tr_columns
       }),
       .m_valid(tr_desc_valid),
       .m_ready(tr_desc_ready),
@@ -1084,6 +1097,8 @@ module tmx_dma_rd #(
   wire b_head_trans = line_data[SB][ENT_W-3];
   wire b_next_trans = line_data[SB][2*ENT_W-3];
   wire b_plain = !tr_busy && !b_head_trans;
+  wire tr_scale;
+  wire tr_scale_pop;
 
   tmx_dma_rd_tr #(
       .LANES (LANES),
@@ -1096,19 +1111,20 @@ module tmx_dma_rd #(
       .s_desc_valid(tr_desc_valid),
       .s_desc_ready(tr_desc_ready),
       .s_desc_data (tr_desc_data),
-      .s_line_valid(line_valid[SB][0] && b_head_trans),
-      .s_line_data (line_data[SB][ENT_W-1:0]),
+      .s_line_valid({line_valid[SB][1] && b_next_trans, line_valid[SB][0] && b_head_trans}),
+      .s_line_data (line_data[SB]),
       .s_line_pop  (tr_line_pop),
       .m_valid     (tr_valid),
       .m_data      (tr_data),
-      .m_pop       (spw_b_pop[0] && !b_plain),
+      .m_pop       (tr_scale ? {1'b0, tr_scale_pop} : (b_plain ? 2'b00 : spw_b_pop)),
+      .m_scale     (tr_scale),
       .busy        (tr_busy)
   );
 
   assign spw_b_valid = b_plain ? {line_valid[SB][1] && !b_next_trans, line_valid[SB][0]} :
-      {1'b0, tr_valid};
-  assign spw_b_data = b_plain ? line_data[SB] : {{ENT_W{1'b0}}, tr_data};
-  assign line_pop[SB] = b_plain ? spw_b_pop : {1'b0, tr_line_pop};
+      (tr_scale ? 2'b00 : tr_valid);
+  assign spw_b_data = b_plain ? line_data[SB] : tr_data;
+  assign line_pop[SB] = b_plain ? spw_b_pop : tr_line_pop;
 
   // Scratchpad ports for A and B
   tmx_dma_rd_spw #(
@@ -1192,9 +1208,42 @@ module tmx_dma_rd #(
       .m_ld_cdone_valid(m_ld_cdone_valid)
   );
 
-  // Scale store lines, one row per line
+  // Scale store lines, one row per line. They come from the scale stream
+  // or, for a transposed B-scale load, from the transposer. A tag per scale
+  // load, taken in command order, names the source, and it changes only
+  // after a load's last line, so a group buffer never holds rows of two
+  // loads. Lines of a stopped job leave the transposer even while the tag
+  // names the scale stream, because the B beats behind them must drain.
+  localparam integer ENT_LAST = LINE_W + 22;
+  localparam integer ENT_JOB = ENT_LAST + 1;
   wire scl_pop;
-  assign line_pop[SS] = {1'b0, scl_pop};
+  wire scale_tag_valid;
+  wire scale_tag_tr;
+  wire [3:0] scale_tag_count_unused;
+  wire scl_from_tr = scale_tag_valid && scale_tag_tr;
+  wire tr_scale_valid = tr_valid[0] && tr_scale;
+  wire [JOB_W-1:0] tr_scale_age = tr_data[ENT_JOB+:JOB_W] - oldest_job;
+  wire tr_scale_drop = tr_scale_valid && !scl_from_tr && stop_valid && (tr_scale_age >= stop_age);
+  wire scl_valid = scl_from_tr ? tr_scale_valid : (scale_tag_valid && line_valid[SS][0]);
+  wire [ENT_W-1:0] scl_data = scl_from_tr ? tr_data[ENT_W-1:0] : line_data[SS][ENT_W-1:0];
+  assign line_pop[SS] = {1'b0, scl_pop && !scl_from_tr};
+  assign tr_scale_pop = (scl_pop && scl_from_tr) || tr_scale_drop;
+
+  tmx_fifo #(
+      .WIDTH(1),
+      .DEPTH(8)
+  ) u_scale_tags (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(scale_tag_push),
+      .s_ready(scale_tag_room),
+      .s_data (ld_sc_trans),
+      .m_valid(scale_tag_valid),
+      .m_ready(scl_pop && scl_data[ENT_LAST]),
+      .m_data (scale_tag_tr),
+      .count  (scale_tag_count_unused)
+  );
 
   tmx_dma_rd_scl #(
       .LANES (LANES),
@@ -1207,8 +1256,8 @@ module tmx_dma_rd #(
       .stop_valid      (stop_valid),
       .stop_job        (stop_job),
       .oldest_job      (oldest_job),
-      .s_valid         (line_valid[SS][0]),
-      .s_data          (line_data[SS][ENT_W-1:0]),
+      .s_valid         (scl_valid),
+      .s_data          (scl_data),
       .s_pop           (scl_pop),
       .m_ssw_valid     (m_ssw_valid),
       .m_ssw_ready     (m_ssw_ready),

@@ -5,7 +5,8 @@
 // memory or are both zero are merged, read pieces go out as runs for the
 // burst generator, and every piece goes to the packer in destination order.
 // The start address and the step sizes come from a shift-add setup, so no
-// signal is multiplied in a single cycle.
+// signal is multiplied in a single cycle. The setup of the next command runs
+// while the current one walks and is handed over in one cycle.
 module tmx_dma_rd_cv #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -73,9 +74,9 @@ module tmx_dma_rd_cv #(
   localparam integer POS_W = 22;  // signed input coordinates
   localparam integer MUL_W = 16;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_SETUP = 2'd1;
-  localparam [1:0] ST_WALK = 2'd2;
+  localparam [1:0] SET_IDLE = 2'd0;
+  localparam [1:0] SET_RUN = 2'd1;
+  localparam [1:0] SET_READY = 2'd2;
 
   // Setup steps, each one product added to a start value
   localparam [3:0] OP_SXPIX = 4'd0;
@@ -95,25 +96,22 @@ module tmx_dma_rd_cv #(
   localparam [3:0] OP_PIX = 4'd14;
   localparam [3:0] OP_LAST = OP_PIX;
 
-  reg [1:0] state_reg;
+  reg [1:0] set_state_reg;
+  reg walk_reg;
   reg [3:0] op_reg;
   reg op_busy_reg;
   reg [AXI_AW-1:0] acc_reg;
   reg [AXI_AW-1:0] mcand_reg;
   reg [MUL_W-1:0] mplier_reg;
 
-  // Command
+  // Command being walked
   reg [JOB_W-1:0] job_reg;
   reg half_reg;
   reg [1:0] mode_reg;
   reg [LROWS_W-1:0] rows_left_reg;
   reg [LBYTES_W-1:0] bytes_reg;
-  reg [AXI_AW-1:0] base_reg;
-  reg [31:0] stride_reg;
-  reg [BATCH_W-1:0] b0_reg;
   reg [DIM_W-1:0] oy_reg;
   reg [DIM_W-1:0] ox_reg;
-  reg [GEO_W-1:0] r0_reg;
   reg [GEO_W-1:0] s0_reg;
   reg [CVB_W-1:0] c0_reg;
   reg [DIM_W-1:0] oh_reg;
@@ -127,10 +125,54 @@ module tmx_dma_rd_cv #(
   reg [GEO_W-1:0] dx_reg;
   reg [GEO_W-1:0] pt_reg;
   reg [GEO_W-1:0] pl_reg;
-  reg [CVB_W-1:0] pix_reg;
   reg [CVB_W-1:0] cbytes_reg;
   reg [CVB_W-1:0] tbytes_reg;
   reg [AXI_AW-1:0] img_step_reg;
+
+  // Next command, held by the setup until the walk takes it
+  reg [JOB_W-1:0] next_job_reg;
+  reg next_half_reg;
+  reg [1:0] next_mode_reg;
+  reg [LROWS_W-1:0] next_rows_reg;
+  reg [LBYTES_W-1:0] next_bytes_reg;
+  reg [AXI_AW-1:0] next_base_reg;
+  reg [31:0] next_stride_reg;
+  reg [BATCH_W-1:0] next_b0_reg;
+  reg [DIM_W-1:0] next_oy_reg;
+  reg [DIM_W-1:0] next_ox_reg;
+  reg [GEO_W-1:0] next_r0_reg;
+  reg [GEO_W-1:0] next_s0_reg;
+  reg [CVB_W-1:0] next_c0_reg;
+  reg [DIM_W-1:0] next_oh_reg;
+  reg [DIM_W-1:0] next_ow_reg;
+  reg [DIM_W-1:0] next_ih_reg;
+  reg [DIM_W-1:0] next_iw_reg;
+  reg [GEO_W-1:0] next_ks_reg;
+  reg [GEO_W-1:0] next_sy_reg;
+  reg [GEO_W-1:0] next_sx_reg;
+  reg [GEO_W-1:0] next_dy_reg;
+  reg [GEO_W-1:0] next_dx_reg;
+  reg [GEO_W-1:0] next_pt_reg;
+  reg [GEO_W-1:0] next_pl_reg;
+  reg [CVB_W-1:0] next_pix_reg;
+  reg [CVB_W-1:0] next_cbytes_reg;
+  reg [CVB_W-1:0] next_tbytes_reg;
+  reg [AXI_AW-1:0] next_img_step_reg;
+
+  // Setup results of the next command
+  reg [AXI_AW-1:0] next_sxpix_reg;
+  reg [AXI_AW-1:0] next_dxpix_reg;
+  reg [AXI_AW-1:0] next_systr_reg;
+  reg [AXI_AW-1:0] next_dystr_reg;
+  reg [AXI_AW-1:0] next_soff0_reg;
+  reg [AXI_AW-1:0] next_roff0_reg;
+  reg [POS_W-1:0] next_sdx0_reg;
+  reg [POS_W-1:0] next_rdy0_reg;
+  reg [POS_W-1:0] next_iy0_reg;
+  reg [POS_W-1:0] next_ix0_reg;
+  reg [AXI_AW-1:0] next_img_reg;
+  reg [AXI_AW-1:0] next_orow_reg;
+  reg [AXI_AW-1:0] next_pixel_reg;
 
   // Step sizes and start values from the setup
   reg [AXI_AW-1:0] sxpix_reg;
@@ -157,11 +199,12 @@ module tmx_dma_rd_cv #(
   reg [CVB_W-1:0] c_reg;
   reg [LBYTES_W-1:0] left_reg;
 
-  // Stop check
+  // Stop checks of the setup, the walk and the two piece stages
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
-  wire [JOB_W-1:0] run_age = job_reg - oldest_job;
-  wire killed = stop_valid && (run_age >= stop_age);
-
+  wire [JOB_W-1:0] next_age = next_job_reg - oldest_job;
+  wire [JOB_W-1:0] walk_age = job_reg - oldest_job;
+  wire setup_killed = stop_valid && (next_age >= stop_age);
+  wire walk_killed = stop_valid && (walk_age >= stop_age);
 
   // Shift-add product of the current setup step
   wire op_done = op_busy_reg && (mplier_reg == {MUL_W{1'b0}});
@@ -175,71 +218,71 @@ module tmx_dma_rd_cv #(
     op_mplier = {MUL_W{1'b0}};
     case (op_reg)
       OP_SXPIX: begin
-        op_mcand  = {{(AXI_AW - CVB_W) {1'b0}}, pix_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sx_reg};
+        op_mcand  = {{(AXI_AW - CVB_W) {1'b0}}, next_pix_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_sx_reg};
       end
       OP_DXPIX: begin
-        op_mcand  = {{(AXI_AW - CVB_W) {1'b0}}, pix_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, dx_reg};
+        op_mcand  = {{(AXI_AW - CVB_W) {1'b0}}, next_pix_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_dx_reg};
       end
       OP_SYSTR: begin
-        op_mcand  = {8'd0, stride_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sy_reg};
+        op_mcand  = {8'd0, next_stride_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_sy_reg};
       end
       OP_DYSTR: begin
-        op_mcand  = {8'd0, stride_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, dy_reg};
+        op_mcand  = {8'd0, next_stride_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_dy_reg};
       end
       OP_SOFF: begin
-        op_mcand  = dxpix_reg;
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, s0_reg};
+        op_mcand  = next_dxpix_reg;
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_s0_reg};
       end
       OP_ROFF: begin
-        op_mcand  = dystr_reg;
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, r0_reg};
+        op_mcand  = next_dystr_reg;
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_r0_reg};
       end
       OP_SDX: begin
-        op_mcand  = {{(AXI_AW - GEO_W) {1'b0}}, dx_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, s0_reg};
+        op_mcand  = {{(AXI_AW - GEO_W) {1'b0}}, next_dx_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_s0_reg};
       end
       OP_RDY: begin
-        op_mcand  = {{(AXI_AW - GEO_W) {1'b0}}, dy_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, r0_reg};
+        op_mcand  = {{(AXI_AW - GEO_W) {1'b0}}, next_dy_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_r0_reg};
       end
       OP_IY: begin
-        op_start  = -{{(AXI_AW - GEO_W) {1'b0}}, pt_reg};
-        op_mcand  = {{(AXI_AW - DIM_W) {1'b0}}, oy_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sy_reg};
+        op_start  = -{{(AXI_AW - GEO_W) {1'b0}}, next_pt_reg};
+        op_mcand  = {{(AXI_AW - DIM_W) {1'b0}}, next_oy_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_sy_reg};
       end
       OP_IX: begin
-        op_start  = -{{(AXI_AW - GEO_W) {1'b0}}, pl_reg};
-        op_mcand  = {{(AXI_AW - DIM_W) {1'b0}}, ox_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, sx_reg};
+        op_start  = -{{(AXI_AW - GEO_W) {1'b0}}, next_pl_reg};
+        op_mcand  = {{(AXI_AW - DIM_W) {1'b0}}, next_ox_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_sx_reg};
       end
       OP_IMG: begin
-        op_start  = base_reg;
-        op_mcand  = img_step_reg;
-        op_mplier = {{(MUL_W - BATCH_W) {1'b0}}, b0_reg};
+        op_start  = next_base_reg;
+        op_mcand  = next_img_step_reg;
+        op_mplier = {{(MUL_W - BATCH_W) {1'b0}}, next_b0_reg};
       end
       OP_PT: begin
-        op_start  = img_reg;
-        op_mcand  = -{8'd0, stride_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, pt_reg};
+        op_start  = next_img_reg;
+        op_mcand  = -{8'd0, next_stride_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_pt_reg};
       end
       OP_PL: begin
-        op_start  = img_reg;
-        op_mcand  = -{{(AXI_AW - CVB_W) {1'b0}}, pix_reg};
-        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, pl_reg};
+        op_start  = next_img_reg;
+        op_mcand  = -{{(AXI_AW - CVB_W) {1'b0}}, next_pix_reg};
+        op_mplier = {{(MUL_W - GEO_W) {1'b0}}, next_pl_reg};
       end
       OP_OROW: begin
-        op_start  = img_reg;
-        op_mcand  = systr_reg;
-        op_mplier = oy_reg;
+        op_start  = next_img_reg;
+        op_mcand  = next_systr_reg;
+        op_mplier = next_oy_reg;
       end
       default: begin
-        op_start  = orow_reg;
-        op_mcand  = sxpix_reg;
-        op_mplier = ox_reg;
+        op_start  = next_orow_reg;
+        op_mcand  = next_sxpix_reg;
+        op_mplier = next_ox_reg;
       end
     endcase
   end
@@ -269,6 +312,9 @@ module tmx_dma_rd_cv #(
   reg [7:0] stage_row_reg;
   reg stage_rowend_reg;
   reg stage_last_reg;
+  reg [JOB_W-1:0] stage_job_reg;
+  reg stage_half_reg;
+  reg [1:0] stage_mode_reg;
 
   // Merged piece waiting to go out
   reg pend_valid_reg;
@@ -279,29 +325,40 @@ module tmx_dma_rd_cv #(
   reg [7:0] pend_row_reg;
   reg pend_rowend_reg;
   reg pend_last_reg;
+  reg [JOB_W-1:0] pend_job_reg;
+  reg pend_half_reg;
+  reg [1:0] pend_mode_reg;
 
-  // A new command waits for the last piece of the previous one to leave,
-  // because the pieces take their job, half and mode from the command
-  wire accept = (state_reg == ST_IDLE) && s_cmd_valid && !stage_valid_reg && !pend_valid_reg;
+  // Pieces carry their own job, half and mode, so the next command can
+  // start walking while the last pieces of the previous one wait
+  wire [JOB_W-1:0] stage_age = stage_job_reg - oldest_job;
+  wire [JOB_W-1:0] pend_age = pend_job_reg - oldest_job;
+  wire stage_live = stage_valid_reg && !(stop_valid && (stage_age >= stop_age));
+  wire pend_live = pend_valid_reg && !(stop_valid && (pend_age >= stop_age));
+
+  wire accept = (set_state_reg == SET_IDLE) && s_cmd_valid;
   assign s_cmd_ready = accept;
 
   wire [AXI_AW-1:0] stage_addr = stage_base_reg + {{(AXI_AW - CVB_W) {1'b0}}, stage_c_reg};
   wire [AXI_AW-1:0] stage_end = stage_base_reg +
       {{(AXI_AW - CVB_W) {1'b0}}, stage_c_reg} + {{(AXI_AW - LBYTES_W) {1'b0}}, stage_bytes_reg};
-  wire merge = pend_valid_reg && !pend_rowend_reg && (pend_zero_reg == stage_zero_reg) &&
+  wire merge = pend_live && !pend_rowend_reg && (pend_zero_reg == stage_zero_reg) &&
       (stage_zero_reg || (stage_addr == pend_end_reg));
   wire out_room = m_piece_ready && (pend_zero_reg || m_run_ready);
-  wire pend_out = pend_valid_reg && (pend_rowend_reg || (stage_valid_reg && !merge));
+  wire pend_out = pend_live && (pend_rowend_reg || (stage_live && !merge));
   wire pend_block = pend_out && !out_room;
-  wire stage_take = stage_valid_reg && !pend_block;
-  wire walk_step = (state_reg == ST_WALK) && !killed && (!stage_valid_reg || stage_take);
+  wire stage_take = stage_live && !pend_block;
+  wire walk_step = walk_reg && !walk_killed && (!stage_live || stage_take);
 
-  assign m_piece_valid = pend_out && !killed && (pend_zero_reg || m_run_ready);
-  assign m_run_valid = pend_out && !killed && !pend_zero_reg && m_piece_ready;
+  // The walk takes the next command once the current one has ended
+  wire launch = (set_state_reg == SET_READY) && !setup_killed && !walk_reg;
+
+  assign m_piece_valid = pend_out && (pend_zero_reg || m_run_ready);
+  assign m_run_valid = pend_out && !pend_zero_reg && m_piece_ready;
   assign m_piece_data = {
-    job_reg,
-    half_reg,
-    mode_reg,
+    pend_job_reg,
+    pend_half_reg,
+    pend_mode_reg,
     pend_last_reg,
     pend_rowend_reg,
     pend_row_reg,
@@ -309,115 +366,134 @@ module tmx_dma_rd_cv #(
     pend_addr_reg[5:0],
     pend_bytes_reg
   };
-  assign m_run_job = job_reg;
+  assign m_run_job = pend_job_reg;
   assign m_run_addr = pend_addr_reg;
   assign m_run_bytes = pend_bytes_reg;
 
-  assign idle = (state_reg == ST_IDLE) && !stage_valid_reg && !pend_valid_reg;
+  assign idle = (set_state_reg == SET_IDLE) && !walk_reg && !stage_valid_reg && !pend_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      state_reg       <= ST_IDLE;
+      set_state_reg   <= SET_IDLE;
+      walk_reg        <= 1'b0;
       op_reg          <= OP_SXPIX;
       op_busy_reg     <= 1'b0;
+      next_job_reg    <= {JOB_W{1'b0}};
       job_reg         <= {JOB_W{1'b0}};
       rows_left_reg   <= {LROWS_W{1'b0}};
       stage_valid_reg <= 1'b0;
+      stage_job_reg   <= {JOB_W{1'b0}};
       pend_valid_reg  <= 1'b0;
+      pend_job_reg    <= {JOB_W{1'b0}};
       pend_rowend_reg <= 1'b0;
       pend_zero_reg   <= 1'b0;
-    end else if (killed && (state_reg != ST_IDLE || stage_valid_reg || pend_valid_reg)) begin
-      state_reg       <= ST_IDLE;
-      op_busy_reg     <= 1'b0;
-      stage_valid_reg <= 1'b0;
-      pend_valid_reg  <= 1'b0;
     end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (accept) begin
-            state_reg     <= ST_SETUP;
-            op_reg        <= OP_SXPIX;
-            op_busy_reg   <= 1'b0;
-            job_reg       <= s_cmd[L_JOB+:JOB_W];
-            rows_left_reg <= s_cmd[L_ROWS+:LROWS_W];
-          end
-        end
-        ST_SETUP: begin
-          if (!op_busy_reg) begin
-            op_busy_reg <= 1'b1;
-          end else if (op_done) begin
-            op_busy_reg <= 1'b0;
-            if (op_reg == OP_LAST) begin
-              state_reg <= ST_WALK;
-            end else begin
-              op_reg <= op_reg + 1'b1;
+      // Setup of the next command
+      if (set_state_reg != SET_IDLE && setup_killed) begin
+        set_state_reg <= SET_IDLE;
+        op_busy_reg   <= 1'b0;
+      end else begin
+        case (set_state_reg)
+          SET_IDLE: begin
+            if (accept) begin
+              set_state_reg <= SET_RUN;
+              op_reg        <= OP_SXPIX;
+              op_busy_reg   <= 1'b0;
+              next_job_reg  <= s_cmd[L_JOB+:JOB_W];
             end
           end
-        end
-        default: begin
-          if (walk_step && cmd_end) begin
-            state_reg <= ST_IDLE;
+          SET_RUN: begin
+            if (!op_busy_reg) begin
+              op_busy_reg <= 1'b1;
+            end else if (op_done) begin
+              op_busy_reg <= 1'b0;
+              if (op_reg == OP_LAST) begin
+                set_state_reg <= SET_READY;
+              end else begin
+                op_reg <= op_reg + 1'b1;
+              end
+            end
           end
-          if (walk_step && row_end) begin
-            rows_left_reg <= rows_left_reg - 1'b1;
+          default: begin
+            if (launch) begin
+              set_state_reg <= SET_IDLE;
+            end
           end
+        endcase
+      end
+
+      // Walk
+      if (launch) begin
+        walk_reg      <= 1'b1;
+        job_reg       <= next_job_reg;
+        rows_left_reg <= next_rows_reg;
+      end else if (walk_reg && walk_killed) begin
+        walk_reg <= 1'b0;
+      end else if (walk_step) begin
+        if (cmd_end) begin
+          walk_reg <= 1'b0;
         end
-      endcase
+        if (row_end) begin
+          rows_left_reg <= rows_left_reg - 1'b1;
+        end
+      end
 
       if (walk_step) begin
         stage_valid_reg <= 1'b1;
-      end else if (stage_take) begin
+        stage_job_reg   <= job_reg;
+      end else if (stage_take || !stage_live) begin
         stage_valid_reg <= 1'b0;
       end
       if (stage_take) begin
         pend_valid_reg  <= 1'b1;
+        pend_job_reg    <= stage_job_reg;
         pend_zero_reg   <= stage_zero_reg;
         pend_rowend_reg <= stage_rowend_reg;
-      end else if (pend_out && out_room) begin
+      end else if ((pend_out && out_room) || !pend_live) begin
         pend_valid_reg <= 1'b0;
       end
     end
   end
 
-  // Command fields
+  // Next command fields
   always @(posedge clk) begin
     if (accept) begin
-      half_reg     <= s_cmd[L_HALF];
-      mode_reg     <= s_cmd_mode;
-      bytes_reg    <= s_cmd[L_BYTES+:LBYTES_W];
-      base_reg     <= s_cmd[L_ADDR+:AXI_AW];
-      stride_reg   <= s_cmd[L_STRIDE+:32];
-      b0_reg       <= s_cmd[L_CV_B+:BATCH_W];
-      r0_reg       <= s_cmd[L_CV_R+:GEO_W];
-      s0_reg       <= s_cmd[L_CV_S+:GEO_W];
-      c0_reg       <= s_cmd[L_CV_C0+:CVB_W];
-      oh_reg       <= s_cmd[L_CV_OH+:DIM_W];
-      ow_reg       <= s_cmd[L_CV_OW+:DIM_W];
-      ih_reg       <= s_cmd[L_CV_IH+:DIM_W];
-      iw_reg       <= s_cmd[L_CV_IW+:DIM_W];
-      ks_reg       <= s_cmd[L_CV_KS+:GEO_W];
-      sy_reg       <= s_cmd[L_CV_SY+:GEO_W];
-      sx_reg       <= s_cmd[L_CV_SX+:GEO_W];
-      dy_reg       <= s_cmd[L_CV_DY+:GEO_W];
-      dx_reg       <= s_cmd[L_CV_DX+:GEO_W];
-      pt_reg       <= s_cmd[L_CV_PT+:GEO_W];
-      pl_reg       <= s_cmd[L_CV_PL+:GEO_W];
-      pix_reg      <= s_cmd[L_CV_PIX+:CVB_W];
-      cbytes_reg   <= s_cmd[L_CV_CBYTES+:CVB_W];
-      tbytes_reg   <= s_cmd[L_CV_TBYTES+:CVB_W];
-      img_step_reg <= s_cmd[L_CV_IMG+:AXI_AW];
+      next_half_reg     <= s_cmd[L_HALF];
+      next_mode_reg     <= s_cmd_mode;
+      next_rows_reg     <= s_cmd[L_ROWS+:LROWS_W];
+      next_bytes_reg    <= s_cmd[L_BYTES+:LBYTES_W];
+      next_base_reg     <= s_cmd[L_ADDR+:AXI_AW];
+      next_stride_reg   <= s_cmd[L_STRIDE+:32];
+      next_b0_reg       <= s_cmd[L_CV_B+:BATCH_W];
+      next_oy_reg       <= s_cmd[L_CV_OY+:DIM_W];
+      next_ox_reg       <= s_cmd[L_CV_OX+:DIM_W];
+      next_r0_reg       <= s_cmd[L_CV_R+:GEO_W];
+      next_s0_reg       <= s_cmd[L_CV_S+:GEO_W];
+      next_c0_reg       <= s_cmd[L_CV_C0+:CVB_W];
+      next_oh_reg       <= s_cmd[L_CV_OH+:DIM_W];
+      next_ow_reg       <= s_cmd[L_CV_OW+:DIM_W];
+      next_ih_reg       <= s_cmd[L_CV_IH+:DIM_W];
+      next_iw_reg       <= s_cmd[L_CV_IW+:DIM_W];
+      next_ks_reg       <= s_cmd[L_CV_KS+:GEO_W];
+      next_sy_reg       <= s_cmd[L_CV_SY+:GEO_W];
+      next_sx_reg       <= s_cmd[L_CV_SX+:GEO_W];
+      next_dy_reg       <= s_cmd[L_CV_DY+:GEO_W];
+      next_dx_reg       <= s_cmd[L_CV_DX+:GEO_W];
+      next_pt_reg       <= s_cmd[L_CV_PT+:GEO_W];
+      next_pl_reg       <= s_cmd[L_CV_PL+:GEO_W];
+      next_pix_reg      <= s_cmd[L_CV_PIX+:CVB_W];
+      next_cbytes_reg   <= s_cmd[L_CV_CBYTES+:CVB_W];
+      next_tbytes_reg   <= s_cmd[L_CV_TBYTES+:CVB_W];
+      next_img_step_reg <= s_cmd[L_CV_IMG+:AXI_AW];
     end
   end
 
-  // Setup products, then the walk. The start pixel's origin is the address
-  // of its (iy, ix) = (oy*SY - PT, ox*SX - PL), which may lie outside the
-  // input, so the origins wrap modulo 2^40 like the address.
+  // Setup products. The start pixel's origin is the address of its
+  // (iy, ix) = (oy*SY - PT, ox*SX - PL), which may lie outside the input, so
+  // the origins wrap modulo 2^40 like the address.
   wire [AXI_AW-1:0] result = acc_reg;
   always @(posedge clk) begin
-    if (accept) begin
-      oy_reg <= s_cmd[L_CV_OY+:DIM_W];
-      ox_reg <= s_cmd[L_CV_OX+:DIM_W];
-    end else if (state_reg == ST_SETUP) begin
+    if (set_state_reg == SET_RUN) begin
       if (!op_busy_reg) begin
         acc_reg    <= op_start;
         mcand_reg  <= op_mcand;
@@ -430,33 +506,72 @@ module tmx_dma_rd_cv #(
         mplier_reg <= {1'b0, mplier_reg[MUL_W-1:1]};
       end else begin
         case (op_reg)
-          OP_SXPIX: sxpix_reg <= result;
-          OP_DXPIX: dxpix_reg <= result;
-          OP_SYSTR: systr_reg <= result;
-          OP_DYSTR: dystr_reg <= result;
-          OP_SOFF:  soff0_reg <= result;
-          OP_ROFF:  roff0_reg <= result;
-          OP_SDX:   sdx0_reg <= result[POS_W-1:0];
-          OP_RDY:   rdy0_reg <= result[POS_W-1:0];
-          OP_IY:    iy0_reg <= result[POS_W-1:0];
-          OP_IX:    ix0_reg <= result[POS_W-1:0];
-          OP_IMG:   img_reg <= result;
-          OP_PT:    img_reg <= result;
-          OP_PL:    img_reg <= result;
-          OP_OROW:  orow_reg <= result;
-          default: begin
-            pixel_reg <= result;
-            row_reg   <= 8'd0;
-            s_reg     <= s0_reg;
-            rdy_reg   <= rdy0_reg;
-            sdx_reg   <= sdx0_reg;
-            roff_reg  <= roff0_reg;
-            toff_reg  <= roff0_reg + soff0_reg;
-            c_reg     <= c0_reg;
-            left_reg  <= bytes_reg;
-          end
+          OP_SXPIX: next_sxpix_reg <= result;
+          OP_DXPIX: next_dxpix_reg <= result;
+          OP_SYSTR: next_systr_reg <= result;
+          OP_DYSTR: next_dystr_reg <= result;
+          OP_SOFF:  next_soff0_reg <= result;
+          OP_ROFF:  next_roff0_reg <= result;
+          OP_SDX:   next_sdx0_reg <= result[POS_W-1:0];
+          OP_RDY:   next_rdy0_reg <= result[POS_W-1:0];
+          OP_IY:    next_iy0_reg <= result[POS_W-1:0];
+          OP_IX:    next_ix0_reg <= result[POS_W-1:0];
+          OP_IMG:   next_img_reg <= result;
+          OP_PT:    next_img_reg <= result;
+          OP_PL:    next_img_reg <= result;
+          OP_OROW:  next_orow_reg <= result;
+          default:  next_pixel_reg <= result;
         endcase
       end
+    end
+  end
+
+  // Walk: the launch copies the next command and its setup, then each step
+  // moves to the next piece
+  always @(posedge clk) begin
+    if (launch) begin
+      half_reg     <= next_half_reg;
+      mode_reg     <= next_mode_reg;
+      bytes_reg    <= next_bytes_reg;
+      s0_reg       <= next_s0_reg;
+      c0_reg       <= next_c0_reg;
+      oh_reg       <= next_oh_reg;
+      ow_reg       <= next_ow_reg;
+      ih_reg       <= next_ih_reg;
+      iw_reg       <= next_iw_reg;
+      ks_reg       <= next_ks_reg;
+      sy_reg       <= next_sy_reg;
+      sx_reg       <= next_sx_reg;
+      dy_reg       <= next_dy_reg;
+      dx_reg       <= next_dx_reg;
+      pt_reg       <= next_pt_reg;
+      pl_reg       <= next_pl_reg;
+      cbytes_reg   <= next_cbytes_reg;
+      tbytes_reg   <= next_tbytes_reg;
+      img_step_reg <= next_img_step_reg;
+      sxpix_reg    <= next_sxpix_reg;
+      dxpix_reg    <= next_dxpix_reg;
+      systr_reg    <= next_systr_reg;
+      dystr_reg    <= next_dystr_reg;
+      soff0_reg    <= next_soff0_reg;
+      roff0_reg    <= next_roff0_reg;
+      sdx0_reg     <= next_sdx0_reg;
+      rdy0_reg     <= next_rdy0_reg;
+      iy0_reg      <= next_iy0_reg;
+      ix0_reg      <= next_ix0_reg;
+      img_reg      <= next_img_reg;
+      orow_reg     <= next_orow_reg;
+      pixel_reg    <= next_pixel_reg;
+      oy_reg       <= next_oy_reg;
+      ox_reg       <= next_ox_reg;
+      row_reg      <= 8'd0;
+      s_reg        <= next_s0_reg;
+      rdy_reg      <= next_rdy0_reg;
+      sdx_reg      <= next_sdx0_reg;
+      roff_reg     <= next_roff0_reg;
+      toff_reg     <= next_roff0_reg + next_soff0_reg;
+      c_reg        <= next_c0_reg;
+      left_reg     <= next_bytes_reg;
     end else if (walk_step) begin
       if (row_end) begin
         // Next output pixel, ox wrapping into oy and oy into the image
@@ -521,11 +636,15 @@ module tmx_dma_rd_cv #(
       stage_row_reg    <= row_reg;
       stage_rowend_reg <= row_end;
       stage_last_reg   <= cmd_end;
+      stage_half_reg   <= half_reg;
+      stage_mode_reg   <= mode_reg;
     end
     if (stage_take) begin
       pend_end_reg  <= stage_end;
       pend_row_reg  <= stage_row_reg;
       pend_last_reg <= stage_last_reg;
+      pend_half_reg <= stage_half_reg;
+      pend_mode_reg <= stage_mode_reg;
       if (merge) begin
         pend_bytes_reg <= pend_bytes_reg + stage_bytes_reg;
       end else begin

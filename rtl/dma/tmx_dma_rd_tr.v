@@ -1,9 +1,10 @@
-// Transposed B lines for LF_TRANS loads. The B stream reads one column group
-// (32 bytes of every K row) at a time, and we feed those lines to the
-// transposer in blocks of E rows, padding the last block of a group with
-// zero lines. Each output line of a block is one column's K slice, which we
-// hand to the scratchpad port as a line of Bt, dropping columns past the
-// tile's width.
+// Transposed B lines for LF_TRANS loads. A part reads whole row segments of
+// the tile's columns, so each K row arrives as G lines, and we feed them to
+// the transposer in sets of E rows, two lines a cycle. Each output line is
+// one column's K slice, which we hand to the scratchpad port as a line of Bt.
+// A transposed B-scale tile comes through as one 8-bit set read in column
+// order, and each output line is then one column's scale row for the scale
+// writer.
 module tmx_dma_rd_tr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -21,19 +22,24 @@ module tmx_dma_rd_tr #(
     m_valid,
     m_data,
     m_pop,
+    m_scale,
     busy
 );
 
   `include "tmx_defs.vh"
 
-  // Group descriptor fields
+  // Part descriptor fields
   localparam integer D_COLS = 0;
   localparam integer D_ROWS = D_COLS + 8;
   localparam integer D_KHALF = D_ROWS + 9;
-  localparam integer D_GROUP = D_KHALF + 1;
-  localparam integer D_WIDTH = D_GROUP + 3;
+  localparam integer D_WIDTH = D_KHALF + 1;
   localparam integer D_LAST = D_WIDTH + 2;
-  localparam integer GROUP_W = D_LAST + 1;
+  localparam integer D_SCALE = D_LAST + 1;
+  localparam integer D_PAIR = D_SCALE + 1;
+  localparam integer PART_W = D_PAIR + 1;
+
+  localparam integer SLOTS = (BLK < 64) ? 64 : BLK;
+  localparam integer COL_W = $clog2(SLOTS);
 
   input wire clk;
   input wire rst_n;
@@ -41,15 +47,16 @@ module tmx_dma_rd_tr #(
 
   input wire s_desc_valid;
   output wire s_desc_ready;
-  input wire [GROUP_W-1:0] s_desc_data;
+  input wire [PART_W-1:0] s_desc_data;
 
-  input wire s_line_valid;
-  input wire [ENT_W-1:0] s_line_data;
-  output wire s_line_pop;
+  input wire [1:0] s_line_valid;
+  input wire [2*ENT_W-1:0] s_line_data;
+  output wire [1:0] s_line_pop;
 
-  output wire m_valid;
-  output wire [ENT_W-1:0] m_data;
-  input wire m_pop;
+  output wire [1:0] m_valid;
+  output wire [2*ENT_W-1:0] m_data;
+  input wire [1:0] m_pop;
+  output wire m_scale;
 
   output wire busy;
 
@@ -63,154 +70,236 @@ module tmx_dma_rd_tr #(
   localparam integer E_JOB = E_LAST + 1;
   localparam integer E_HALF = E_JOB + JOB_W;
 
-  // Block record, one per block in the transposer
-  localparam integer B_COLS = 0;
-  localparam integer B_SLICE = B_COLS + 8;
-  localparam integer B_GROUP = B_SLICE + 7;
-  localparam integer B_WIDTH = B_GROUP + 3;
-  localparam integer B_LAST = B_WIDTH + 2;
-  localparam integer B_JOB = B_LAST + 1;
-  localparam integer B_HALF = B_JOB + JOB_W;
-  localparam integer BLOCK_W = B_HALF + 1;
+  // Set record, one per set in the transposer
+  localparam integer R_SLICE = 0;
+  localparam integer R_LAST = R_SLICE + 7;
+  localparam integer R_JOB = R_LAST + 1;
+  localparam integer R_HALF = R_JOB + JOB_W;
+  localparam integer R_SCALE = R_HALF + 1;
+  localparam integer R_PAIR = R_SCALE + 1;
+  localparam integer RECORD_W = R_PAIR + 1;
 
-  // Feed side
-  reg [6:0] fed_reg;  // lines of the current block given to the transposer
-  reg [3:0] block_reg;  // block of the current group
-  reg padding_reg;
-  reg [JOB_W-1:0] job_reg;
-  reg half_reg;
-
+  // Part shape
   wire [1:0] width = s_desc_data[D_WIDTH+:2];
-  wire [6:0] lines_per_block = (width == 2'd0) ? 7'd64 : ((width == 2'd1) ? 7'd32 : 7'd16);
-  wire block_end = (fed_reg + 1'b1 == lines_per_block);
-  wire line_in = s_desc_valid && !padding_reg && s_line_valid;
-  wire group_end_line = line_in && s_line_data[E_LAST];
-  wire pad_in = s_desc_valid && padding_reg;
+  wire [7:0] columns = s_desc_data[D_COLS+:8];
+  wire [8:0] rows = s_desc_data[D_ROWS+:9];
+  reg  [3:0] groups;
+  reg  [6:0] set_rows_full;
+  always @* begin
+    case (width)
+      2'd0: begin
+        groups = {2'd0, columns[7:6]} + {3'd0, columns[5:0] != 6'd0};
+        set_rows_full = 7'd64;
+      end
+      2'd1: begin
+        groups = {1'b0, columns[7:5]} + {3'd0, columns[4:0] != 5'd0};
+        set_rows_full = 7'd32;
+      end
+      default: begin
+        groups = columns[7:4] + {3'd0, columns[3:0] != 4'd0};
+        set_rows_full = 7'd16;
+      end
+    endcase
+  end
 
+  // Sets of the part
+  reg [2:0] set_reg;
+  reg [6:0] row_reg;  // rows of the current set already fed
+  reg [2:0] group_reg;
+  reg [8:0] set_start;
+  always @* begin
+    case (width)
+      2'd0: set_start = {set_reg, 6'd0};
+      2'd1: set_start = {1'b0, set_reg, 5'd0};
+      default: set_start = {2'b00, set_reg, 4'd0};
+    endcase
+  end
+  wire [8:0] rows_left = rows - set_start;
+  wire last_set = (rows_left <= {2'b00, set_rows_full});
+  wire [6:0] set_rows = last_set ? rows_left[6:0] : set_rows_full;
+  wire [6:0] set_rows_m1 = set_rows - 7'd1;
+
+  // Two lines a cycle, never across the end of a part
   wire record_ready;
-  wire xp_s_valid = (line_in || pad_in) && (record_ready || !block_end);
-  wire xp_s_ready;
-  wire feed = xp_s_valid && xp_s_ready;
-  wire feed_line = feed && !padding_reg;
-  wire group_done = feed && block_end && (padding_reg || s_line_data[E_LAST]);
-
-  wire record_push = feed && block_end;
-  wire [6:0] block_slice = (s_desc_data[D_KHALF] ? 7'd4 : 7'd0) + {3'd0, block_reg};
-  wire [BLOCK_W-1:0] record = {
-    feed_line ? s_line_data[E_HALF] : half_reg,
-    feed_line ? s_line_data[E_JOB+:JOB_W] : job_reg,
-    s_desc_data[D_LAST] && group_done,
-    width,
-    s_desc_data[D_GROUP+:3],
-    block_slice,
-    s_desc_data[D_COLS+:8]
+  wire [1:0] xp_s_ready;
+  wire first_line = (row_reg == 7'd0) && (group_reg == 3'd0);
+  wire open = s_desc_valid && (record_ready || !first_line);
+  wire [1:0] xp_s_valid = {
+    open && s_line_valid[0] && s_line_valid[1] && !s_line_data[E_LAST], open && s_line_valid[0]
   };
+  wire [1:0] taken = xp_s_ready & xp_s_valid;
+  wire part_done = (taken[0] && !taken[1] && s_line_data[E_LAST]) ||
+      (taken[1] && s_line_data[ENT_W+E_LAST]);
 
-  assign s_line_pop   = feed_line;
-  assign s_desc_ready = group_done;
+  // Position after this cycle's lines, to find the set's end
+  wire [3:0] group_next_0 = {1'b0, group_reg} + 4'd1;
+  wire row_end_0 = (group_next_0 == groups);
+  wire [3:0] group_next_1 = row_end_0 ? 4'd1 : group_next_0 + 4'd1;
+  wire row_end_1 = (group_next_1 == groups);
+  reg [6:0] row_after;
+  reg [2:0] group_after;
+  always @* begin
+    row_after   = row_reg;
+    group_after = group_reg;
+    if (taken[1]) begin
+      row_after   = row_reg + {6'd0, row_end_0} + {6'd0, row_end_1};
+      group_after = row_end_1 ? 3'd0 : group_next_1[2:0];
+    end else if (taken[0]) begin
+      row_after   = row_reg + {6'd0, row_end_0};
+      group_after = row_end_0 ? 3'd0 : group_next_0[2:0];
+    end
+  end
+  wire set_done = (taken != 2'b00) && (row_after == set_rows);
+
+  assign s_line_pop   = taken;
+  assign s_desc_ready = part_done;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      fed_reg     <= 7'd0;
-      block_reg   <= 4'd0;
-      padding_reg <= 1'b0;
-      job_reg     <= {JOB_W{1'b0}};
-      half_reg    <= 1'b0;
-    end else if (feed) begin
-      if (feed_line) begin
-        job_reg  <= s_line_data[E_JOB+:JOB_W];
-        half_reg <= s_line_data[E_HALF];
-      end
-      if (group_done) begin
-        fed_reg     <= 7'd0;
-        block_reg   <= 4'd0;
-        padding_reg <= 1'b0;
-      end else begin
-        fed_reg <= block_end ? 7'd0 : fed_reg + 1'b1;
-        if (block_end) begin
-          block_reg <= block_reg + 1'b1;
-        end
-        if (group_end_line) begin
-          padding_reg <= 1'b1;
-        end
-      end
+      set_reg   <= 3'd0;
+      row_reg   <= 7'd0;
+      group_reg <= 3'd0;
+    end else if (part_done) begin
+      set_reg   <= 3'd0;
+      row_reg   <= 7'd0;
+      group_reg <= 3'd0;
+    end else if (set_done) begin
+      set_reg   <= set_reg + 3'd1;
+      row_reg   <= 7'd0;
+      group_reg <= 3'd0;
+    end else begin
+      row_reg   <= row_after;
+      group_reg <= group_after;
     end
   end
 
   // Transposer
   wire xp_m_valid;
   wire xp_m_ready;
-  wire [LINE_W-1:0] xp_m_data;
-  wire [5:0] xp_m_index;
+  wire [2*LINE_W-1:0] xp_m_data;
+  wire [2*COL_W-1:0] xp_m_column;
+  wire [1:0] xp_m_keep;
+  wire xp_m_last;
 
   tmx_dma_rd_xpose #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) u_xpose (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .s_valid(xp_s_valid),
-      .s_ready(xp_s_ready),
-      .s_data (padding_reg ? {LINE_W{1'b0}} : s_line_data[E_DATA+:LINE_W]),
-      .s_width(width),
-      .m_valid(xp_m_valid),
-      .m_ready(xp_m_ready),
-      .m_data (xp_m_data),
-      .m_index(xp_m_index)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .s_valid  (xp_s_valid),
+      .s_ready  (xp_s_ready),
+      .s_data   ({s_line_data[ENT_W+E_DATA+:LINE_W], s_line_data[E_DATA+:LINE_W]}),
+      .s_width  (width),
+      .s_groups (groups),
+      .s_rows_m1(set_rows_m1[5:0]),
+      .s_columns(columns),
+      .s_natural(s_desc_data[D_SCALE]),
+      .m_valid  (xp_m_valid),
+      .m_ready  (xp_m_ready),
+      .m_data   (xp_m_data),
+      .m_column (xp_m_column),
+      .m_keep   (xp_m_keep),
+      .m_last   (xp_m_last)
   );
 
-  // Block records in transposer order
+  // Set records in transposer order
   wire record_valid;
-  wire [BLOCK_W-1:0] head;
+  wire [RECORD_W-1:0] head;
   wire [2:0] record_count;
-  wire [1:0] out_width = head[B_WIDTH+:2];
-  wire [5:0] last_index = (out_width == 2'd0) ? 6'd63 : ((out_width == 2'd1) ? 6'd31 : 6'd15);
+  wire [6:0] set_slice = (s_desc_data[D_KHALF] ? 7'd4 : 7'd0) + {4'd0, set_reg};
+  wire [RECORD_W-1:0] record = {
+    s_desc_data[D_PAIR],
+    s_desc_data[D_SCALE],
+    s_line_data[E_HALF],
+    s_line_data[E_JOB+:JOB_W],
+    s_desc_data[D_LAST] && last_set,
+    set_slice
+  };
+  wire pair_done;
 
   tmx_fifo #(
-      .WIDTH(BLOCK_W),
+      .WIDTH(RECORD_W),
       .DEPTH(4)
   ) u_records (
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(record_push),
+      .s_valid(taken[0] && first_line),
       .s_ready(record_ready),
       .s_data (record),
       .m_valid(record_valid),
-      .m_ready(xp_m_valid && xp_m_ready && (xp_m_index == last_index)),
+      .m_ready(pair_done && xp_m_last),
       .m_data (head),
       .count  (record_count)
   );
 
-  // Output lines: column group * E + index, dropped past the tile width
-  wire [2:0] group = head[B_GROUP+:3];
-  wire [8:0] column = (out_width == 2'd0) ? {group, xp_m_index} :
-      ((out_width == 2'd1) ? {1'b0, group, xp_m_index[4:0]} : {2'd0, group, xp_m_index[3:0]});
-  wire [8:0] columns = {1'b0, head[B_COLS+:8]};
-  wire in_tile = (column < columns);
-  wire last_line = head[B_LAST] && ((column + 1'b1 == columns) || (xp_m_index == last_index));
+  // Output pairs. When the port takes only the first line of a pair, the
+  // second moves to the front and goes out alone.
+  reg second_reg;
+  wire [1:0] keep = second_reg ? {1'b0, xp_m_keep[1]} : xp_m_keep;
+  wire [LINE_W-1:0] line_0 = second_reg ? xp_m_data[LINE_W+:LINE_W] : xp_m_data[LINE_W-1:0];
+  wire [COL_W-1:0] column_0 = second_reg ? xp_m_column[COL_W+:COL_W] : xp_m_column[COL_W-1:0];
+  wire [COL_W-1:0] column_1 = xp_m_column[COL_W+:COL_W];
+  wire last_0 = head[R_LAST] && xp_m_last && !keep[1];
+  wire last_1 = head[R_LAST] && xp_m_last;
 
-  assign m_valid = xp_m_valid && in_tile;
-  assign xp_m_ready = !in_tile || m_pop;
+  assign pair_done  = xp_m_valid && m_pop[0] && (m_pop[1] || !keep[1]);
+  assign xp_m_ready = pair_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      second_reg <= 1'b0;
+    end else if (pair_done) begin
+      second_reg <= 1'b0;
+    end else if (xp_m_valid && m_pop[0]) begin
+      second_reg <= 1'b1;
+    end
+  end
+
+  function [ENT_W-1:0] spm_line;
+    input [LINE_W-1:0] data;
+    input [COL_W-1:0] column;
+    input last;
+    reg [7:0] row;
+    begin
+      row = {{(8 - COL_W) {1'b0}}, column};
+      // Scale rows take the plain scale mode of B, one line a row
+      if (head[R_SCALE]) begin
+        spm_line = {
+          1'b0,
+          1'b1,
+          head[R_PAIR],
+          head[R_HALF],
+          head[R_JOB+:JOB_W],
+          last,
+          1'b1,
+          6'd32,
+          7'd0,
+          row,
+          data
+        };
+      end else begin
+        spm_line = {
+          3'b000, head[R_HALF], head[R_JOB+:JOB_W], last, 1'b0, 6'd32, head[R_SLICE+:7], row, data
+        };
+      end
+    end
+  endfunction
+
+  assign m_valid = xp_m_valid ? keep : 2'b00;
+  assign m_scale = head[R_SCALE];
   assign m_data = {
-    3'b000,
-    head[B_HALF],
-    head[B_JOB+:JOB_W],
-    last_line,
-    1'b0,
-    6'd32,
-    head[B_SLICE+:7],
-    column[7:0],
-    xp_m_data
+    spm_line(xp_m_data[LINE_W+:LINE_W], column_1, last_1), spm_line(line_0, column_0, last_0)
   };
 
-  // Lines of a group are on their way through. A queued group whose lines
+  // Lines of a part are on their way through. A queued part whose lines
   // have not arrived does not count, because plain B lines ahead of them
   // must still pass.
-  assign busy = record_valid || (fed_reg != 7'd0) || padding_reg;
+  assign busy = record_valid || !first_line;
 
-  wire unused_tr = ^{record_count, s_line_data[ENT_W-1:E_HALF+1], s_line_data[E_ROWEND:E_ROW],
-                     column[8], s_desc_data[D_ROWS+:9]};
+  wire unused_tr = ^{set_rows_m1[6], record_count, s_line_data[E_ROWEND:E_ROW],
+                     s_line_data[ENT_W-1:E_HALF+1], s_line_data[2*ENT_W-1:ENT_W+E_ROW]};
 
 endmodule

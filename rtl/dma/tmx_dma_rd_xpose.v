@@ -1,10 +1,11 @@
-// Line transposer for loads whose contiguous dimension is not K. A block is
-// E lines of E elements (E = 64, 32 or 16 for 4-, 8- and 16-bit elements), and
-// output line j holds element j of every input line. We keep one 64 x 256-bit
-// buffer and alternate its write direction: a block written by rows is read by
-// columns, and the next one is written into the columns as they empty, so it
-// is read back by rows. Each block waits until its predecessor is read out
-// before it is read, and a new block starts only when at most one is stored.
+// Line transposer for loads whose contiguous dimension is not K. A set is up
+// to E source rows of G line groups (E = 64, 32 or 16 for 4-, 8- and 16-bit
+// elements), and output line c of a group holds element c of each row, zero
+// past the set's rows. We take two lines and give two output lines a cycle.
+// Consecutive sets alternate between storing a block by rows and by columns,
+// so the next set fills exactly the entries that the current one has just
+// read and both sides run at full rate. A set may instead be read in column
+// order, which the scale writer needs, and then it overlaps no other set.
 module tmx_dma_rd_xpose #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -16,110 +17,191 @@ module tmx_dma_rd_xpose #(
     s_ready,
     s_data,
     s_width,
+    s_groups,
+    s_rows_m1,
+    s_columns,
+    s_natural,
     m_valid,
     m_ready,
     m_data,
-    m_index
+    m_column,
+    m_keep,
+    m_last
 );
 
   `include "tmx_defs.vh"
 
-  // Buffer rows and nibble columns
-  localparam integer CELLS = LINE_W / 4;
-  localparam integer IDX_W = 6;
-  localparam integer FILL_W = IDX_W + 3;
-  localparam integer OUT_W = LINE_W + IDX_W;
+  // A 4-bit block is 64 rows deep, so the layout build keeps 64 entries
+  localparam integer SLOTS = (BLK < 64) ? 64 : BLK;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer NIBBLES = LINE_W / 4;
+  localparam integer COL_W = SLOT_W;
+  localparam integer OUT_W = 2 * LINE_W + 2 * COL_W + 3;
 
   // Element width codes are log2 of the nibbles per element, and every code
   // above WIDTH_8 is taken as 16-bit
   localparam [1:0] WIDTH_4 = 2'd0;
   localparam [1:0] WIDTH_8 = 2'd1;
+  localparam [1:0] WIDTH_16 = 2'd2;
 
-  // Write direction of a block
+  // Storage direction of a set
   localparam DIR_ROWS = 1'b0;
   localparam DIR_COLS = 1'b1;
 
   input wire clk;
   input wire rst_n;
   input wire flush;
-  input wire s_valid;
-  output wire s_ready;
-  input wire [LINE_W-1:0] s_data;
+  input wire [1:0] s_valid;
+  output wire [1:0] s_ready;
+  input wire [2*LINE_W-1:0] s_data;
   input wire [1:0] s_width;
+  input wire [3:0] s_groups;
+  input wire [5:0] s_rows_m1;
+  input wire [7:0] s_columns;
+  input wire s_natural;
   output wire m_valid;
   input wire m_ready;
-  output wire [LINE_W-1:0] m_data;
-  output wire [IDX_W-1:0] m_index;
+  output wire [2*LINE_W-1:0] m_data;
+  output wire [2*COL_W-1:0] m_column;
+  output wire [1:0] m_keep;
+  output wire m_last;
 
-  wire [LINE_W-1:0] buf_row[0:CELLS-1];
-
-  // Block being written
-  reg [IDX_W-1:0] wr_line_reg;
+  // Set being written
+  reg [5:0] wr_row_reg;
+  reg [2:0] wr_group_reg;
   reg [1:0] wr_width_reg;
+  reg [3:0] wr_groups_reg;
+  reg [5:0] wr_last_reg;
+  reg [7:0] wr_columns_reg;
+  reg wr_natural_reg;
   reg wr_dir_reg;
   reg wr_full_reg;
 
-  // Block being read
+  // Set being read, two columns of one group a cycle
   reg rd_busy_reg;
-  reg [IDX_W-1:0] rd_line_reg;
+  reg [4:0] rd_pair_reg;
+  reg [2:0] rd_group_reg;
   reg [1:0] rd_width_reg;
+  reg [3:0] rd_groups_reg;
+  reg [5:0] rd_last_reg;
+  reg [7:0] rd_columns_reg;
+  reg rd_natural_reg;
   reg rd_dir_reg;
 
+  function [1:0] width_code;
+    input [1:0] code;
+    width_code = code[1] ? WIDTH_16 : code;
+  endfunction
+
+  // Read side
   wire out_room;
   wire read_fire = rd_busy_reg && out_room;
-  wire [IDX_W-1:0] rd_last_line = {IDX_W{1'b1}} >> rd_width_reg;
-  wire rd_done = read_fire && (rd_line_reg == rd_last_line);
+  wire [4:0] rd_last_pair = 5'd31 >> rd_width_reg;
+  wire rd_group_end = ({1'b0, rd_group_reg} + 4'd1 == rd_groups_reg);
+  wire rd_pair_end = (rd_pair_reg == rd_last_pair);
+  wire rd_done = read_fire && rd_group_end && rd_pair_end;
 
-  // Width of the line on the input, taken from s_width on a block's first line
-  wire wr_first = (wr_line_reg == {IDX_W{1'b0}});
-  wire [1:0] first_width = {s_width[1], s_width[0] && !s_width[1]};
-  wire [1:0] wr_width = wr_first ? first_width : wr_width_reg;
-  wire [IDX_W-1:0] wr_last_line = {IDX_W{1'b1}} >> wr_width;
+  // Write side. The first line of a set brings its width and group count.
+  wire wr_first = (wr_row_reg == 6'd0) && (wr_group_reg == 3'd0) && !wr_full_reg;
+  wire [1:0] wr_width = wr_first ? width_code(s_width) : wr_width_reg;
+  wire [3:0] wr_groups = wr_first ? s_groups : wr_groups_reg;
+  wire [5:0] wr_last_row = wr_first ? s_rows_m1 : wr_last_reg;
+  wire [7:0] wr_columns = wr_first ? s_columns : wr_columns_reg;
+  wire wr_natural = wr_first ? s_natural : wr_natural_reg;
 
-  // Room for the next input line. The block being read has given back its
-  // lines up to and including the one read this cycle, since a nibble written
-  // and read in one cycle hands its old value to the output queue.
-  wire [IDX_W:0] rd_freed = {1'b0, rd_line_reg} + {{IDX_W{1'b0}}, read_fire};
-  wire [FILL_W:0] freed_nibbles = {{(FILL_W - IDX_W) {1'b0}}, rd_freed} << rd_width_reg;
-  wire [IDX_W:0] wr_need = {1'b0, wr_line_reg} + 1'b1;
-  wire [IDX_W-1:0] rd_rows = {IDX_W{1'b1}} >> rd_width_reg;
+  // Row and group of the two offered lines
+  wire wr_row_end = ({1'b0, wr_group_reg} + 4'd1 == wr_groups);
+  wire [5:0] next_row = wr_row_end ? wr_row_reg + 6'd1 : wr_row_reg;
+  wire [2:0] next_group = wr_row_end ? 3'd0 : wr_group_reg + 3'd1;
+  wire first_is_last = wr_row_end && (wr_row_reg == wr_last_row);
 
-  // Columns of a row-major block free up from element 0, rows of a
-  // column-major block from row 0, and rows beyond a smaller block are free
-  reg room_cols;
-  wire room_rows = (wr_line_reg > rd_rows) || ({1'b0, wr_line_reg} < rd_freed);
+  // A line of row r in group g reuses the entries that column r of group g
+  // of the set being read gives back, so it waits for that column. A set of
+  // another shape waits until the read side is empty.
+  wire same_shape = (rd_width_reg == wr_width) && (rd_groups_reg == wr_groups) &&
+      !rd_natural_reg && !wr_natural;
+
+  function room_for;
+    input [4:0] row_pair;
+    input [2:0] group;
+    input busy;
+    input same;
+    input [4:0] pair;
+    input [2:0] rd_group;
+    input fire;
+    begin
+      if (!busy) room_for = 1'b1;
+      else if (!same) room_for = 1'b0;
+      else if (pair != row_pair) room_for = (pair > row_pair);
+      else room_for = (rd_group > group) || ((rd_group == group) && fire);
+    end
+  endfunction
+
+  wire room_0 = room_for(
+      wr_row_reg[5:1], wr_group_reg, rd_busy_reg, same_shape, rd_pair_reg, rd_group_reg, read_fire
+  );
+  wire room_1 = room_for(
+      next_row[5:1], next_group, rd_busy_reg, same_shape, rd_pair_reg, rd_group_reg, read_fire
+  );
+
+  wire open = rst_n && !flush && !wr_full_reg;
+  wire take_0 = open && s_valid[0] && room_0;
+  wire take_1 = take_0 && s_valid[1] && !first_is_last && room_1;
+  assign s_ready = {take_1, take_0};
+
+  // Position after this cycle's lines
+  wire second_row_end = ({1'b0, next_group} + 4'd1 == wr_groups);
+  wire wr_done = take_0 && (first_is_last || (take_1 && second_row_end && (next_row == wr_last_row)));
+  reg [5:0] after_row;
+  reg [2:0] after_group;
   always @* begin
-    case (wr_width)
-      WIDTH_4: room_cols = ({{(FILL_W - IDX_W) {1'b0}}, wr_need} <= freed_nibbles);
-      WIDTH_8: room_cols = ({{(FILL_W - IDX_W - 1) {1'b0}}, wr_need, 1'b0} <= freed_nibbles);
-      default: room_cols = ({{(FILL_W - IDX_W - 2) {1'b0}}, wr_need, 2'b00} <= freed_nibbles);
-    endcase
+    after_row   = wr_row_reg;
+    after_group = wr_group_reg;
+    if (take_1) begin
+      after_row   = second_row_end ? next_row + 6'd1 : next_row;
+      after_group = second_row_end ? 3'd0 : next_group + 3'd1;
+    end else if (take_0) begin
+      after_row   = next_row;
+      after_group = next_group;
+    end
   end
-  wire room = !rd_busy_reg || ((rd_dir_reg == DIR_ROWS) ? room_cols : room_rows);
 
-  assign s_ready = rst_n && !flush && !wr_full_reg && room;
-  wire write_fire = s_valid && s_ready;
-  wire wr_done = write_fire && (wr_line_reg == wr_last_line);
-
-  // A finished block moves to the read side once the previous one is out
+  // A written set moves to the read side once the previous one is out. A
+  // one-line set can move in the cycle of its first line, so the read side
+  // takes the shape from the write side's inputs rather than its registers.
   wire move = (wr_full_reg || wr_done) && (!rd_busy_reg || rd_done);
 
   // Control state
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      wr_line_reg  <= {IDX_W{1'b0}};
-      wr_width_reg <= WIDTH_4;
-      wr_dir_reg   <= DIR_ROWS;
-      wr_full_reg  <= 1'b0;
-      rd_busy_reg  <= 1'b0;
-      rd_line_reg  <= {IDX_W{1'b0}};
-      rd_width_reg <= WIDTH_4;
-      rd_dir_reg   <= DIR_ROWS;
+      wr_row_reg    <= 6'd0;
+      wr_group_reg  <= 3'd0;
+      wr_width_reg  <= WIDTH_4;
+      wr_groups_reg <= 4'd1;
+      wr_last_reg   <= 6'd0;
+      wr_columns_reg <= 8'd0;
+      wr_natural_reg <= 1'b0;
+      wr_dir_reg    <= DIR_ROWS;
+      wr_full_reg   <= 1'b0;
+      rd_busy_reg   <= 1'b0;
+      rd_pair_reg   <= 5'd0;
+      rd_group_reg  <= 3'd0;
+      rd_natural_reg <= 1'b0;
+      rd_width_reg  <= WIDTH_4;
+      rd_groups_reg <= 4'd1;
+      rd_last_reg   <= 6'd0;
+      rd_columns_reg <= 8'd0;
+      rd_dir_reg    <= DIR_ROWS;
     end else begin
-      if (write_fire) begin
-        wr_line_reg <= wr_done ? {IDX_W{1'b0}} : wr_line_reg + 1'b1;
+      if (take_0) begin
+        wr_row_reg   <= wr_done ? 6'd0 : after_row;
+        wr_group_reg <= wr_done ? 3'd0 : after_group;
         if (wr_first) begin
-          wr_width_reg <= first_width;
+          wr_width_reg   <= wr_width;
+          wr_groups_reg  <= wr_groups;
+          wr_last_reg    <= wr_last_row;
+          wr_columns_reg <= wr_columns;
+          wr_natural_reg <= wr_natural;
         end
       end
       if (move) begin
@@ -130,116 +212,178 @@ module tmx_dma_rd_xpose #(
       end
 
       if (read_fire) begin
-        rd_line_reg <= rd_done ? {IDX_W{1'b0}} : rd_line_reg + 1'b1;
+        if (rd_natural_reg) begin
+          rd_pair_reg <= rd_pair_end ? 5'd0 : rd_pair_reg + 5'd1;
+          if (rd_pair_end) begin
+            rd_group_reg <= rd_group_end ? 3'd0 : rd_group_reg + 3'd1;
+          end
+        end else begin
+          rd_group_reg <= rd_group_end ? 3'd0 : rd_group_reg + 3'd1;
+          if (rd_group_end) begin
+            rd_pair_reg <= rd_pair_end ? 5'd0 : rd_pair_reg + 5'd1;
+          end
+        end
       end
       if (move) begin
-        rd_busy_reg  <= 1'b1;
-        rd_width_reg <= wr_width_reg;
-        rd_dir_reg   <= wr_dir_reg;
+        rd_busy_reg   <= 1'b1;
+        rd_width_reg  <= wr_width;
+        rd_groups_reg <= wr_groups;
+        rd_last_reg   <= wr_last_row;
+        rd_columns_reg <= wr_columns;
+        rd_natural_reg <= wr_natural;
+        rd_dir_reg    <= wr_dir_reg;
       end else if (rd_done) begin
         rd_busy_reg <= 1'b0;
       end
     end
   end
 
-  // Buffer writes. By rows, line i fills row i. By columns, element j of
-  // line i goes to row j at element position i, so a row takes one element
-  // of the input, repeated along the row, and only the bit mask depends on i.
-  reg [LINE_W-1:0] col_mask;
-  integer nibble;
-  always @* begin
-    for (nibble = 0; nibble < CELLS; nibble = nibble + 1) begin
-      case (wr_width)
-        WIDTH_4: col_mask[4*nibble+:4] = {4{nibble[IDX_W-1:0] == wr_line_reg}};
-        WIDTH_8: col_mask[4*nibble+:4] = {4{{1'b0, nibble[IDX_W-1:1]} == wr_line_reg}};
-        default: col_mask[4*nibble+:4] = {4{{2'b00, nibble[IDX_W-1:2]} == wr_line_reg}};
-      endcase
+  // Element (r, c) of group g sits at element position (r + c) mod E. By
+  // rows it is at entry g*E + r, by columns at entry g*E + c. Then a row
+  // write and a column read each touch one element of every position, the
+  // line is only rotated by r on the way in and by c on the way out, and
+  // every bank needs a single address per access.
+  function [LINE_W-1:0] rotate_up;
+    input [LINE_W-1:0] line;
+    input [5:0] amount;  // elements
+    input [1:0] width;
+    reg [8:0] bits;
+    begin
+      bits = {1'b0, amount << width, 2'b00};
+      rotate_up = (line << bits) | (line >> (9'd256 - bits));
     end
-  end
+  endfunction
 
-  genvar row;
+  function [LINE_W-1:0] rotate_down;
+    input [LINE_W-1:0] line;
+    input [5:0] amount;
+    input [1:0] width;
+    reg [8:0] bits;
+    begin
+      bits = {1'b0, amount << width, 2'b00};
+      rotate_down = (line >> bits) | (line << (9'd256 - bits));
+    end
+  endfunction
+
+  // Entry of an element at a position: g*E + index. The top bits of the sum
+  // are zero for every shape that fits the tile.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SLOT_W-1:0] entry;
+    input [2:0] group;
+    input [5:0] index;
+    input [1:0] width;
+    reg [8:0] full;
+    begin
+      case (width)
+        WIDTH_4: full = {group, index};
+        WIDTH_8: full = {1'b0, group, index[4:0]};
+        default: full = {2'b00, group, index[3:0]};
+      endcase
+      entry = full[SLOT_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [LINE_W-1:0] in_line_0 = rotate_up(s_data[LINE_W-1:0], wr_row_reg, wr_width);
+  wire [LINE_W-1:0] in_line_1 = rotate_up(s_data[LINE_W+:LINE_W], next_row, wr_width);
+  wire [5:0] rd_column_0 = {rd_pair_reg, 1'b0};
+  wire [5:0] rd_column_1 = {rd_pair_reg, 1'b1};
+  wire [5:0] element_mask = 6'd63 >> wr_width;
+  wire [5:0] rd_element_mask = 6'd63 >> rd_width_reg;
+
+  // Element banks, one per nibble position, SLOTS entries deep. These stay
+  // flops (512 bits a bank in the shipped build) because every output line
+  // takes one element of every stored row, so each bank is read at its own
+  // address in the same cycle, which one SRAM macro cannot do.
+  wire [LINE_W-1:0] out_raw_0;
+  wire [LINE_W-1:0] out_raw_1;
+
+  genvar bank;
   generate
-    for (row = 0; row < CELLS; row = row + 1) begin : g_row
-      localparam integer SRC_8 = (row < CELLS / 2) ? 8 * row : 0;
-      localparam integer SRC_16 = (row < CELLS / 4) ? 16 * row : 0;
+    for (bank = 0; bank < NIBBLES; bank = bank + 1) begin : g_bank
+      reg [3:0] cell_reg[0:SLOTS-1];
 
-      reg [LINE_W-1:0] row_reg;
-      reg [LINE_W-1:0] row_mask;
-      reg [LINE_W-1:0] row_data;
+      // Element position of this bank in each width
+      localparam [5:0] POSITION_4 = bank;
+      localparam [5:0] POSITION_8 = bank / 2;
+      localparam [5:0] POSITION_16 = bank / 4;
+      wire [5:0] position = (wr_width == WIDTH_4) ? POSITION_4 :
+          ((wr_width == WIDTH_8) ? POSITION_8 : POSITION_16);
+      wire [5:0] rd_position = (rd_width_reg == WIDTH_4) ? POSITION_4 :
+          ((rd_width_reg == WIDTH_8) ? POSITION_8 : POSITION_16);
 
-      always @* begin
-        row_mask = {LINE_W{1'b0}};
-        row_data = s_data;
-        if (wr_dir_reg == DIR_ROWS) begin
-          row_mask = {LINE_W{wr_line_reg == row}};
-        end else begin
-          case (wr_width)
-            WIDTH_4: begin
-              row_mask = col_mask;
-              row_data = {(LINE_W / 4) {s_data[4*row+:4]}};
-            end
-            WIDTH_8: begin
-              if (row < CELLS / 2) begin
-                row_mask = col_mask;
-                row_data = {(LINE_W / 8) {s_data[SRC_8+:8]}};
-              end
-            end
-            default: begin
-              if (row < CELLS / 4) begin
-                row_mask = col_mask;
-                row_data = {(LINE_W / 16) {s_data[SRC_16+:16]}};
-              end
-            end
-          endcase
-        end
-      end
+      // Write entries of the two lines
+      wire [SLOT_W-1:0] wr_entry_0 = (wr_dir_reg == DIR_ROWS) ? entry(
+          wr_group_reg, wr_row_reg, wr_width
+      ) : entry(
+          wr_group_reg, (position - wr_row_reg) & element_mask, wr_width
+      );
+      wire [SLOT_W-1:0] wr_entry_1 = (wr_dir_reg == DIR_ROWS) ? entry(
+          next_group, next_row, wr_width
+      ) : entry(
+          next_group, (position - next_row) & element_mask, wr_width
+      );
+
+      // Read entries of the two columns
+      wire [SLOT_W-1:0] rd_entry_0 = (rd_dir_reg == DIR_COLS) ? entry(
+          rd_group_reg, rd_column_0, rd_width_reg
+      ) : entry(
+          rd_group_reg, (rd_position - rd_column_0) & rd_element_mask, rd_width_reg
+      );
+      wire [SLOT_W-1:0] rd_entry_1 = (rd_dir_reg == DIR_COLS) ? entry(
+          rd_group_reg, rd_column_1, rd_width_reg
+      ) : entry(
+          rd_group_reg, (rd_position - rd_column_1) & rd_element_mask, rd_width_reg
+      );
 
       always @(posedge clk) begin
-        if (write_fire) begin
-          row_reg <= (row_reg & ~row_mask) | (row_data & row_mask);
+        if (take_0) begin
+          cell_reg[wr_entry_0] <= in_line_0[4*bank+:4];
+        end
+        if (take_1) begin
+          cell_reg[wr_entry_1] <= in_line_1[4*bank+:4];
         end
       end
 
-      assign buf_row[row] = row_reg;
+      assign out_raw_0[4*bank+:4] = cell_reg[rd_entry_0];
+      assign out_raw_1[4*bank+:4] = cell_reg[rd_entry_1];
     end
   endgenerate
 
-  // Buffer reads. A row-major block gives element j of each of its rows, a
-  // column-major block gives row j whole.
-  reg     [LINE_W-1:0] column_4;
-  reg     [LINE_W-1:0] column_8;
-  reg     [LINE_W-1:0] column_16;
-  integer              line;
+  // Rows past the set's last are stale
+  reg [LINE_W-1:0] row_mask;
+  integer nibble;
   always @* begin
-    for (line = 0; line < CELLS; line = line + 1) begin
-      column_4[4*line+:4] = buf_row[line][{rd_line_reg, 2'b00}+:4];
-    end
-    for (line = 0; line < CELLS / 2; line = line + 1) begin
-      column_8[8*line+:8] = buf_row[line][{rd_line_reg[IDX_W-2:0], 3'b000}+:8];
-    end
-    for (line = 0; line < CELLS / 4; line = line + 1) begin
-      column_16[16*line+:16] = buf_row[line][{rd_line_reg[IDX_W-3:0], 4'b0000}+:16];
+    for (nibble = 0; nibble < NIBBLES; nibble = nibble + 1) begin
+      row_mask[4*nibble+:4] = {4{(nibble[5:0] >> rd_width_reg) <= rd_last_reg}};
     end
   end
 
-  reg [LINE_W-1:0] read_data;
-  always @* begin
-    if (rd_dir_reg == DIR_COLS) begin
-      read_data = buf_row[rd_line_reg];
-    end else begin
-      case (rd_width_reg)
-        WIDTH_4: read_data = column_4;
-        WIDTH_8: read_data = column_8;
-        default: read_data = column_16;
-      endcase
-    end
-  end
+  wire [LINE_W-1:0] out_line_0 = rotate_down(out_raw_0, rd_column_0, rd_width_reg) & row_mask;
+  wire [LINE_W-1:0] out_line_1 = rotate_down(out_raw_1, rd_column_1, rd_width_reg) & row_mask;
+
+  // Output columns within the tile. Only pairs that hold a column of the
+  // tile go out, and the last of them in read order carries m_last. Groups
+  // below the last one are always full.
+  wire [COL_W-1:0] out_column_0 = entry(rd_group_reg, rd_column_0, rd_width_reg);
+  wire [COL_W-1:0] out_column_1 = entry(rd_group_reg, rd_column_1, rd_width_reg);
+  wire [COL_W-1:0] last_group_column = entry(rd_groups_reg[2:0] - 3'd1, rd_column_0, rd_width_reg);
+  wire [8:0] tile_columns = {1'b0, rd_columns_reg};
+  wire keep_0 = ({{(9 - COL_W) {1'b0}}, out_column_0} < tile_columns);
+  wire keep_1 = ({{(9 - COL_W) {1'b0}}, out_column_1} < tile_columns);
+  wire later_group = ({1'b0, rd_group_reg} + 4'd2 < rd_groups_reg) ||
+      (({1'b0, rd_group_reg} + 4'd2 == rd_groups_reg) &&
+       ({{(9 - COL_W) {1'b0}}, last_group_column} < tile_columns));
+  wire later_pair = (rd_pair_reg != rd_last_pair) &&
+      ((rd_groups_reg != 4'd1) || ({2'b00, rd_column_0} + 8'd2 < rd_columns_reg));
+  wire later_natural = ({{(9 - COL_W) {1'b0}}, out_column_0} + 9'd2 < tile_columns);
+  wire out_last = keep_0 && (rd_natural_reg ? !later_natural : (!later_group && !later_pair));
 
   // Output queue. Two entries let the read side judge its room from
   // registers alone, so m_ready never reaches s_ready.
-  wire             out_valid;
+  wire out_valid;
   wire [OUT_W-1:0] out_head;
-  wire [      1:0] unused_out_count;
+  wire [1:0] unused_out_count;
 
   tmx_fifo #(
       .WIDTH(OUT_W),
@@ -248,17 +392,19 @@ module tmx_dma_rd_xpose #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(read_fire),
+      .s_valid(read_fire && keep_0),
       .s_ready(out_room),
-      .s_data ({rd_line_reg, read_data}),
+      .s_data ({out_last, keep_1, keep_0, out_column_1, out_column_0, out_line_1, out_line_0}),
       .m_valid(out_valid),
       .m_ready(m_ready && !flush),
       .m_data (out_head),
       .count  (unused_out_count)
   );
 
-  assign m_valid = rst_n && out_valid && !flush;
-  assign m_data  = out_head[LINE_W-1:0];
-  assign m_index = out_head[LINE_W+:IDX_W];
+  assign m_valid  = rst_n && out_valid && !flush;
+  assign m_data   = out_head[2*LINE_W-1:0];
+  assign m_column = out_head[2*LINE_W+:2*COL_W];
+  assign m_keep   = out_head[2*LINE_W+2*COL_W+:2];
+  assign m_last   = out_head[OUT_W-1];
 
 endmodule

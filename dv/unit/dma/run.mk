@@ -41,7 +41,10 @@ TESTS := \
 	unit:un_scale_trans_slverr:1 layout:un_scale_trans:3 layout:un_mx_trans:3 \
 	layout:un_scale_trans_slverr:2 unit:un_scale_trans_rate:1 \
 	unit:un_plane:1 unit:un_plane:2 unit:un_plane_mixed:1 unit:un_plane_decerr:1 \
-	unit:un_plane_prior_slverr:1 layout:un_plane:3 layout:un_plane_mixed:2 layout:un_plane_decerr:2
+	unit:un_plane_prior_slverr:1 layout:un_plane:3 layout:un_plane_mixed:2 layout:un_plane_decerr:2 \
+	unit:xf_trans_ragged4:1 unit:xf_trans_ragged8:1 unit:xf_trans_ragged16:1 layout:xf_trans_ragged4:2 \
+	layout:xf_trans_ragged8:2 layout:xf_trans_ragged16:2 unit:xf_trans_rready:1 unit:xf_trans_rready16:1 \
+	unit:xf_conv_s2_d2:1 layout:xf_conv_s2_d2:2 unit:xf_conv_rate_s2:1
 
 .PHONY: run
 

@@ -6,6 +6,7 @@
 `include "dma_tests.svh"
 `include "dma_sem.svh"
 `include "dma_unit_tests.svh"
+`include "dma_xfer_tests.svh"
 
 module tb_dma #(
     parameter integer LANES  = 8,
@@ -133,7 +134,7 @@ module tb_dma #(
   dma_store store;
   sem_tests sem;
   dma_load load;
-  unit_tests tests;
+  xfer_tests tests;
   tmx_load_model_pkg::tmx_load_ref #(LANES, SPM_KB) load_model;
 
   initial begin
@@ -237,6 +238,13 @@ module tb_dma #(
         tests.test_read_error(2'b10, KIND_PRIOR);
       end
       "un_prior_decerr": tests.test_read_error(2'b11, KIND_PRIOR);
+      "xf_trans_ragged4": tests.test_trans_ragged(0, 8);
+      "xf_trans_ragged8": tests.test_trans_ragged(1, 10);
+      "xf_trans_ragged16": tests.test_trans_ragged(2, 10);
+      "xf_trans_rready": tests.test_trans_rready(1);
+      "xf_trans_rready16": tests.test_trans_rready(2);
+      "xf_conv_s2_d2": tests.test_conv_s2_d2();
+      "xf_conv_rate_s2": tests.test_conv_rate_s2(64);
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",

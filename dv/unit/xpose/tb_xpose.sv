@@ -1,131 +1,223 @@
-// Transposer bench: random blocks against a plain transpose
-module tb_xpose;
-  localparam integer LANES = 8;
-  localparam integer SPM_KB = 128;
+// Transposer bench: random sets checked against the load model's transposed lines
+module tb_xpose #(
+    parameter integer LANES  = 8,
+    parameter integer SPM_KB = 128
+);
   `include "tmx_defs.vh"
 
+  localparam integer SLOTS = (BLK < 64) ? 64 : BLK;
+  localparam integer COL_W = $clog2(SLOTS);
   localparam integer WATCHDOG = 2000;
+  localparam longint unsigned BASE = 40'h10_0000;
+
+  typedef tmx_load_model_pkg::tmx_load_line_t line_t;
+
+  // Byte image that the sets are cut from
+  class set_memory extends tmx_load_model_pkg::tmx_load_source;
+    bit [7:0] bytes[longint unsigned];
+    virtual function bit [7:0] read_byte(bit [39:0] address);
+      return bytes.exists(address) ? bytes[address] : 8'h00;
+    endfunction
+  endclass
+
+  tmx_load_model_pkg::tmx_load_ref #(LANES, SPM_KB) model = new;
+  set_memory memory = new;
 
   logic clk = 0;
   always #1.25 clk = ~clk;
 
   logic rst_n;
   logic flush;
-  logic s_valid;
-  logic s_ready;
-  logic [LINE_W-1:0] s_data;
+  logic [1:0] s_valid;
+  logic [1:0] s_ready;
+  logic [2*LINE_W-1:0] s_data;
   logic [1:0] s_width;
+  logic [3:0] s_groups;
+  logic [5:0] s_rows_m1;
+  logic [7:0] s_columns;
+  logic s_natural;
   logic m_valid;
   logic m_ready;
-  logic [LINE_W-1:0] m_data;
-  logic [5:0] m_index;
+  logic [2*LINE_W-1:0] m_data;
+  logic [2*COL_W-1:0] m_column;
+  logic [1:0] m_keep;
+  logic m_last;
 
   tmx_dma_rd_xpose #(
       .LANES (LANES),
       .SPM_KB(SPM_KB)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .s_valid(s_valid),
-      .s_ready(s_ready),
-      .s_data (s_data),
-      .s_width(s_width),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data (m_data),
-      .m_index(m_index)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .s_valid  (s_valid),
+      .s_ready  (s_ready),
+      .s_data   (s_data),
+      .s_width  (s_width),
+      .s_groups (s_groups),
+      .s_rows_m1(s_rows_m1),
+      .s_columns(s_columns),
+      .s_natural(s_natural),
+      .m_valid  (m_valid),
+      .m_ready  (m_ready),
+      .m_data   (m_data),
+      .m_column (m_column),
+      .m_keep   (m_keep),
+      .m_last   (m_last)
   );
 
   // Test knobs
   string test_name;
-  int in_rate;  // percent of cycles with s_valid offered
+  int in_rate;  // percent of cycles with lines offered
+  int pair_rate;  // percent of offers with a second line
   int out_rate;  // percent of cycles with m_ready
-  int blocks;
-  int fixed_width;  // -1 for a random width per block
+  int sets;
+  int fixed_width;  // -1 for a random width per set
+  bit full_sets;  // every set E rows by BLK columns
+  int natural_pct;  // percent of sets read in column order
   int flushes;  // flushes or resets in mid-traffic
   bit use_reset;
 
-  // Scoreboard
+  // A set as sent: its lines in arrival order and the model's output lines
   typedef struct {
-    logic [LINE_W-1:0] data;
-    int index;
-  } line_t;
-  line_t expected[$];
+    int width;
+    int groups;
+    int rows;
+    int columns;
+    bit natural;
+    logic [LINE_W-1:0] lines[$];
+    logic [LINE_W-1:0] want[int];
+  } set_t;
+
+  set_t sending;
+  set_t expected[$];
+  int seen[int];
+  int last_column;
   int errors;
   int checked;
-  int blocks_sent;
+  int sets_sent;
   int stalls;
   int flushes_done;
   longint first_in_cycle;
   longint last_out_cycle;
   longint cycle;
-
-  // Block being offered
-  logic [LINE_W-1:0] block_lines[64];
-  int block_width;
-  int block_len;
   int line_pos;
 
   function automatic int elements(int width_code);
     return 64 >> width_code;
   endfunction
 
-  // Plain transpose: output line j holds element j of every input line
-  function automatic void push_expected(int width_code);
-    int e = elements(width_code);
-    int w = 4 << width_code;
-    for (int j = 0; j < e; j++) begin
-      line_t out;
-      out.data  = '0;
-      out.index = j;
-      for (int i = 0; i < e; i++) begin
-        for (int b = 0; b < w; b++) begin
-          out.data[w*i+b] = block_lines[i][w*j+b];
+  function automatic int row_bytes(int width_code, int columns);
+    return (width_code == 0) ? (columns + 1) / 2 : columns * (width_code == 1 ? 1 : 2);
+  endfunction
+
+  // A transposed B load of one set from a contiguous tile, for the model
+  function automatic bit [511:0] set_command(int width_code, int rows, int columns);
+    bit [511:0] command = '0;
+    command[L_KIND+:LK_W] = LD_B;
+    command[L_ADDR+:AXI_AW] = BASE;
+    command[L_ROWS+:LROWS_W] = rows;
+    command[L_BYTES+:LBYTES_W] = row_bytes(width_code, columns);
+    command[L_STRIDE+:32] = row_bytes(width_code, columns);
+    command[L_FLAGS+LF_TRANS] = 1'b1;
+    command[L_CV_PIX+:CVB_W] = width_code;
+    command[L_CV_CBYTES+:CVB_W] = columns;
+    return command;
+  endfunction
+
+  function automatic void new_set();
+    line_t want[$];
+    string problem;
+    int stride;
+    sending.width = (fixed_width >= 0) ? fixed_width : $urandom_range(0, 2);
+    sending.columns = full_sets ? BLK : $urandom_range(1, BLK);
+    sending.rows = full_sets ? elements(sending.width) : $urandom_range(1, elements(sending.width));
+    stride = row_bytes(sending.width, sending.columns);
+    sending.groups = (stride + 31) / 32;
+    sending.natural = ($urandom_range(99) < natural_pct);
+    sending.lines.delete();
+    sending.want.delete();
+    memory.bytes.delete();
+
+    // Lines past a row's end carry whatever memory holds there
+    for (int r = 0; r < sending.rows; r++) begin
+      for (int g = 0; g < sending.groups; g++) begin
+        logic [LINE_W-1:0] line;
+        for (int b = 0; b < 32; b++) begin
+          longint unsigned at = BASE + longint'(r) * stride + 32 * g + b;
+          bit [7:0] value = 8'($urandom);
+          if (32 * g + b < stride) memory.bytes[at] = value;
+          line[8*b+:8] = value;
         end
+        sending.lines.push_back(line);
       end
-      expected.push_back(out);
     end
-  endfunction
 
-  function automatic void new_block();
-    block_width = (fixed_width >= 0) ? fixed_width : $urandom_range(0, 2);
-    block_len = elements(block_width);
+    problem = model.load_lines(set_command(sending.width, sending.rows, sending.columns), memory,
+                               want);
+    if (problem != "") begin
+      $display("ERROR the model rejects a set: %s", problem);
+      errors++;
+    end
+    foreach (want[i]) begin
+      if (want[i].slice != 0) begin
+        $display("ERROR the model gives slice %0d for a set of %0d rows", want[i].slice,
+                 sending.rows);
+        errors++;
+      end
+      sending.want[want[i].row] = want[i].data;
+    end
     line_pos = 0;
-    for (int i = 0; i < block_len; i++) begin
-      for (int k = 0; k < LINE_W / 32; k++) block_lines[i][32*k+:32] = $urandom;
-    end
   endfunction
 
-  // Input driver
+  // Input driver, up to two lines a cycle
   bit driving;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      s_valid <= 1'b0;
+      s_valid <= 2'b00;
     end else if (driving) begin
-      if (s_valid && s_ready) begin
-        if (blocks_sent == 0 && line_pos == 0) first_in_cycle = cycle;
-        line_pos++;
-        if (line_pos == block_len) begin
-          push_expected(block_width);
-          blocks_sent++;
-          if (blocks_sent < blocks) new_block();
+      automatic int taken = int'(s_valid[0] && s_ready[0]) + int'(s_valid[1] && s_ready[1]);
+      if (s_ready[1] && !s_ready[0]) begin
+        $display("ERROR second line taken without the first");
+        errors++;
+      end
+      if (taken != 0) begin
+        if (sets_sent == 0 && line_pos == 0) first_in_cycle = cycle;
+        line_pos += taken;
+        if (line_pos > sending.lines.size()) begin
+          $display("ERROR a line taken past the end of its set");
+          errors++;
+        end
+        if (line_pos >= sending.lines.size()) begin
+          expected.push_back(sending);
+          sets_sent++;
+          if (sets_sent < sets) new_set();
         end
       end
-      if (blocks_sent < blocks && (s_valid && !s_ready)) stalls++;
-      if (blocks_sent < blocks && ((s_valid && !s_ready) || ($urandom_range(1, 100) <= in_rate))) begin
-        s_valid <= 1'b1;
-        s_data  <= block_lines[line_pos];
-        s_width <= (line_pos == 0) ? 2'(block_width) : 2'($urandom);
+      if (sets_sent < sets && s_valid[0] && !s_ready[0]) stalls++;
+      if (sets_sent < sets && ((s_valid[0] && taken == 0) || ($urandom_range(1, 100) <= in_rate)))
+      begin
+        automatic bit second = (line_pos + 1 < sending.lines.size()) && ($urandom_range(1, 100) <= pair_rate);
+        s_valid <= {second, 1'b1};
+        s_data[LINE_W-1:0] <= sending.lines[line_pos];
+        s_data[LINE_W+:LINE_W] <= second ? sending.lines[line_pos+1] : {(LINE_W / 32) {$urandom}};
       end else begin
-        s_valid <= 1'b0;
-        s_data  <= {(LINE_W / 32) {$urandom}};
-        s_width <= 2'($urandom);
+        s_valid <= 2'b00;
+        s_data  <= {(2 * LINE_W / 32) {$urandom}};
       end
     end
   end
 
-  // Output checker
+  // Set shape, stable while a set is offered
+  always @* begin
+    s_width = 2'(sending.width);
+    s_groups = 4'(sending.groups);
+    s_rows_m1 = 6'(sending.rows - 1);
+    s_columns = 8'(sending.columns);
+    s_natural = sending.natural;
+  end
+
+  // Output checker: every column of the set once, then m_last
   int idle;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -134,18 +226,56 @@ module tb_xpose;
       idle = 0;
       last_out_cycle = cycle;
       if (expected.size() == 0) begin
-        $display("ERROR unexpected output line %0d", m_index);
+        $display("ERROR output pair with no set sent");
         errors++;
       end else begin
-        automatic line_t exp = expected.pop_front();
-        if (m_index !== 6'(exp.index) || m_data !== exp.data) begin
-          if (errors < 5) begin
-            $display("ERROR line %0d (index %0d): got %h, expected %h", exp.index, m_index, m_data,
-                     exp.data);
-          end
+        if (!m_keep[0]) begin
+          $display("ERROR output pair with no column kept");
           errors++;
         end
-        checked++;
+        for (int lane = 0; lane < 2; lane++) begin
+          automatic int column = int'(m_column[COL_W*lane+:COL_W]);
+          automatic logic [LINE_W-1:0] data = m_data[LINE_W*lane+:LINE_W];
+          if (!m_keep[lane]) begin
+            if (column < expected[0].columns) begin
+              $display("ERROR column %0d of %0d dropped", column, expected[0].columns);
+              errors++;
+            end
+            continue;
+          end
+          if (!expected[0].want.exists(column)) begin
+            $display("ERROR column %0d is no column of the set (%0d columns)", column,
+                     expected[0].columns);
+            errors++;
+          end else if (seen.exists(column)) begin
+            $display("ERROR column %0d given twice", column);
+            errors++;
+          end else if (expected[0].natural && column <= last_column) begin
+            $display("ERROR column %0d after column %0d in a set read in column order", column,
+                     last_column);
+            errors++;
+          end else begin
+            last_column = column;
+            seen[column] = 1;
+            checked++;
+            if (data !== expected[0].want[column]) begin
+              if (errors < 5)
+                $display("ERROR width %0d set of %0d rows, column %0d: got %h, model %h",
+                         expected[0].width, expected[0].rows, column, data,
+                         expected[0].want[column]);
+              errors++;
+            end
+          end
+        end
+        if (m_last) begin
+          if (seen.size() != expected[0].columns) begin
+            $display("ERROR set ended after %0d of %0d columns", seen.size(), expected[0].columns);
+            errors++;
+          end
+          seen.delete();
+          last_column = -1;
+          void'(expected.pop_front());
+        end
       end
     end else begin
       idle++;
@@ -154,32 +284,34 @@ module tb_xpose;
 
   // Protocol checks on the outputs
   always @(posedge clk) begin
-    if (!rst_n && (s_ready || m_valid)) begin
+    if (!rst_n && (s_ready != 2'b00 || m_valid)) begin
       $display("ERROR port open in reset");
       errors++;
     end
-    if (rst_n && flush && (s_ready || m_valid)) begin
+    if (rst_n && flush && (s_ready != 2'b00 || m_valid)) begin
       $display("ERROR port open during flush");
       errors++;
     end
   end
   logic m_valid_q;
   logic m_ready_q;
-  logic [LINE_W+5:0] m_payload_q;
+  logic [2*LINE_W+2*COL_W+2:0] m_payload_q;
   always @(posedge clk) begin
     if (rst_n && !flush && m_valid_q && !m_ready_q &&
-        (!m_valid || {m_index, m_data} !== m_payload_q)) begin
+        (!m_valid || {m_last, m_keep, m_column, m_data} !== m_payload_q)) begin
       $display("ERROR output changed while waiting");
       errors++;
     end
     m_valid_q   <= m_valid && rst_n && !flush;
     m_ready_q   <= m_ready;
-    m_payload_q <= {m_index, m_data};
+    m_payload_q <= {m_last, m_keep, m_column, m_data};
   end
 
   task automatic restart_traffic();
     expected.delete();
-    new_block();
+    seen.delete();
+    last_column = -1;
+    new_set();
   endtask
 
   task automatic run();
@@ -190,19 +322,19 @@ module tb_xpose;
     cycle = 0;
     s_valid = 0;
     s_data = '0;
-    s_width = 0;
     repeat (3) @(posedge clk);
     rst_n = 1;
-    new_block();
+    last_column = -1;
+    new_set();
     driving = 1;
-    for (int f = 0; f < flushes; f++) flush_at.push_back($urandom_range(20, 20 * blocks));
+    for (int f = 0; f < flushes; f++) flush_at.push_back($urandom_range(20, 8 * sets));
     flush_at.sort();
-    while (!((blocks_sent == blocks) && (expected.size() == 0))) begin
+    while (!((sets_sent == sets) && (expected.size() == 0))) begin
       @(posedge clk);
       if (flush_at.size() != 0 && cycle >= flush_at[0]) begin
         void'(flush_at.pop_front());
-        // Stop in the middle of a block: wait for a partly sent one
-        while (line_pos == 0 && blocks_sent < blocks) @(posedge clk);
+        // Stop in the middle of a set: wait for a partly sent one
+        while (line_pos == 0 && sets_sent < sets) @(posedge clk);
         #0.1;
         if (use_reset) rst_n = 0;
         else flush = 1;
@@ -214,7 +346,7 @@ module tb_xpose;
         flushes_done++;
       end
       if (idle > WATCHDOG) begin
-        $display("ERROR watchdog: no output for %0d cycles, %0d lines expected", WATCHDOG,
+        $display("ERROR watchdog: no output for %0d cycles, %0d sets expected", WATCHDOG,
                  expected.size());
         errors++;
         break;
@@ -222,7 +354,7 @@ module tb_xpose;
     end
     repeat (20) @(posedge clk);
     if (m_valid) begin
-      $display("ERROR output left after the last block");
+      $display("ERROR output left after the last set");
       errors++;
     end
   endtask
@@ -230,50 +362,68 @@ module tb_xpose;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     in_rate = 100;
+    pair_rate = 100;
     out_rate = 100;
-    blocks = 40;
+    sets = 40;
     fixed_width = -1;
+    full_sets = 0;
+    natural_pct = 0;
     flushes = 0;
     use_reset = 0;
     case (test_name)
       "stream4": begin
         fixed_width = 0;
-        blocks = 8;
+        full_sets = 1;
+        sets = 8;
       end
       "stream8": begin
         fixed_width = 1;
-        blocks = 16;
+        full_sets = 1;
+        sets = 16;
       end
       "stream16": begin
         fixed_width = 2;
-        blocks = 32;
+        full_sets = 1;
+        sets = 32;
       end
-      "mixed": blocks = 60;
+      "mixed": begin
+        sets = 60;
+        natural_pct = 25;
+      end
+      "natural": begin
+        sets = 40;
+        natural_pct = 100;
+      end
+      "ragged4": fixed_width = 0;
+      "ragged8": fixed_width = 1;
+      "ragged16": fixed_width = 2;
       "random": begin
-        in_rate  = 70;
-        out_rate = 60;
-        blocks   = 80;
+        in_rate   = 70;
+        pair_rate = 60;
+        out_rate  = 60;
+        sets      = 80;
+        natural_pct = 20;
       end
       "slow_out": begin
-        in_rate  = 100;
         out_rate = 15;
-        blocks   = 30;
+        sets     = 30;
       end
       "slow_in": begin
-        in_rate  = 20;
-        out_rate = 100;
-        blocks   = 30;
+        in_rate   = 20;
+        pair_rate = 30;
+        sets      = 30;
       end
       "flush": begin
         in_rate  = 80;
         out_rate = 70;
-        blocks   = 60;
+        sets     = 60;
         flushes  = 6;
+        natural_pct = 20;
       end
       "reset": begin
         in_rate   = 80;
         out_rate  = 70;
-        blocks    = 60;
+        sets      = 60;
         flushes   = 4;
         use_reset = 1;
       end
@@ -286,13 +436,18 @@ module tb_xpose;
 
     run();
 
-    // Streaming of one width: one line per cycle each way, so the last line
-    // leaves one block time and a few cycles after the last block went in
+    // Streaming of full sets of one width: two lines a cycle each way. An
+    // even row's lines wait for the read of their column, which comes one
+    // group a cycle, so a set ends G/2 cycles after its predecessor's read,
+    // and the move takes one more. The last line leaves one set time and a
+    // few cycles after the last set went in.
     if (test_name.substr(0, 5) == "stream") begin
+      automatic int groups = (row_bytes(fixed_width, BLK) + 31) / 32;
+      automatic int lines = elements(fixed_width) * groups;
       automatic longint span = last_out_cycle - first_in_cycle;
-      automatic longint bound = (blocks + 1) * elements(fixed_width) + 4;
-      $display("stream: %0d blocks of %0d lines in %0d cycles, %0d input stalls", blocks,
-               elements(fixed_width), span, stalls);
+      automatic longint bound = (sets + 1) * (lines / 2 + groups / 2 + 1) + 4;
+      $display("stream: %0d sets of %0d lines in %0d cycles, %0d input stalls", sets, lines, span,
+               stalls);
       if (span > bound || stalls != 0) begin
         $display("ERROR streaming: %0d cycles (at most %0d), %0d input stalls (none allowed)", span,
                  bound, stalls);
@@ -305,8 +460,8 @@ module tb_xpose;
       errors++;
     end
 
-    $display("%0d lines checked, %0d blocks sent, %0d flushes or resets, %0d errors", checked,
-             blocks_sent, flushes_done, errors);
+    $display("%0d lines checked, %0d sets sent, %0d flushes or resets, %0d errors", checked,
+             sets_sent, flushes_done, errors);
     if (errors == 0 && checked > 0) $display("RESULT PASS");
     else $display("RESULT FAIL");
     $finish;
