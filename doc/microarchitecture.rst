@@ -130,7 +130,9 @@ and ``LD_SCALE_B``, to the same half as the tiles, after ``LD_A`` and
 ``LD_B``. Each names the first scale
 byte of the tile, the rows (columns of B), the scale bytes per row in the
 chunk and the row stride, with ``LF_PAIR`` set for FP4, whose K slices hold two
-32-element blocks. The DMA reads them on the scale stream (AXI ID 3), gathers
+32-element blocks. The DMA reads them on the scale stream (AXI ID 3), except
+a transposed B-scale tile, which takes the B stream and the transposer as
+described under Transposed loads. The scale writer gathers
 ``LANES`` rows and writes scale store lines on the ``ssw`` port: half, operand,
 row group, slice and one ``SCL_LINE_W``-bit line laid out as
 ``rtl/include/tmx_defs.vh`` describes. Every row group of a scale load
@@ -264,8 +266,12 @@ over the scale bytes.
 
 tmx_dma_rd_cv first computes the step sizes and the origin of the first
 pixel with a shift-add unit, about 20 to 80 cycles per command, so no signal
-is multiplied within a cycle. It then walks pixels in row order, ox wrapping
-into oy and oy into the image. Each address level has its own step: the next
+is multiplied within a cycle. The setup of the next command runs while the
+current one walks, and the walk takes the results over in one cycle once
+its last piece is out. Pieces carry their own job, half and mode, so the
+next walk starts while the last pieces of the previous command still wait
+for the packer. The walk goes through pixels in row order, ox wrapping into
+oy and oy into the image. Each address level has its own step: the next
 pixel adds ``SX·PIX``, the next output row adds ``SY·L_STRIDE`` to the start
 of the current output row, and the next image adds ``L_CV_IMG`` to the start
 of the current image. This three-level walk (pixel, row and image strides) is
@@ -287,9 +293,32 @@ A row-group reports keep their meaning.
 
 The packer is slower than the read port for short pieces (one piece per
 cycle), so while a stream runs an im2col walk its beats are reserved at issue
-like the scale stream's, with 16 beats of room on the A stream. The row walk
+like the scale stream's, up to the depth of the A beat queue. The row walk
 and the im2col walk of a stream take turns: a command of the other kind waits
 until the stream is empty.
+
+Every piece is read as part of its own row's run, so a burst carries at most
+the adjacent taps of one output pixel (three 64-byte taps of a 3×3 kernel
+with 64 INT8 channels, for example). With a 16-beat A queue the reservation
+bounds the load, and the rates below were measured in the shipped build at a
+120-cycle read latency and three beats in four (3×3 kernel, padding 1,
+32×32 output, ``make -f dv/unit/dma/run.mk``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Layer
+     - Bytes a cycle
+   * - ``un_conv_rate``
+     - 64 channels, stride 1
+     - 8.40
+   * - ``un_conv_rate_c16``
+     - 16 channels, stride 1
+     - 2.10
+   * - ``xf_conv_rate_s2``
+     - 64 channels, stride 2
+     - 8.28
 
 Plane stride
 ------------
@@ -322,57 +351,94 @@ K×N, or V in P·V). The command gives the first K row and column of the tile,
 the K rows (``L_ROWS``, up to 512 for FP4), the column bytes per row
 (``L_BYTES``), the row stride, the element width (``L_CV_PIX[1:0]``, 0 for
 FP4, 1 for 8-bit and 2 for 16-bit) and the column count (``L_CV_CBYTES``),
-and every other ``L_CV_*`` field is zero. The intake cuts it into one plain
-row walk per 32-byte column group, and per half of K past 256 rows, column
-group first. Each of those reads 32 bytes of every K row, so the stream's
-realigner gives one line per K row.
+and every other ``L_CV_*`` field is zero. The intake sends it to the B stream
+as one row walk, or two past 256 K rows, and every read carries the whole row
+segment of the tile's columns. A 128-column INT8 row is two beats, and the
+realigner gives G lines per K row, where G is the number of 32-byte groups in
+the segment. Rows merge into longer bursts as in any plain load. They are read
+as their covering span only when the model of the load allows that read too,
+which is when a row is one line, the rows are contiguous, or the stride is at
+most 96 bytes.
 
-tmx_dma_rd_tr feeds those lines to the transposer, ``tmx_dma_rd_xpose``, in
-blocks of E rows and pads the last block of a group with zero lines. Output
-line j of a block is the K slice of column ``group·E + j``, and it goes to
-the B scratchpad port as that Bᵀ row's line. Columns past the tile width are
-dropped, so the spare FP4 nibble of an odd width is never written. Plain B
-lines that follow a transposed load wait until the transposer is empty, so B
-lines reach the port in command order, and the B tile is reported complete
-with its last written line. The transposer takes one line a cycle, which is
-slower than two-line beats arrive, so the B stream reserves its 16 beats of
-queue while a transposed load is issued or drains.
+With 16 reads in flight and the first beat 120 cycles after the address, a
+128-column INT8 tile whose rows do not merge loads at 14.99 bytes a cycle
+(``make -f dv/unit/dma/run.mk`` test ``un_trans_rate``, shipped build). The
+bound is the read slots, 15 data reads of 128 bytes per round trip of about
+128 cycles.
+
+tmx_dma_rd_tr cuts the lines of a load into sets of E K rows, where E is 64,
+32 or 16 for 4-, 8- and 16-bit elements, and feeds them to the transposer,
+``tmx_dma_rd_xpose``, two lines a cycle. The last set of a load may be short,
+and the transposer gives zeros for its missing rows, so no padding lines are
+fed. Each group of a set is an E × E element block. Output line c of group g
+is the K slice of column ``g·E + c`` and goes to the B scratchpad port as that
+Bᵀ row's line, two lines a cycle. Columns past the tile width are neither
+written nor counted, so the spare FP4 nibble of an odd width is never written.
+Plain B lines that follow a transposed load wait until the transposer is
+empty, so B lines reach the port in command order, and the B tile is reported
+complete with its last written line, which the transposer marks.
+
+The transposer takes a beat a cycle, as fast as the port delivers, so a
+transposed load reserves no beat queue. Plain B beats are reserved while the
+transposer drains, because their lines wait behind it. A transposed load of
+another element width or column count is not issued until the transposer is
+empty, because its lines would stall the read data channel behind the
+previous shape.
 
 A transposed B-scale load (``LD_SCALE_B`` with ``LF_TRANS``) names the
 32-element K blocks of the chunk as rows (``L_ROWS``, up to ``SLICES``, or
-``2·SLICES`` with ``LF_PAIR``), the columns of the tile as bytes
-(``L_BYTES``, one scale byte each) and ``sb_stride`` as the row stride. The
-intake cuts it into one row walk per group of ``LANES`` columns, which
-reads ``LANES`` bytes of every K block row, and numbers the rows of group
-``g`` as ``g·2·SLICES + j`` for block ``j``. The scale writer puts byte
-``i`` of the line for block ``j`` where the plain load would put block ``j``
-of row ``i`` of the group, and the first block of a group clears the blocks
-after it. The scale store lines are therefore exactly those of a plain
-``LD_SCALE_B`` with the same scales, and tmx_unpack and the array see no
-difference. A group buffer closes when the first block of the next group
-arrives, or with the load's last line, which costs one cycle per group.
-When ``sb_stride`` is more than ``LANES + 64`` bytes every block row of every
-group is its own single-beat read, which is 256 reads for a full MXFP4 tile
-of the shipped build, and the scale stream's first place in read
-arbitration lets it hold most read slots meanwhile.
+``2·SLICES`` with ``LF_PAIR``), the columns of the tile as bytes (``L_BYTES``,
+one scale byte each) and ``sb_stride`` as the row stride. It takes the B
+stream as one 8-bit transposed load of ``L_ROWS`` rows by ``L_BYTES``
+columns, so every read carries a whole K block row of the tile. The
+transposer reads this set in column order, and each output line then holds
+one column's scales along K, which is the line that a plain ``LD_SCALE_B``
+row brings. These lines go to the scale writer instead of the B port, so the
+scale store lines are exactly those of a plain load with the same scales, and
+tmx_unpack and the array see no difference.
 
-The transposer works on square blocks of E lines of E elements, where E is
-64, 32 or 16 for 4-, 8- and 16-bit elements, so a block never exceeds 64 × 256
-bits. Input line i is K row i of the block, and output line j holds element j
-of every input line, which is one line of Bᵀ. The element width is taken with
-the first line of each block.
+The scale writer's input takes lines from the scale stream or from the
+transposer. Each scale load leaves a one-bit tag with its first part, in
+command order, and the tag names the source of that load's lines. The source
+changes only after a load's last line, so a group buffer never holds rows of
+two loads. Lines of a stopped job leave the transposer even while the tag
+names the scale stream, because the B beats behind them must drain. A B-scale
+tile is issued only when the transposer is empty, since its lines leave at
+the scale writer's pace of one a cycle. A full MXFP4 B-scale tile of the
+shipped build loads in 386 cycles at a 120-cycle read latency (test
+``un_scale_trans_rate`` of ``make -f dv/unit/dma/run.mk``).
 
-The transposer keeps one 64 × 256-bit buffer and alternates the write
-direction from block to block. A block written by rows is read by columns,
-and meanwhile the next block is written into the columns that have already
-been read, so it is read back by rows. For example, with 8-bit elements,
-reading output line 5 of a row-written block takes byte 5 of rows 0 to 31,
-which frees exactly the bytes that input line 5 of the next block needs in
-column order. Blocks of one width therefore stream at one line per cycle each
-way with half the flops of a double buffer. A block is read only once it is
-complete, so its first output line leaves two cycles after its last input
-line. When the element width changes between blocks, the new block waits for
-the cells it needs, which costs throughput only at that change.
+The transposer stores one set, E rows of at most ``BLK`` columns (128 × 256
+bits in the shipped build, 64 × 256 in the layout build because a 4-bit set
+is 64 rows deep). It keeps the set in 64 element banks, one per nibble
+position, each with one entry per stored line (512 bits a bank in the shipped
+build). Element (r, c) of group g sits in the bank of position
+``(r + c) mod E``, so a K row touches every position once and so does a
+column. A row is written with its elements rotated by r, and a column read
+takes one element from every position and rotates it back by c. These banks
+stay in flops because every bank is read at its own entry in the same cycle,
+which a macro with one word per access cannot do.
+
+Consecutive sets alternate between two placements. A set stored by rows keeps
+element (r, c) at entry ``g·E + r`` and reads column c by giving each bank its
+own entry. A set stored by columns keeps it at entry ``g·E + c``, writes each
+bank at its own entry and reads a column from one entry of every bank. Either
+way, reading column c of group g frees exactly the entries that row c of
+group g of the next set needs. The read side goes through column pairs
+``(2m, 2m + 1)`` with the group innermost, so two output lines of a cycle sit
+in different scratchpad banks, and a write of row r in group g waits only for
+the read of that group's column pair ``r div 2``. For example, with 8-bit
+elements and 128 columns (G = 4), the next set's row 6 of group 2 can be
+written once pair 3 of group 2 has been read.
+
+Sets of one shape stream at two lines a cycle each way. An even row's lines
+wait for their group's column read, which comes one group a cycle, so a set
+finishes about G/2 cycles after its predecessor's read and moves to the read
+side one cycle later. A set of another width or group count, and a set read
+in column order, waits until the read side is empty. The transposer bench (``make -f dv/unit/xpose/run.mk
+run``) checks every column against the load model for full and ragged sets of
+all widths, the column order where it is asked for, at random input and
+output rates and across flushes and resets.
 
 Accumulator and drain
 ---------------------
