@@ -1,10 +1,7 @@
-// Transposed B lines for LF_TRANS loads. A part reads whole row segments of
-// the tile's columns, so each K row arrives as G lines, and we feed them to
-// the transposer in sets of E rows, two lines a cycle. Each output line is
-// one column's K slice, which we hand to the scratchpad port as a line of Bt.
-// A transposed B-scale tile comes through as one 8-bit set read in column
-// order, and each output line is then one column's scale row for the scale
-// writer.
+// Transposed B lines for LF_TRANS loads. Each K row of a part arrives as G
+// lines, and we feed them to the transposer in sets of E rows, two lines a
+// cycle. Every output line is one column's K slice for the B port, or, for a
+// B-scale tile, one column's scale row for the scale writer.
 module tmx_dma_rd_tr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,

@@ -1,11 +1,9 @@
 // Line transposer for loads whose contiguous dimension is not K. A set is up
-// to E source rows of G line groups (E = 64, 32 or 16 for 4-, 8- and 16-bit
-// elements), and output line c of a group holds element c of each row, zero
-// past the set's rows. We take two lines and give two output lines a cycle.
-// Consecutive sets alternate between storing a block by rows and by columns,
-// so the next set fills exactly the entries that the current one has just
-// read and both sides run at full rate. A set may instead be read in column
-// order, which the scale writer needs, and then it overlaps no other set.
+// to E rows of G line groups (E = 64, 32 or 16 for 4-, 8- and 16-bit
+// elements), and we take two lines and give two columns a cycle. Consecutive
+// sets alternate between storing a block by rows and by columns, so the next
+// set fills the entries that the current one has just read. A set read in
+// column order, as the scale writer needs, overlaps no other set.
 module tmx_dma_rd_xpose #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -101,7 +99,7 @@ module tmx_dma_rd_xpose #(
   wire rd_pair_end = (rd_pair_reg == rd_last_pair);
   wire rd_done = read_fire && rd_group_end && rd_pair_end;
 
-  // Write side. The first line of a set brings its width and group count.
+  // Write side, shape taken with a set's first line
   wire wr_first = (wr_row_reg == 6'd0) && (wr_group_reg == 3'd0) && !wr_full_reg;
   wire [1:0] wr_width = wr_first ? width_code(s_width) : wr_width_reg;
   wire [3:0] wr_groups = wr_first ? s_groups : wr_groups_reg;
