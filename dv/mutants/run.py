@@ -34,30 +34,25 @@ UNIT_BENCHES = {
     "post": {"layout": "{s}/{b}/unit/post/layout/Vtb_post", "ship": "{s}/{b}/unit/post/ship/Vtb_post"},
     "dma": {"wr": "{b}/unit/dma/wr/Vtb", "unit": "{b}/unit/dma/unit/Vtb", "layout": "{b}/unit/dma/layout/Vtb"},
 }
-# The accumulator and post-processor benches name their sources by absolute
-# path, which Verilator writes into the C++, so ROOT=. keeps every copy's C++
-# the same for ccache
 UNIT_ARGS = {
     "lane": ["CONFIGS=layout"],
-    "acc": ["CONFIGS=layout", "ROOT=."],
-    "post": ["ROOT=."],
+    "acc": ["CONFIGS=layout"],
 }
-# Unit benches are built without Verilator's grouping of the C++ files, as the
-# top-level simulator is. With grouping, one fault in the accumulator bench
-# recompiled 130 of the bench's 202 CPU seconds, and without it 22.
-UNIT_VERILATOR = f"VERILATOR={os.environ.get('VERILATOR', 'verilator')} --output-groups 0"
 # The lane bench runs all of its tests in one simulation
 UNIT_WHOLE = {"lane"}
-# Top-level mutant simulators carry no coverage beyond the covergroups, and
-# their C++ files are compiled one by one, so that ccache rebuilds only the
-# few that a mutant changes
-TOP_ARGS = ["BUILDS=layout", "COVERAGE_LINE=", "VGROUPS=--output-groups 0"]
-# Unmutated builds start in this order, the top level first because its rows
-# take longest, then the unit benches from the cheapest up
-PRIME_ORDER = ["top", "post", "acc", "lane", "dma"]
-# Rows start longest kind first, as soon as their own unmutated build is done.
-# Proof rows (None) need no build, so they go first.
-ROW_ORDER = [None, "top", "dma", "acc", "lane", "post"]
+# A mutant's simulator and benches are built exactly as make test builds the
+# unmutated ones, without Verilator's grouping of the C++ files, so that
+# ccache recompiles only the few files that the fault changes. With grouping,
+# one fault in the accumulator bench recompiled 130 of the bench's 202 CPU
+# seconds, and without it 22.
+TOP_ARGS = ["BUILDS=layout"]
+# The unmutated builds are make test's own, made in its build folder under the
+# same locks, so a CI run compiles each of them once for both targets
+PRIME_ORDER = ["dma", "acc", "lane", "post", "top"]
+# Proof rows (None) need no build, so they go first, then the unit rows,
+# longest kind first, and the top level last, whose simulator make test
+# builds after the shipped ones
+ROW_ORDER = [None, "dma", "acc", "lane", "post", "top"]
 TIMEOUT = 1500
 # Builds get longer, because a prime that times out leaves every row of its
 # kind to compile the whole simulator on a loaded machine
@@ -152,7 +147,7 @@ def first_of(items, first):
 
 def check_unit(src, log, what, row, first):
     mk = f"dv/unit/{what}/run.mk"
-    extra = UNIT_ARGS.get(what, []) + [UNIT_VERILATOR]
+    extra = UNIT_ARGS.get(what, [])
     benches = {name: path.format(b="b", s=src) for name, path in UNIT_BENCHES[what].items()}
     if what in UNIT_WHOLE:
         rc = run(["make", "-f", mk, "BUILD=b"] + extra + list(benches.values()), src, log, BUILD_TIMEOUT)
@@ -166,7 +161,10 @@ def check_unit(src, log, what, row, first):
     def compiles(name):
         return any(token == row["file"] or token.endswith("/" + row["file"])
                    for token in bench_sources(mk, extra, src, benches[name]).split())
-    order = first_of(sorted(benches, key=lambda name: not compiles(name)), first.split(":")[0])
+    # a bench without the mutated file runs the unmutated design, which passes
+    order = first_of([name for name in benches if compiles(name)], first.split(":")[0])
+    if not order:
+        return "no-test", "", ""
     tests = first_of(tests, first)
     built = set()
     for bench in order:
@@ -259,24 +257,22 @@ def check(archive, work_root, row, known, first):
     return check_top(src, log, names)
 
 
-def prime(archive, work_root, key):
-    """Build one bench or simulator from the unmutated sources, so that the
-    mutants of that kind find its unchanged objects in ccache."""
+def prime(root, share, work_root, key):
+    """Build one bench or simulator from the unmutated sources in make test's
+    build folder, so that the mutants of that kind find its unchanged objects
+    in ccache. make test may be building it at the same time, so the build
+    holds the lock that make test's build holds."""
     work = work_root / f"base_{key}"
-    src = work / "src"
-    shutil.rmtree(work, ignore_errors=True)
-    src.mkdir(parents=True)
+    work.mkdir(parents=True, exist_ok=True)
     log = work / "log.txt"
-    subprocess.run(["tar", "-x", "-C", str(src)], input=archive, check=True)
+    log.write_text("")
     if key == "top":
-        cmd = ["make", "-f", "dv/tb/top.mk", "BUILD=b"] + TOP_ARGS + ["b/tb/layout/obj/Vtmx_tb_top"]
+        cmd = ["make", "-f", "dv/tb/top.mk", f"BUILD={share}", f"{share}/tb/layout/obj/Vtmx_tb_top"]
     else:
-        cmd = (["make", "-f", f"dv/unit/{key}/run.mk", "BUILD=b"] + UNIT_ARGS.get(key, []) + [UNIT_VERILATOR]
-               + [path.format(b="b", s=src) for path in UNIT_BENCHES[key].values()])
-    try:
-        return run(cmd, src, log, BUILD_TIMEOUT) == 0
-    finally:
-        shutil.rmtree(src, ignore_errors=True)
+        (root / share / "unit").mkdir(parents=True, exist_ok=True)
+        cmd = (["flock", f"{share}/unit/{key}.lock", "make", "-f", f"dv/unit/{key}/run.mk", f"BUILD={share}"]
+               + UNIT_ARGS.get(key, []) + [path.format(b=share, s=root) for path in UNIT_BENCHES[key].values()])
+    return run(cmd, root, log, BUILD_TIMEOUT) == 0
 
 
 def row_key(row):
@@ -361,6 +357,7 @@ def main():
     parser.add_argument("--order", default="dv/mutants/order.tsv")
     parser.add_argument("--save-order", action="store_true")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--share", default="build", help="build folder of make test, whose builds are reused")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
@@ -388,7 +385,7 @@ def main():
     # Each kind of row waits for its own unmutated build only, which puts the
     # unchanged objects into ccache before the rows of that kind compile
     kinds = {row_key(row) for row in rows}
-    tasks = [(f"base_{key}", None, lambda key=key: prime(archive, work_root, key))
+    tasks = [(f"base_{key}", None, lambda key=key: prime(root, args.share, work_root, key))
              for key in PRIME_ORDER if key in kinds]
     rank = {kind: index for index, kind in enumerate(ROW_ORDER)}
     primed = {name for name, _, _ in tasks}

@@ -32,21 +32,21 @@ SVA_SOURCES := $(wildcard dv/sva/*.sv)
 RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 
 # Verilator writes the C++ and exits before the compiles start, because it
-# holds about 3 GB in the shipped build. Mutant builds turn Verilator's
-# grouping of the C++ files off (VGROUPS = --output-groups 0), so that ccache
-# recompiles only the files that a one-line fault changes.
-VGROUPS ?=
+# holds about 3 GB in the shipped build.
 CXX_JOBS := $(if $(filter 0,$(VJOBS)),$(shell nproc),$(VJOBS))
 VFLAGS := --cc --exe --main --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j $(VJOBS) $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j $(VJOBS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
 
 # Code that runs once (constructors, initial values, coverage set-up) is
 # compiled at -O0 and the evaluation code at -O1. The test class goes to -O0
 # as well, without the precompiled header of the -O1 files, because Verilator
 # inlines the model's self-check into it as one function of about 500,000
-# lines, which takes gcc minutes to optimize for no gain in run time.
-TEST_CLASS_OBJ := Vtmx_tb_top_tmx_tb_pkg__03a__03atmx_tests__Vclpkg__%.o
+# lines, which takes gcc minutes to optimize for no gain in run time. The
+# build stops if Verilator no longer writes the class under this name (a
+# renamed class or package), because the rule would then silently not apply.
+TEST_CLASS := Vtmx_tb_top_tmx_tb_pkg__03a__03atmx_tests__Vclpkg
+TEST_CLASS_OBJ := $(TEST_CLASS)__%.o
 CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
            --eval='$(TEST_CLASS_OBJ): override OPT_FAST = -O0' \
            --eval='$(TEST_CLASS_OBJ): override VK_PCH_I_FAST ='
@@ -68,7 +68,10 @@ EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
 # about 40 minutes on the single coverage set-up function.
 COVERAGE ?= line
 COVERAGE_LINE := --coverage-line --output-split-cfuncs 1000 dv/cov/line.vlt
-EXTRA_layout := $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
+# The layout simulator is also the unmutated build of the mutant runner, whose
+# copies compile with the same flags. Its C++ files are compiled one by one
+# (no grouping), so that ccache recompiles only the few that a fault changes.
+EXTRA_layout := --output-groups 0 $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
 
 TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
 BUILDS := $(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST)))
@@ -84,14 +87,26 @@ all:
 
 build: $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
 
-# One simulator per build
-$(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk \
-                              dv/tb/toggle.vlt dv/cov/line.vlt
+# One simulator per build. The mutant runner builds the layout simulator in
+# the same folder, so the build runs under a lock, and the make inside it
+# looks at the time stamps again once it holds the lock.
+SIM_DEPS := $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk dv/tb/toggle.vlt dv/cov/line.vlt
+
+ifeq ($(SIM_LOCKED),)
+$(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)
 	@mkdir -p $(TB_DIR)/$*
+	@flock $(TB_DIR)/$*.lock $(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) SIM_LOCKED=1 $@
+else
+$(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)
 	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
+	@grep -Eq '^ +$(TEST_CLASS)__[0-9]+ ' $(TB_DIR)/$*/obj/Vtmx_tb_top_classes.mk || { \
+	  echo "$(TB_DIR)/$*: Verilator wrote no $(TEST_CLASS)__<n>.cpp of its own, so the -O0 rule"; \
+	  echo "of TEST_CLASS_OBJ would not apply. Set TEST_CLASS in dv/tb/top.mk to the test class's file name."; \
+	  exit 1; }
 	$(MAKE) -C $(TB_DIR)/$*/obj -f Vtmx_tb_top.mk -j $(CXX_JOBS) $(CXX_OPT) Vtmx_tb_top \
 	  >> $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
+endif
 
 # make starts the earliest ready prerequisite first, so the shipped tests,
 # which are the longest, come first

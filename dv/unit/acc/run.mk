@@ -3,7 +3,10 @@ BUILD ?= build
 JOBS ?= 2
 VERILATOR ?= verilator
 HERE := $(dir $(lastword $(MAKEFILE_LIST)))
-ROOT := $(abspath $(HERE)/../../..)
+# Sources are named from the repository root as make runs there, because
+# Verilator writes their paths into the C++ and the mutant copies must
+# compile to the same objects for ccache
+ROOT ?= .
 OUT := $(abspath $(BUILD))/unit/acc
 
 MODEL_PKG ?= $(ROOT)/dv/model/tmx_model_pkg.sv
@@ -21,7 +24,7 @@ SOURCES := \
 
 # The bench is small at run time, so the C++ is built without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) \
+	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Sizes to build and run; mutant runs can take the layout build alone

@@ -4,7 +4,7 @@ VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma
 KNOWN := dv/unit/dma/known_failures.txt
 
-VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --x-assign unique --x-initial unique \
+VFLAGS := --binary --timing --assert -j 2 --output-groups 0 --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Irtl/include -Idv/unit/dma
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -43,9 +43,11 @@ TESTS := \
 	unit:un_plane:1 unit:un_plane:2 unit:un_plane_mixed:1 unit:un_plane_decerr:1 \
 	unit:un_plane_prior_slverr:1 layout:un_plane:3 layout:un_plane_mixed:2 layout:un_plane_decerr:2
 
-.PHONY: run
+.PHONY: run build
 
-run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
+build: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
+
+run: build
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  bench=$${t%%:*}; rest=$${t#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \

@@ -20,7 +20,7 @@ TB_INC := dv/unit/lane/tb_lane_formats.svh
 # The C++ is built without optimization. The shipped build then compiles in
 # half the time and runs in about a minute.
 VFLAGS := --binary --timing --assert --top-module tb_lane -Irtl/include -Idv/unit/lane \
-	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j $(VJOBS) \
+	--timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-UNUSEDPARAM --unroll-count 4 -j $(VJOBS) --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 rtl/lint/waivers.vlt
 
 .PHONY: run build

@@ -2,7 +2,10 @@
 BUILD ?= build
 VERILATOR ?= verilator
 HERE := $(dir $(lastword $(MAKEFILE_LIST)))
-ROOT := $(abspath $(HERE)/../../..)
+# Sources are named from the repository root as make runs there, because
+# Verilator writes their paths into the C++ and the mutant copies must
+# compile to the same objects for ccache
+ROOT ?= .
 OUT := $(abspath $(BUILD))/unit/post
 MODEL ?= $(ROOT)/dv/model/tmx_model_pkg.sv
 
@@ -13,7 +16,7 @@ SOURCES := \
 	$(ROOT)/dv/unit/post/tb_post.sv
 
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl/include --top-module tb_post -Wno-MULTITOP -j 2 \
+	-I$(ROOT)/rtl/include --top-module tb_post -Wno-MULTITOP -j 2 --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
