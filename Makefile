@@ -37,12 +37,15 @@ lint-slang:
 	    -Wno-unused-but-set-net --quiet || exit 1; \
 	done
 
-# Yosys elaboration checks, then the RAM and clock-gate macro mapping
+# Yosys elaboration checks on the behavioral and the macro variant of the
+# RAM and clock-gate wrappers, then the macro mapping
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for b in $(BUILDS); do \
 	  echo "yosys elab $$b"; \
 	  B=$$b $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl || exit 1; \
+	  echo "yosys elab $$b, TMX_MACROS"; \
+	  B=$$b MACROS=1 $(YOSYS) -q -l $(BUILD)/elab/$${b}_tmx_macros.log -c syn/elab.tcl || exit 1; \
 	done
 	@for b in $(BUILDS); do \
 	  echo "yosys macro mapping $$b"; \
@@ -58,8 +61,10 @@ test:
 test-model:
 	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD) PYTHON=$(PYTHON) run
 
+UNIT_JOBS ?= $(shell n=$$(nproc); [ $$n -ge 4 ] && echo 4 || echo $$n)
+
 test-unit:
-	$(MAKE) -j4 -f dv/unit/unit.mk BUILD=$(BUILD)
+	$(MAKE) -j$(UNIT_JOBS) -f dv/unit/unit.mk BUILD=$(BUILD)
 
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
@@ -80,23 +85,28 @@ formal:
 MUTANT_JOBS ?= 4
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --share $(BUILD) --jobs $(MUTANT_JOBS)
 
 # The CI command: the five targets side by side, each timed into its own log,
-# so the log shows where the time goes. The mutant runner gets half of the
-# cores and each Verilator build compiles on half of them, because a
-# shipped-size compiler process takes up to 4 GB.
+# so the log shows where the time goes. make test holds the longest chain (the
+# shipped toggle simulator's build and its tests), so the other four run at a
+# lower priority and take the cores that it leaves idle. The mutant runner
+# gets half of the cores, or both on a 2-core machine, where it runs mostly
+# after make test, and each Verilator build compiles on half of them, because
+# a shipped-size compiler process takes up to 4 GB.
 CI_TARGETS := lint elab test formal mutants
 CI_CORES := $(shell nproc)
-CI_HALF := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo 1)
+CI_HALF := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
 CI_VJOBS := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
+CI_NICE := 10
 
 ci:
 	@mkdir -p $(BUILD)
 	@bash -c 'pids=(); \
 	  for target in $(CI_TARGETS); do \
 	    ( TIMEFORMAT="$$target: %R s wall, %U s user, %S s sys"; \
-	      time $(MAKE) --no-print-directory PYTHON="$(PYTHON)" MUTANT_JOBS=$(CI_HALF) VJOBS=$(CI_VJOBS) $$target \
+	      nice=$(CI_NICE); [ $$target = test ] && nice=0; \
+	      time nice -n $$nice $(MAKE) --no-print-directory PYTHON="$(PYTHON)" MUTANT_JOBS=$(CI_HALF) VJOBS=$(CI_VJOBS) $$target \
 	        > $(BUILD)/ci_$$target.log 2>&1 ) 2> $(BUILD)/ci_$$target.time & \
 	    pids+=($$!); \
 	  done; \
