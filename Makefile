@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-toggle-ship coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
 
 all: lint elab test
 
@@ -66,13 +66,19 @@ UNIT_JOBS ?= $(shell n=$$(nproc); [ $$n -ge 4 ] && echo 4 || echo $$n)
 test-unit:
 	$(MAKE) -j$(UNIT_JOBS) -f dv/unit/unit.mk BUILD=$(BUILD)
 
+# The shipped toggle simulator takes about 38 CPU minutes to build, more than
+# a 2-core CI machine can spare within its time limit, so its five tests run
+# in make test-toggle-ship, outside CI
 test-top:
-	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD)
+	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) SKIP_BUILDS=ship_toggle
+
+test-toggle-ship:
+	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) TEST_BUILDS=ship_toggle
 
 # The coverage check that make test-top ends with, on the runs of make
 # test-top (missing ones are run first), reported in build/tb/cov/report.txt
 coverage:
-	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) PYTHON=$(PYTHON) coverage
+	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) PYTHON=$(PYTHON) SKIP_BUILDS=ship_toggle coverage
 
 # SymbiYosys proofs
 formal:

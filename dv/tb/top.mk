@@ -73,9 +73,15 @@ COVERAGE_LINE := --coverage-line --output-split-cfuncs 1000 dv/cov/line.vlt
 # (no grouping), so that ccache recompiles only the few that a fault changes.
 EXTRA_layout := --output-groups 0 $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
 
-TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
-BUILDS := $(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST)))
-LAYOUT_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 == "layout" {print $$1}' $(TEST_LIST))
+# The builds whose tests run (SKIP_BUILDS leaves some out). The summary and
+# the coverage check read the list of the selected tests only.
+SKIP_BUILDS ?=
+TEST_BUILDS ?= $(filter-out $(SKIP_BUILDS),$(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST))))
+SELECTED := awk -v builds=" $(TEST_BUILDS) " '/^\#/ || NF < 4 || index(builds, " " $$2 " ")' $(TEST_LIST)
+SELECTED_LIST := $(TB_DIR)/tests_selected.txt
+TESTS := $(shell $(SELECTED) | awk '!/^\#/ && NF >= 4 {print $$1}')
+BUILDS := $(TEST_BUILDS)
+LAYOUT_TESTS := $(shell $(SELECTED) | awk '!/^\#/ && NF >= 4 && $$2 == "layout" {print $$1}')
 
 .PHONY: all build run summary coverage $(BUILDS)
 
@@ -110,7 +116,7 @@ endif
 
 # make starts the earliest ready prerequisite first, so the shipped tests,
 # which are the longest, come first
-SHIP_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 ~ /^ship/ {print $$1}' $(TEST_LIST))
+SHIP_TESTS := $(shell $(SELECTED) | awk '!/^\#/ && NF >= 4 && $$2 ~ /^ship/ {print $$1}')
 
 run: $(foreach t,$(SHIP_TESTS) $(filter-out $(SHIP_TESTS),$(TESTS)),$(TB_DIR)/runs/$(t).result)
 
@@ -190,7 +196,8 @@ summary:
 	touch $(TB_DIR)/results.txt; \
 	cat $(TB_DIR)/results.txt; \
 	if [ -n "$(LAYOUT_TESTS)" ]; then \
-	  if $(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov \
+	  $(SELECTED) > $(SELECTED_LIST); \
+	  if $(PYTHON) dv/cov/cov_report.py --tests $(SELECTED_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov \
 	      > $(TB_DIR)/coverage.txt 2>&1; then \
 	    grep -E '^(line coverage|covergroup bins|known hole|listed as)' $(TB_DIR)/coverage.txt; \
 	  else \
@@ -209,4 +216,5 @@ summary:
 # The coverage check of the summary alone, on the runs of the test list,
 # running those that are missing
 coverage: $(foreach t,$(TESTS),$(TB_DIR)/runs/$(t).result)
-	$(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov
+	$(SELECTED) > $(SELECTED_LIST)
+	$(PYTHON) dv/cov/cov_report.py --tests $(SELECTED_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov
