@@ -18,8 +18,10 @@ PYTHON_RUN := $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 TEST_LIST := dv/tb/tests.txt
 KNOWN := dv/tb/known_failures.txt
 
-# DUT_layout / DUT_ship may point at another tmx_top source for bring-up
-DUT_layout ?= -F rtl/tmx_layout.f
+# DUT_layout / DUT_ship may point at another tmx_top source for bring-up. The
+# layout simulator runs the RAM and clock-gate wrappers on the ASAP7 macro
+# models, and the other three on their behavioral models.
+DUT_layout ?= -DTMX_MACROS -F rtl/tmx_layout.f -F dv/macros/macros.f
 DUT_ship ?= -F rtl/tmx_ship.f
 PARAMS_layout := -GLANES=2 -GSPM_KB=16
 PARAMS_ship := -GLANES=8 -GSPM_KB=128
@@ -53,7 +55,7 @@ CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
 
 # Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
-DUT_layout_toggle = $(DUT_layout)
+DUT_layout_toggle = -F rtl/tmx_layout.f
 PARAMS_ship_toggle := $(PARAMS_ship)
 PARAMS_layout_toggle := $(PARAMS_layout)
 # The toggle builds count toggles in the array, the accumulator, clock gates
@@ -96,7 +98,8 @@ build: $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
 # One simulator per build. The mutant runner builds the layout simulator in
 # the same folder, so the build runs under a lock, and the make inside it
 # looks at the time stamps again once it holds the lock.
-SIM_DEPS := $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk dv/tb/toggle.vlt dv/cov/line.vlt
+SIM_DEPS := $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) $(wildcard dv/macros/*) dv/tb/top.mk \
+            dv/tb/toggle.vlt dv/cov/line.vlt
 
 ifeq ($(SIM_LOCKED),)
 $(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)

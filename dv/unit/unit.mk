@@ -1,6 +1,7 @@
-# Unit testbenches: lane, accumulator, DMA, post-processor and load transposer
+# Unit testbenches: lane, accumulator, DMA, post-processor, load transposer
+# and RAM-backed FIFO
 BUILD ?= build
-UNITS := lane acc dma post xpose
+UNITS := lane acc dma post xpose fifo
 
 .PHONY: all $(UNITS)
 

@@ -31,7 +31,8 @@ VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 CONFIGS ?= ship layout
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
-layout_PARAMS := -GLANES=2 -GSPM_KB=16
+# The layout build runs the RAM wrappers on the ASAP7 macro models
+layout_PARAMS := -GLANES=2 -GSPM_KB=16 -DTMX_MACROS -F $(ROOT)/dv/macros/macros.f
 
 # build:test:seed:blocks:ready
 TESTS := \
@@ -85,7 +86,7 @@ run: build
 
 build: $(foreach c,$(CONFIGS),$(OUT)/$(c)/Vtb_acc)
 
-$(OUT)/%/Vtb_acc: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh) $(HERE)run.mk
+$(OUT)/%/Vtb_acc: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh $(ROOT)/dv/macros/*) $(HERE)run.mk
 	@mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) $($*_PARAMS) -Mdir $(OUT)/$* -o Vtb_acc $(SOURCES) > $(OUT)/$*/build.log 2>&1 || \
 	  { tail -30 $(OUT)/$*/build.log; exit 1; }

@@ -77,9 +77,9 @@ $(OUT)/unit/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
 	  -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma.sv \
 	  > $(OUT)/unit/build.log 2>&1 || (tail -30 $(OUT)/unit/build.log; exit 1)
 
-# Same bench in the layout build
-$(OUT)/layout/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
+# Same bench in the layout build, with the RAM wrappers on the ASAP7 macro models
+$(OUT)/layout/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv $(wildcard dv/macros/*)
 	@mkdir -p $(OUT)/layout
-	$(VERILATOR) $(VFLAGS) --top-module tb_dma -GLANES=2 -GSPM_KB=16 --Mdir $(OUT)/layout -o Vtb \
-	  dv/unit/dma/tb_dma.vlt -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv \
+	$(VERILATOR) $(VFLAGS) --top-module tb_dma -GLANES=2 -GSPM_KB=16 -DTMX_MACROS --Mdir $(OUT)/layout -o Vtb \
+	  dv/unit/dma/tb_dma.vlt -F rtl/lib/tmx_lib.f -F dv/macros/macros.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv \
 	  dv/unit/dma/tb_dma.sv > $(OUT)/layout/build.log 2>&1 || (tail -30 $(OUT)/layout/build.log; exit 1)

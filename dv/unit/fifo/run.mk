@@ -8,8 +8,10 @@ SOURCES := dv/unit/fifo/tmx_fifo_ram_tb.sv rtl/lib/tmx_fifo_ram.v rtl/lib/tmx_ra
 VFLAGS := --binary --assert --timing -Wno-fatal -Wno-MULTITOP --x-assign unique --x-initial unique \
           --top-module tmx_fifo_ram_tb -CFLAGS -O0
 
-.PHONY: run
+.PHONY: run build
 run: $(OUT)/model.result $(OUT)/macros.result
+
+build: $(OUT)/model/Vtmx_fifo_ram_tb $(OUT)/macros/Vtmx_fifo_ram_tb
 
 $(OUT)/model/Vtmx_fifo_ram_tb: $(SOURCES) dv/unit/fifo/run.mk
 	@mkdir -p $(OUT)

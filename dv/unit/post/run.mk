@@ -20,7 +20,8 @@ VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
-layout_PARAMS := -GLANES=2 -GSPM_KB=16
+# The layout build runs the RAM wrappers on the ASAP7 macro models
+layout_PARAMS := -GLANES=2 -GSPM_KB=16 -DTMX_MACROS -F $(ROOT)/dv/macros/macros.f
 
 # build:test:seed:blocks:ready:sout:drive
 TESTS := \
@@ -78,7 +79,7 @@ run: build
 
 build: $(OUT)/ship/Vtb_post $(OUT)/layout/Vtb_post
 
-$(OUT)/%/Vtb_post: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh) $(HERE)run.mk
+$(OUT)/%/Vtb_post: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh $(ROOT)/dv/macros/*) $(HERE)run.mk
 	@mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) $($*_PARAMS) -Mdir $(OUT)/$* -o Vtb_post $(SOURCES) > $(OUT)/$*/build.log 2>&1 || \
 	  { tail -30 $(OUT)/$*/build.log; exit 1; }
