@@ -70,10 +70,17 @@ EXTRA_layout_toggle := --coverage-toggle dv/tb/toggle.vlt
 # about 40 minutes on the single coverage set-up function.
 COVERAGE ?= line
 COVERAGE_LINE := --coverage-line --output-split-cfuncs 1000 dv/cov/line.vlt
-# The layout simulator is also the unmutated build of the mutant runner, whose
-# copies compile with the same flags. Its C++ files are compiled one by one
-# (no grouping), so that ccache recompiles only the few that a fault changes.
-EXTRA_layout := --output-groups 0 $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
+EXTRA_layout := $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
+
+# The other simulators group their C++ into 16 files whatever the core count.
+# Verilator keeps a file out of the groups only when it is larger than one
+# group's share, and with the two groups that VJOBS=2 gives, the shipped
+# build put the test class into a group, out of reach of its -O0 rule. The
+# layout simulator is also the unmutated build of the mutant runner, whose
+# copies compile with the same flags, so it is not grouped at all, and ccache
+# recompiles only the few files that a fault changes.
+GROUPS_layout := 0
+GROUPS = $(or $(GROUPS_$*),16)
 
 # The builds whose tests run (SKIP_BUILDS leaves some out). The summary and
 # the coverage check read the list of the selected tests only.
@@ -107,7 +114,7 @@ $(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)
 	@flock $(TB_DIR)/$*.lock $(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) SIM_LOCKED=1 $@
 else
 $(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)
-	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
+	$(VERILATOR) $(VFLAGS) --output-groups $(GROUPS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
 	@grep -Eq '^ +$(TEST_CLASS)__[0-9]+ ' $(TB_DIR)/$*/obj/Vtmx_tb_top_classes.mk || { \
 	  echo "$(TB_DIR)/$*: Verilator wrote no $(TEST_CLASS)__<n>.cpp of its own, so the -O0 rule"; \
