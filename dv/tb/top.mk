@@ -18,8 +18,10 @@ PYTHON_RUN := $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 TEST_LIST := dv/tb/tests.txt
 KNOWN := dv/tb/known_failures.txt
 
-# DUT_layout / DUT_ship may point at another tmx_top source for bring-up
-DUT_layout ?= -F rtl/tmx_layout.f
+# DUT_layout / DUT_ship may point at another tmx_top source for bring-up. The
+# layout simulator runs the RAM and clock-gate wrappers on the ASAP7 macro
+# models, and the other three on their behavioral models.
+DUT_layout ?= -DTMX_MACROS -F rtl/tmx_layout.f -F dv/macros/macros.f
 DUT_ship ?= -F rtl/tmx_ship.f
 PARAMS_layout := -GLANES=2 -GSPM_KB=16
 PARAMS_ship := -GLANES=8 -GSPM_KB=128
@@ -32,28 +34,28 @@ SVA_SOURCES := $(wildcard dv/sva/*.sv)
 RTL_SOURCES := $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 
 # Verilator writes the C++ and exits before the compiles start, because it
-# holds about 3 GB in the shipped build. Mutant builds turn Verilator's
-# grouping of the C++ files off (VGROUPS = --output-groups 0), so that ccache
-# recompiles only the files that a one-line fault changes.
-VGROUPS ?=
+# holds about 3 GB in the shipped build.
 CXX_JOBS := $(if $(filter 0,$(VJOBS)),$(shell nproc),$(VJOBS))
 VFLAGS := --cc --exe --main --timing --assert --coverage-user --x-assign unique --x-initial unique \
           --timescale 1ns/1ps --top-module tmx_tb_top -Irtl/include -Idv/tb \
-          -Wno-MULTITOP -j $(VJOBS) $(VGROUPS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
+          -Wno-MULTITOP -j $(VJOBS) $(wildcard rtl/lint/waivers.vlt) dv/tb/tb_waivers.vlt
 
 # Code that runs once (constructors, initial values, coverage set-up) is
 # compiled at -O0 and the evaluation code at -O1. The test class goes to -O0
 # as well, without the precompiled header of the -O1 files, because Verilator
 # inlines the model's self-check into it as one function of about 500,000
-# lines, which takes gcc minutes to optimize for no gain in run time.
-TEST_CLASS_OBJ := Vtmx_tb_top_tmx_tb_pkg__03a__03atmx_tests__Vclpkg__%.o
+# lines, which takes gcc minutes to optimize for no gain in run time. The
+# build stops if Verilator no longer writes the class under this name (a
+# renamed class or package), because the rule would then silently not apply.
+TEST_CLASS := Vtmx_tb_top_tmx_tb_pkg__03a__03atmx_tests__Vclpkg
+TEST_CLASS_OBJ := $(TEST_CLASS)__%.o
 CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
            --eval='$(TEST_CLASS_OBJ): override OPT_FAST = -O0' \
            --eval='$(TEST_CLASS_OBJ): override VK_PCH_I_FAST ='
 
 # Energy tests run on separate toggle-coverage builds of the same sources
 DUT_ship_toggle = $(DUT_ship)
-DUT_layout_toggle = $(DUT_layout)
+DUT_layout_toggle = -F rtl/tmx_layout.f
 PARAMS_ship_toggle := $(PARAMS_ship)
 PARAMS_layout_toggle := $(PARAMS_layout)
 # The toggle builds count toggles in the array, the accumulator, clock gates
@@ -70,9 +72,25 @@ COVERAGE ?= line
 COVERAGE_LINE := --coverage-line --output-split-cfuncs 1000 dv/cov/line.vlt
 EXTRA_layout := $(if $(filter line,$(COVERAGE)),$(COVERAGE_LINE))
 
-TESTS := $(shell awk '!/^\#/ && NF >= 4 {print $$1}' $(TEST_LIST))
-BUILDS := $(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST)))
-LAYOUT_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 == "layout" {print $$1}' $(TEST_LIST))
+# The other simulators group their C++ into 16 files whatever the core count.
+# Verilator keeps a file out of the groups only when it is larger than one
+# group's share, and with the two groups that VJOBS=2 gives, the shipped
+# build put the test class into a group, out of reach of its -O0 rule. The
+# layout simulator is also the unmutated build of the mutant runner, whose
+# copies compile with the same flags, so it is not grouped at all, and ccache
+# recompiles only the few files that a fault changes.
+GROUPS_layout := 0
+GROUPS = $(or $(GROUPS_$*),16)
+
+# The builds whose tests run (SKIP_BUILDS leaves some out). The summary and
+# the coverage check read the list of the selected tests only.
+SKIP_BUILDS ?=
+TEST_BUILDS ?= $(filter-out $(SKIP_BUILDS),$(sort $(shell awk '!/^\#/ && NF >= 4 {print $$2}' $(TEST_LIST))))
+SELECTED := awk -v builds=" $(TEST_BUILDS) " '/^\#/ || NF < 4 || index(builds, " " $$2 " ")' $(TEST_LIST)
+SELECTED_LIST := $(TB_DIR)/tests_selected.txt
+TESTS := $(shell $(SELECTED) | awk '!/^\#/ && NF >= 4 {print $$1}')
+BUILDS := $(TEST_BUILDS)
+LAYOUT_TESTS := $(shell $(SELECTED) | awk '!/^\#/ && NF >= 4 && $$2 == "layout" {print $$1}')
 
 .PHONY: all build run summary coverage $(BUILDS)
 
@@ -84,18 +102,31 @@ all:
 
 build: $(foreach b,$(BUILDS),$(TB_DIR)/$(b)/obj/Vtmx_tb_top)
 
-# One simulator per build
-$(TB_DIR)/%/obj/Vtmx_tb_top: $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) dv/tb/top.mk \
-                              dv/tb/toggle.vlt dv/cov/line.vlt
+# One simulator per build. The mutant runner builds the layout simulator in
+# the same folder, so the build runs under a lock, and the make inside it
+# looks at the time stamps again once it holds the lock.
+SIM_DEPS := $(TB_SOURCES) $(TB_HEADERS) $(SVA_SOURCES) $(RTL_SOURCES) $(wildcard dv/macros/*) dv/tb/top.mk \
+            dv/tb/toggle.vlt dv/cov/line.vlt
+
+ifeq ($(SIM_LOCKED),)
+$(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)
 	@mkdir -p $(TB_DIR)/$*
-	$(VERILATOR) $(VFLAGS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
+	@flock $(TB_DIR)/$*.lock $(MAKE) --no-print-directory -f dv/tb/top.mk BUILD=$(BUILD) SIM_LOCKED=1 $@
+else
+$(TB_DIR)/%/obj/Vtmx_tb_top: $(SIM_DEPS)
+	$(VERILATOR) $(VFLAGS) --output-groups $(GROUPS) $(EXTRA_$*) $(PARAMS_$*) --Mdir $(TB_DIR)/$*/obj $(DUT_$*) $(SVA_SOURCES) \
 	  $(TB_SOURCES) > $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
+	@grep -Eq '^ +$(TEST_CLASS)__[0-9]+ ' $(TB_DIR)/$*/obj/Vtmx_tb_top_classes.mk || { \
+	  echo "$(TB_DIR)/$*: Verilator wrote no $(TEST_CLASS)__<n>.cpp of its own, so the -O0 rule"; \
+	  echo "of TEST_CLASS_OBJ would not apply. Set TEST_CLASS in dv/tb/top.mk to the test class's file name."; \
+	  exit 1; }
 	$(MAKE) -C $(TB_DIR)/$*/obj -f Vtmx_tb_top.mk -j $(CXX_JOBS) $(CXX_OPT) Vtmx_tb_top \
 	  >> $(TB_DIR)/$*/build.log 2>&1 || { tail -40 $(TB_DIR)/$*/build.log; exit 1; }
+endif
 
 # make starts the earliest ready prerequisite first, so the shipped tests,
 # which are the longest, come first
-SHIP_TESTS := $(shell awk '!/^\#/ && NF >= 4 && $$2 ~ /^ship/ {print $$1}' $(TEST_LIST))
+SHIP_TESTS := $(shell $(SELECTED) | awk '!/^\#/ && NF >= 4 && $$2 ~ /^ship/ {print $$1}')
 
 run: $(foreach t,$(SHIP_TESTS) $(filter-out $(SHIP_TESTS),$(TESTS)),$(TB_DIR)/runs/$(t).result)
 
@@ -175,7 +206,8 @@ summary:
 	touch $(TB_DIR)/results.txt; \
 	cat $(TB_DIR)/results.txt; \
 	if [ -n "$(LAYOUT_TESTS)" ]; then \
-	  if $(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov \
+	  $(SELECTED) > $(SELECTED_LIST); \
+	  if $(PYTHON) dv/cov/cov_report.py --tests $(SELECTED_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov \
 	      > $(TB_DIR)/coverage.txt 2>&1; then \
 	    grep -E '^(line coverage|covergroup bins|known hole|listed as)' $(TB_DIR)/coverage.txt; \
 	  else \
@@ -194,4 +226,5 @@ summary:
 # The coverage check of the summary alone, on the runs of the test list,
 # running those that are missing
 coverage: $(foreach t,$(TESTS),$(TB_DIR)/runs/$(t).result)
-	$(PYTHON) dv/cov/cov_report.py --tests $(TEST_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov
+	$(SELECTED) > $(SELECTED_LIST)
+	$(PYTHON) dv/cov/cov_report.py --tests $(SELECTED_LIST) --runs $(TB_DIR)/runs --out $(TB_DIR)/cov

@@ -3,7 +3,10 @@ BUILD ?= build
 JOBS ?= 2
 VERILATOR ?= verilator
 HERE := $(dir $(lastword $(MAKEFILE_LIST)))
-ROOT := $(abspath $(HERE)/../../..)
+# Sources are named from the repository root as make runs there, because
+# Verilator writes their paths into the C++ and the mutant copies must
+# compile to the same objects for ccache
+ROOT ?= .
 OUT := $(abspath $(BUILD))/unit/acc
 
 MODEL_PKG ?= $(ROOT)/dv/model/tmx_model_pkg.sv
@@ -21,14 +24,15 @@ SOURCES := \
 
 # The bench is small at run time, so the C++ is built without optimization
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) \
+	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Sizes to build and run; mutant runs can take the layout build alone
 CONFIGS ?= ship layout
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
-layout_PARAMS := -GLANES=2 -GSPM_KB=16
+# The layout build runs the RAM wrappers on the ASAP7 macro models
+layout_PARAMS := -GLANES=2 -GSPM_KB=16 -DTMX_MACROS -F $(ROOT)/dv/macros/macros.f
 
 # build:test:seed:blocks:ready
 TESTS := \
@@ -82,7 +86,7 @@ run: build
 
 build: $(foreach c,$(CONFIGS),$(OUT)/$(c)/Vtb_acc)
 
-$(OUT)/%/Vtb_acc: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh) $(HERE)run.mk
+$(OUT)/%/Vtb_acc: $(SOURCES) $(wildcard $(ROOT)/rtl/include/*.vh $(ROOT)/dv/macros/*) $(HERE)run.mk
 	@mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) $($*_PARAMS) -Mdir $(OUT)/$* -o Vtb_acc $(SOURCES) > $(OUT)/$*/build.log 2>&1 || \
 	  { tail -30 $(OUT)/$*/build.log; exit 1; }

@@ -4,7 +4,7 @@ VERILATOR ?= verilator
 OUT := $(BUILD)/unit/dma
 KNOWN := dv/unit/dma/known_failures.txt
 
-VFLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps --x-assign unique --x-initial unique \
+VFLAGS := --binary --timing --assert -j 2 --output-groups 0 --timescale 1ns/1ps --x-assign unique --x-initial unique \
 	-Irtl/include -Idv/unit/dma
 RUN_FLAGS := +verilator+rand+reset+2
 
@@ -48,9 +48,11 @@ TESTS := \
 	layout:xf_trans_ragged8:2 layout:xf_trans_ragged16:2 unit:xf_trans_rready:1 unit:xf_trans_rready16:1 \
 	unit:xf_conv_s2_d2:1 layout:xf_conv_s2_d2:2 unit:xf_conv_rate_s2:1
 
-.PHONY: run
+.PHONY: run build
 
-run: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
+build: $(OUT)/wr/Vtb $(OUT)/unit/Vtb $(OUT)/layout/Vtb
+
+run: build
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  bench=$${t%%:*}; rest=$${t#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
@@ -80,9 +82,9 @@ $(OUT)/unit/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
 	  -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv dv/unit/dma/tb_dma.sv \
 	  > $(OUT)/unit/build.log 2>&1 || (tail -30 $(OUT)/unit/build.log; exit 1)
 
-# Same bench in the layout build
-$(OUT)/layout/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv
+# Same bench in the layout build, with the RAM wrappers on the ASAP7 macro models
+$(OUT)/layout/Vtb: $(UNIT_SRC) rtl/lib/tmx_fifo.v $(TB_DEPS) dv/unit/dma/tb_dma.sv $(wildcard dv/macros/*)
 	@mkdir -p $(OUT)/layout
-	$(VERILATOR) $(VFLAGS) --top-module tb_dma -GLANES=2 -GSPM_KB=16 --Mdir $(OUT)/layout -o Vtb \
-	  dv/unit/dma/tb_dma.vlt -F rtl/lib/tmx_lib.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv \
+	$(VERILATOR) $(VFLAGS) --top-module tb_dma -GLANES=2 -GSPM_KB=16 -DTMX_MACROS --Mdir $(OUT)/layout -o Vtb \
+	  dv/unit/dma/tb_dma.vlt -F rtl/lib/tmx_lib.f -F dv/macros/macros.f $(UNIT_SRC) dv/unit/dma/tb_dma_if.sv \
 	  dv/unit/dma/tb_dma.sv > $(OUT)/layout/build.log 2>&1 || (tail -30 $(OUT)/layout/build.log; exit 1)
