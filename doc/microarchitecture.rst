@@ -498,3 +498,14 @@ step at the array input and of the steps inside the array. tmx_array gates
 each lane's registers through the clock-gate wrapper with that enable. The
 SRAMs sleep after the configured idle delay and wake as soon as work is
 pending, well before the first access.
+
+Operand registers are loaded only where a step uses them. A B column keeps the
+nibbles, sign and exponent of a zero term from the step before, and a lane
+half whose group is skipped loads nothing. On BF16 steps the last three
+multipliers of each quad keep their operands. On FP16 steps the high part of
+an element has three bits (significand bits 8 to 10), so bits 3 to 7 of the
+high-part slots (A quarters 2 and 3, B quarters 1 and 3) keep whatever the
+previous format left there, and the multiplier masks them to zero while the
+lane is in FP16 mode. For example, an FP16 job right after an INT8 job leaves
+the INT8 bytes in those bits for its whole length, instead of loading zeros
+over them on its first step.

@@ -155,11 +155,14 @@ module tmx_lane_sva #(
     input wire [1:0] a_load,
     input wire [1:0] b_load,
     input wire bf16_step,
+    input wire fp16_step,
     input wire [MULTS*SLOT_W-1:0] a_slots,
     input wire [MULTS*SLOT_W-1:0] b_slots
 );
 
   localparam integer HALF_W = MULTS * SLOT_W / 2;
+  localparam integer FP16_HIGH_W = 3;
+  localparam integer TOP_W = SLOT_W - FP16_HIGH_W;
 
   genvar h, s;
   generate
@@ -178,6 +181,21 @@ module tmx_lane_sva #(
             a_slots[SLOT_W*s+:SLOT_W]
         ) && $stable(
             b_slots[SLOT_W*s+:SLOT_W]
+        ));
+      end
+
+      // A takes its FP16 high parts in quarters 2 and 3, B in 1 and 3
+      if ((s % 4) / 2 == 1) begin : g_a_high
+        a_a_fp16_top_held :
+        assert property (@(posedge clk) fp16_step |=> $stable(
+            a_slots[SLOT_W*s+FP16_HIGH_W+:TOP_W]
+        ));
+      end
+
+      if ((s % 4) % 2 == 1) begin : g_b_high
+        a_b_fp16_top_held :
+        assert property (@(posedge clk) fp16_step |=> $stable(
+            b_slots[SLOT_W*s+FP16_HIGH_W+:TOP_W]
         ));
       end
     end
@@ -212,6 +230,7 @@ bind tmx_lane tmx_lane_sva #(
     .a_load   (a_load),
     .b_load   (b_load),
     .bf16_step(fmt_bf16 && (b_load != 2'b00)),
+    .fp16_step(fmt_fp16 && (b_load != 2'b00)),
     .a_slots  (a_reg),
     .b_slots  (b_reg)
 );

@@ -50,6 +50,8 @@ module tmx_lane (
   localparam integer FP4_LSB = 6;
   localparam integer HIGH_JOIN_W = 20;
   localparam integer SUM1_W = LANE_SUM_W;
+  localparam integer FP16_HIGH_W = 3;
+  localparam integer TOP_W = DEC_SLOT_W - FP16_HIGH_W;
 
   // Lane modes, one-hot apart from BF16, which also sets MODE_WIDE
   localparam integer MODE_W = 5;
@@ -132,7 +134,8 @@ module tmx_lane (
       (s_fmt_a == FMT_MXE5M2);
   wire fmt_fp4 = (s_fmt_a == FMT_FP4) || (s_fmt_a == FMT_MXFP4);
   wire fmt_bf16 = (s_fmt_a == FMT_BF16);
-  wire fmt_wide = (s_fmt_a == FMT_FP16) || fmt_bf16;
+  wire fmt_fp16 = (s_fmt_a == FMT_FP16);
+  wire fmt_wide = fmt_fp16 || fmt_bf16;
   wire [MODE_W-1:0] mode_next = {fmt_bf16, fmt_wide, fmt_fp4, fmt_fp8, fmt_int8};
   wire fmt_float = fmt_fp8 || fmt_wide;
 
@@ -199,6 +202,8 @@ module tmx_lane (
     for (s = 0; s < MULTS; s = s + 1) begin : g_slot
       localparam integer HALF_INDEX = s / HALF;
       localparam integer QUAD_LEAD = ((s % 4 == 0) && (s + 3 < MULTS)) ? 1 : 0;
+      localparam integer A_HIGH = (s % 4) / 2;
+      localparam integer B_HIGH = (s % 4) % 2;
       wire [DEC_TERM_W-1:0] a_plain = term_of(s_a_terms, s);
       wire [DEC_TERM_W-1:0] b_plain = term_of(s_b_terms, s);
       wire [DEC_TERM_W-1:0] a_low = term_of(s_a_terms, 2 * s);
@@ -217,16 +222,33 @@ module tmx_lane (
           b_high[DT_EXP+:NARROW_EXP_W];
       // BF16 leaves the last three multipliers of each quad alone
       wire slot_used = !(fmt_bf16 && QUAD_LEAD == 0);
+      // An FP16 high part has three bits. The bits above them keep whatever
+      // the previous format left, because loading the decoder's zeros there
+      // on a format change would toggle them, and the multiplier masks them.
+      wire a_top_used = slot_used && !(fmt_fp16 && A_HIGH == 1);
+      wire b_top_used = slot_used && !(fmt_fp16 && B_HIGH == 1);
 
       always @(posedge clk) begin
         if (a_load[HALF_INDEX] && slot_used) begin
-          a_reg[DEC_SLOT_W*s+:DEC_SLOT_W] <= s_a[DEC_SLOT_W*s+:DEC_SLOT_W];
+          a_reg[DEC_SLOT_W*s+:FP16_HIGH_W] <= s_a[DEC_SLOT_W*s+:FP16_HIGH_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (a_load[HALF_INDEX] && a_top_used) begin
+          a_reg[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W] <= s_a[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W];
         end
       end
 
       always @(posedge clk) begin
         if (b_load[HALF_INDEX] && slot_used) begin
-          b_reg[DEC_SLOT_W*s+:DEC_SLOT_W] <= s_b[DEC_SLOT_W*s+:DEC_SLOT_W];
+          b_reg[DEC_SLOT_W*s+:FP16_HIGH_W] <= s_b[DEC_SLOT_W*s+:FP16_HIGH_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (b_load[HALF_INDEX] && b_top_used) begin
+          b_reg[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W] <= s_b[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W];
         end
       end
 
@@ -270,19 +292,30 @@ module tmx_lane (
   wire int8_mode = mode_reg[MODE_INT8];
   wire fp4_mode = mode_reg[MODE_FP4];
   wire wide_mode = mode_reg[MODE_WIDE];
+  wire fp16_mode = wide_mode && !mode_reg[MODE_BF16];
 
   generate
     for (s = 0; s < MULTS; s = s + 1) begin : g_mult
       localparam integer QUAD_LEAD = ((s % 4 == 0) && (s + 3 < MULTS)) ? 1 : 0;
-      wire [DEC_SLOT_W-1:0] a = a_reg[DEC_SLOT_W*s+:DEC_SLOT_W];
-      wire [DEC_SLOT_W-1:0] b = b_reg[DEC_SLOT_W*s+:DEC_SLOT_W];
+      localparam integer A_HIGH = (s % 4) / 2;
+      localparam integer B_HIGH = (s % 4) % 2;
+      wire [DEC_SLOT_W-1:0] a_held = a_reg[DEC_SLOT_W*s+:DEC_SLOT_W];
+      wire [DEC_SLOT_W-1:0] b_held = b_reg[DEC_SLOT_W*s+:DEC_SLOT_W];
+      wire a_narrow = (A_HIGH == 1) && fp16_mode;
+      wire b_narrow = (B_HIGH == 1) && fp16_mode;
+      wire [DEC_SLOT_W-1:0] a = {
+        a_held[DEC_SLOT_W-1:FP16_HIGH_W] & {TOP_W{!a_narrow}}, a_held[FP16_HIGH_W-1:0]
+      };
+      wire [DEC_SLOT_W-1:0] b = {
+        b_held[DEC_SLOT_W-1:FP16_HIGH_W] & {TOP_W{!b_narrow}}, b_held[FP16_HIGH_W-1:0]
+      };
       wire signed [DEC_SLOT_W:0] a_ext = $signed({int8_mode & a[DEC_SLOT_W-1], a});
       wire signed [DEC_SLOT_W:0] b_ext = $signed({int8_mode & b[DEC_SLOT_W-1], b});
       wire signed [PROD_W-1:0] full = a_ext * b_ext;
       wire [KEY_W-1:0] key = key_reg[s];
       wire [NARROW_W-1:0] narrow = narrow_reg[s];
-      wire [3:0] low = a[1:0] * b[1:0];
-      wire [3:0] high = a[5:4] * b[5:4];
+      wire [3:0] low = a_held[1:0] * b_held[1:0];
+      wire [3:0] high = a_held[5:4] * b_held[5:4];
       wire [FP4_PROD_W-1:0] low_signed = !key[KEY_W-1] ? {FP4_PROD_W{1'b0}} :
           sign_reg[s] ? -{1'b0, low} : {1'b0, low};
       wire [FP4_PROD_W-1:0] high_signed = !narrow[NARROW_W-1] ? {FP4_PROD_W{1'b0}} :
