@@ -17,11 +17,9 @@ export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The drain buffer (32 kbit), the DMA write beat FIFO (9 kbit) and the
-# parameter buffers stay flops by design, because they are read and written
-# in one cycle at widths that no macro on hand offers. The RAM wrapper maps
-# every other array over 4,096 bits to a macro.
-export SYNTH_MEMORY_MAX_BITS = 36864
+# Every array over 4,096 bits is an ASAP7 macro behind the RAM wrappers, so
+# the flow's memory limit stays at its 4,096 bits
+export SYNTH_MEMORY_MAX_BITS = 4096
 export SYNTH_HIERARCHICAL = 1
 
 # SRAM macros

@@ -19,7 +19,25 @@ yosys select -assert-none {t:$*latch*} tmx_cg*/* %d
 yosys check -assert
 
 # The macro variant must instantiate macros at all, or it checked the
-# behavioral models again
+# behavioral models again. No array left in flops may hold more than the
+# 4,096 bits that the flow's memory limit allows.
 if {$macros} {
   yosys select -assert-min 1 t:fakeram7_* t:fakeregfile_* %u
+  yosys memory_collect
+  set too_large 0
+  foreach path [split [string trim [yosys tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
+    if {$path eq ""} continue
+    set index [string first "/" $path]
+    set module [string range $path 0 [expr {$index - 1}]]
+    set instance [string range $path [expr {$index + 1}] end]
+    set bits [expr {[rtlil::get_param -uint $module $instance WIDTH] * \
+                    [rtlil::get_param -uint $module $instance SIZE]}]
+    if {$bits > 4096} {
+      puts "flop array $path holds $bits bits, above 4,096"
+      set too_large 1
+    }
+  }
+  if {$too_large} {
+    error "flop arrays above 4,096 bits in the $build build"
+  }
 }

@@ -1,13 +1,22 @@
-# The RAM wrappers must map every scratchpad and accumulator bank to a macro:
-# 4*LANES scratchpad banks of one (layout) or two (shipped) fakeram7_64x256,
-# LANES*LANES accumulator banks of one fakeregfile_128x64, and one clock-gate
-# cell per lane. The shipped scale store is four RAMs of two fakeram7_128x64
-# each, and the layout build's 64x32 scale RAMs stay flops.
+# The RAM wrappers must map every array of more than 4,096 bits to its ASAP7
+# macros, so the macro count of each build is fixed here. Shipped build:
+#   fakeram7_64x256     64  scratchpad, 32 banks of two
+#   fakeram7_128x64      8  scale store, four RAMs of two
+#   fakeregfile_128x64  72  accumulator, one per lane, and the 128-beat
+#                           parameter queue of the DMA (eight)
+#   fakeregfile_64x64   85  drain buffer (32), DMA beat queues and write
+#                           beat buffers (42), post segment queue (11)
+# Layout build: 8 scratchpad banks, 4 accumulator banks and 50 register
+# files in the DMA queues; its scale RAMs, drain buffer and segment queue
+# stay flops. Every lane has one clock-gate cell.
 set build $::env(B)
-set lanes [expr {$build eq "ship" ? 8 : 2}]
-set spm_macros [expr {$build eq "ship" ? 4 * $lanes * 2 : 4 * $lanes}]
-set acc_macros [expr {$lanes * $lanes}]
-set scale_macros [expr {$build eq "ship" ? 8 : 0}]
+if {$build eq "ship"} {
+  set expected {fakeram7_64x256 64 fakeram7_128x64 8 fakeregfile_128x64 72 fakeregfile_64x64 85
+                ICGx1_ASAP7_75t_R 64}
+} else {
+  set expected {fakeram7_64x256 8 fakeram7_128x64 0 fakeregfile_128x64 4 fakeregfile_64x64 50
+                ICGx1_ASAP7_75t_R 4}
+}
 
 yosys read_slang -D TMX_MACROS --keep-hierarchy --top tmx_top -F rtl/tmx_${build}.f \
   syn/asap7_macros.v
@@ -18,7 +27,6 @@ yosys hierarchy -top tmx_top
 yosys delete t:\$* p:* m:* w:* x:* %d
 yosys flatten
 
-yosys select -assert-count $spm_macros t:fakeram7_64x256
-yosys select -assert-count $acc_macros t:fakeregfile_128x64
-yosys select -assert-count $scale_macros t:fakeram7_128x64
-yosys select -assert-count [expr {$lanes * $lanes}] t:ICGx1_ASAP7_75t_R
+foreach {macro count} $expected {
+  yosys select -assert-count $count t:$macro
+}
