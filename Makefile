@@ -267,22 +267,29 @@ gate-x:
 	@grep -q "^gate-x PASS" $(GATE_DIR)/sim.log \
 	  || { echo "tmx_$(GATE_BLOCK): gate-level check from X failed, see $(GATE_DIR)/sim.log"; exit 1; }
 
-# Layout of the layout build, or of one of its blocks with PNR_BLOCK (a unit
-# name, lane or acc_lane). The flow takes about 18 GB per 60,000 cells, so a
-# block whose size from make synth SYN_LANES=2 SYN_SPM_KB=16 is above
-# PNR_MAX_CELLS (default for a 12 GB budget) is refused before the flow
-# starts.
-PNR_BLOCK ?= top
+# Layout of one block of the layout build (PNR_BLOCK, a unit name, lane or
+# acc_lane) through the stock flow, from syn/config.mk and its SDC, followed
+# by its row of the README table (syn/pnr_report.py). The flow takes about
+# 18 GB per 60,000 cells, so a block is laid out whole only where its
+# synthesized size is at most PNR_MAX_CELLS, and is refused after synthesis
+# otherwise. The lane is laid out with 8 of its 32 multipliers.
+PNR_BLOCK ?= csr
 PNR_MAX_CELLS ?= 40000
-PNR_CELLS = $(BUILD)/flow/synth_l2_s16/cells.txt
+PNR_PARAMS_lane := MULTS 8
+PNR_NICK = tmx_$(PNR_BLOCK)_layout
+PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
+	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))"
+PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@cells=$$(awk '$$1 == "$(PNR_BLOCK)" { print $$2 }' $(PNR_CELLS) 2>/dev/null); \
-	test -n "$$cells" || { echo "no size of $(PNR_BLOCK) in $(PNR_CELLS), run make synth SYN_LANES=2 SYN_SPM_KB=16 first"; exit 1; }; \
+	$(MAKE) $(PNR_ARGS) synth
+	@cells=$$(awk '$$3 == "cells" { print $$1; exit }' $(PNR_STAT)); \
+	test -n "$$cells" || { echo "no cell count in $(PNR_STAT)"; exit 1; }; \
 	test $$cells -le $(PNR_MAX_CELLS) || { echo "tmx_$(PNR_BLOCK) has $$cells cells, above PNR_MAX_CELLS=$(PNR_MAX_CELLS)"; exit 1; }
-	$(MAKE) $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=tmx_$(PNR_BLOCK)_layout \
-	  VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16"
+	$(MAKE) $(PNR_ARGS)
+	$(PYTHON) syn/pnr_report.py --work $(BUILD)/flow --nickname $(PNR_NICK) --block $(PNR_BLOCK) \
+	  --params "$(PNR_PARAMS_$(PNR_BLOCK))"
 
 clean:
 	rm -rf $(BUILD)

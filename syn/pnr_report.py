@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+"""One README table row per laid-out block, from the OpenROAD flow's reports."""
+import argparse
+import json
+import pathlib
+import re
+import sys
+
+
+def metrics(logs, step):
+    path = logs / f"{step}.json"
+    if not path.exists():
+        sys.exit(f"missing {path}")
+    return json.loads(path.read_text())
+
+
+def synth_cells(reports):
+    path = reports / "synth_stat.txt"
+    if not path.exists():
+        sys.exit(f"missing {path}")
+    for line in path.read_text().splitlines():
+        match = re.match(r"\s*(\d+)\s+[\d.]+\s+cells\s*$", line)
+        if match:
+            return int(match.group(1))
+    sys.exit(f"no cell count in {path}")
+
+
+def need(data, key, path):
+    if key not in data:
+        sys.exit(f"no {key} in {path}")
+    return data[key]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="WORK_HOME of the flow run")
+    parser.add_argument("--nickname", required=True)
+    parser.add_argument("--block", required=True)
+    parser.add_argument("--params", default="")
+    args = parser.parse_args()
+    base = pathlib.Path(args.work)
+    logs = base / "logs" / "asap7" / args.nickname / "base"
+    reports = base / "reports" / "asap7" / args.nickname / "base"
+    route = metrics(logs, "5_2_route")
+    final = metrics(logs, "6_report")
+    drc = need(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
+    setup = need(final, "finish__timing__setup__ws", logs / "6_report.json")
+    hold = need(final, "finish__timing__hold__ws", logs / "6_report.json")
+    row = {
+        "block": args.block,
+        "params": args.params,
+        "synth_cells": synth_cells(reports),
+        "final_cells": need(final, "finish__design__instance__count__stdcell", logs / "6_report.json"),
+        "macros": final.get("finish__design__instance__count__macros", 0),
+        "area_um2": need(final, "finish__design__instance__area", logs / "6_report.json"),
+        "utilization": need(final, "finish__design__instance__utilization", logs / "6_report.json"),
+        "setup_ws_ps": setup,
+        "hold_ws_ps": hold,
+        "drc": drc,
+    }
+    passed = drc == 0 and setup >= 0 and hold >= 0
+    print("| " + " | ".join(f"{key}={value}" for key, value in row.items()) + f" | {'PASS' if passed else 'FAIL'} |")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
