@@ -17,7 +17,8 @@ every quad of a).
 SCOPES is a comma list of instances under the top level (u_array,u_acc).
 SELECT is "regs" (signals named *_reg) or "all". With "all", a signal named
 clk that rises in every cycle of the window is the free-running clock and is
-not counted, and neither is the sleep input of a RAM wrapper.
+not counted, and neither is the sleep input of a RAM wrapper, of tmx_acc or
+of its drain buffer, which all carry the SRAM sleep of tmx_pmu.
 """
 
 import os
@@ -93,7 +94,7 @@ def selected(points, scopes, select, cycles=None):
         elif select == "all":
             if name == "sleep" and "tmx_ram" in page:
                 continue
-            if name == "sleep" and hierarchy == TOP + "u_acc":
+            if name == "sleep" and hierarchy in (TOP + "u_acc", TOP + "u_acc.u_drain"):
                 continue
             if name == "clk" and cycles is not None and points.get(
                     (hierarchy, signal, "0->1", page), -1) >= cycles:

@@ -141,8 +141,17 @@ module tmx_acc_prior (
 
   // Values of the beat
   localparam integer BASE_W = $clog2(LINE_W);
-  wire [  BASE_W-1:0] base16 = {{(BASE_W - BEAT_W) {1'b0}}, beat_reg & LAST16} << STEP16_SH;
-  wire [  BASE_W-1:0] base32 = {{(BASE_W - BEAT_W) {1'b0}}, beat_reg & LAST32} << STEP32_SH;
+  wire [BASE_W-1:0] base16 = {{(BASE_W - BEAT_W) {1'b0}}, beat_reg & LAST16} << STEP16_SH;
+  wire [BASE_W-1:0] base32;
+
+  generate
+    if (STEP32_SH < BASE_W) begin : g_base32
+      assign base32 = {{(BASE_W - BEAT_W) {1'b0}}, beat_reg & LAST32} << STEP32_SH;
+    end else begin : g_base32_line
+      // Eight FP32 or INT32 values fill the line, so every beat starts at 0
+      assign base32 = {BASE_W{1'b0}};
+    end
+  endgenerate
   wire [16*LANES-1:0] values16 = s_pc_data[base16+:16*LANES];
   wire [32*LANES-1:0] values32 = s_pc_data[base32+:32*LANES];
 
