@@ -269,7 +269,8 @@ gate-x:
 
 # Layout of one block of the layout build (PNR_BLOCK, a unit name, lane or
 # acc_lane) through the stock flow, from syn/config.mk and its SDC, followed
-# by its row of the README table (syn/pnr_report.py). The flow takes about
+# by the worst slack of each corner (syn/pnr_corners.tcl) and its row of the
+# README table (syn/pnr_report.py). The flow takes about
 # 18 GB per 60,000 cells, so a block is laid out whole only where its
 # synthesized size is at most PNR_MAX_CELLS, and is refused after synthesis
 # otherwise. The lane is laid out with 8 of its 32 multipliers.
@@ -288,6 +289,7 @@ pnr:
 	test -n "$$cells" || { echo "no cell count in $(PNR_STAT)"; exit 1; }; \
 	test $$cells -le $(PNR_MAX_CELLS) || { echo "tmx_$(PNR_BLOCK) has $$cells cells, above PNR_MAX_CELLS=$(PNR_MAX_CELLS)"; exit 1; }
 	$(MAKE) $(PNR_ARGS)
+	$(MAKE) $(PNR_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl
 	$(PYTHON) syn/pnr_report.py --work $(BUILD)/flow --nickname $(PNR_NICK) --block $(PNR_BLOCK) \
 	  --params "$(PNR_PARAMS_$(PNR_BLOCK))"
 

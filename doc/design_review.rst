@@ -214,7 +214,9 @@ rows continue the numbering of the first review.
      - Prior C goes into any entry whose final step has issued or which the
        previous block does not use, on any free write slot. A "C written"
        flag per entry holds the first update, never a final step. The drain
-       and every job start clear the flags.
+       and every job start clear the flags. As built, the hold covers the
+       whole block instead of each entry: a block's first updates wait until
+       all of its C is written, and final steps never wait.
      - ``prior_c_fence_chain``, ``prior_c_ragged`` (both builds, N = 200
        in the shipped one), ``prior_c_slverr_drain``, ``prior_c_abort``,
        ``prior_c_switch``
@@ -248,7 +250,8 @@ rows continue the numbering of the first review.
      - The first chunk's loads are issued from the descriptor's first beat
        while the extension record is read, and the last block's tail is
        budgeted, about 91% in all.
-     - ``utilization_mxfp4_256``
+     - ``utilization_mxfp4_256``, at one seed, which reports the
+       descriptor phase, the first step and the tail
    * - 17
      - The transposer and the post parameters were planned as 1R1W macros,
        but both are read across their words, so a transposed tile would
@@ -257,5 +260,6 @@ rows continue the numbering of the first review.
      - Target miss
      - Both are flop banks of under 4,096 bits each, with the reason written
        beside them.
-     - ``load_rate_trans_b``, ``utilization_attn_pv_int8``,
+     - DMA unit tests ``un_trans_rate`` and ``un_scale_trans_rate``,
+       ``load_rate_trans_b``, ``utilization_attn_pv_int8``,
        ``latency_64x64x64``, the post-processor rate test

@@ -393,7 +393,10 @@ transposed loads (``un_trans``, ``un_trans_fp4``, ``un_trans_8``,
 ``un_scale_trans_slverr``) and plane loads on every stream (``un_plane``,
 ``un_plane_mixed``, ``un_plane_decerr``, ``un_plane_prior_slverr``), and
 measure the load rates (``un_conv_rate``, ``un_conv_rate_c16``,
-``un_trans_rate``). ``un_scale_trans`` takes FP4 pairs and 8-bit scales over
+``xf_conv_rate_s2``, ``un_trans_rate``) and the load time of a transposed
+MXFP4 B-scale tile (``un_scale_trans_rate``). The ``xf_*`` tests load
+transposed 4-, 8- and 16-bit tiles with ragged N and K under read latency
+and back-pressure, and a 48-channel im2col at stride 2 and dilation 2. ``un_scale_trans`` takes FP4 pairs and 8-bit scales over
 full and ragged widths (a partial last column group, one column, ``LANES``−1
 columns) and ragged K, with spans, a span across a 4 KB boundary and rows one
 page apart, mixed with plain scale loads and B tiles of both layouts.
@@ -404,7 +407,10 @@ random MX jobs with 70% of the plain loads in planes. The read errors hit the
 last row of a transposed scale load, of a plane A tile and of a plane prior
 C. The transposer
 has a testbench of its own (``dv/unit/xpose``) that compares every output
-line with a plain transpose under back-pressure, flush and reset. ``make
+line with the load model's lines under back-pressure, flush and reset, in
+both builds. The RAM-backed FIFO has one too (``dv/unit/fifo``), which
+pushes and pops at random and full rates against a queue, with flushes, on
+the behavioral RAM and on the ASAP7 macro models. ``make
 test-model`` runs random convolutions, K×N GEMMs and attention batches
 through the model alone, with every INT8 one compared with ConvInteger or
 MatMulInteger and the floating-point ones through the exact-arithmetic check.
@@ -416,9 +422,8 @@ The layout simulator of ``make test`` counts Verilator line and branch
 coverage of the RTL, and the summary merges it over the passing layout
 tests. Every unit must reach 90% of its lines and of its branches. Code that
 no layout test can reach is excluded in ``dv/cov/exclusions.tsv``, one row
-per statement with its reason: arms of tmx_acc_prior and tmx_post_mx that
-only the shipped build takes, and the realigner of the parameter stream,
-whose instance parameter ties one output off. An exclusion that a test
+per statement with its reason, which are two arms of tmx_post_mx that only
+the shipped build takes. An exclusion that a test
 reaches, or that matches no point, fails the check. The testbench's
 covergroups are the cover points of this plan: job shapes and layouts, the
 value classes of operands, MX scales and outputs per format, MX output scale
@@ -444,7 +449,11 @@ rules. Every one of these properties is also a concurrent assertion that
 runs in every simulation. The lane proofs show a two-multiplier lane equal
 to a combinational specification for every FP4 and FP8 operand value,
 format pair and scale, by k-induction, and check the lane control on FP4
-steps to a depth of 8 cycles.
+steps to a depth of 8 cycles. The cmd proof runs tmx_cmd with a small
+environment to a depth of 16 cycles from reset and shows that each launch
+reads the ring slot just past the jobs in flight, that jobs retire in ring
+order with the head at the oldest, that a failing job never retires and
+that a drain halts the ring at its slot.
 
 Planned cases
 -------------

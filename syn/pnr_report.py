@@ -25,6 +25,28 @@ def synth_cells(reports):
     sys.exit(f"no cell count in {path}")
 
 
+def corner_slacks(path):
+    """Worst slack per corner and check, as syn/pnr_corners.tcl prints it."""
+    if not path.exists():
+        sys.exit(f"missing {path}, run syn/pnr_corners.tcl first")
+    slacks = {}
+    current = None
+    for line in path.read_text().splitlines():
+        heading = re.match(r"corner (\w+) (setup|hold)$", line)
+        if heading:
+            current = (heading.group(1), heading.group(2))
+            continue
+        value = re.match(r"clk\s+(-?[\d.]+)$", line.strip())
+        if current and value:
+            slacks[current] = float(value.group(1))
+            current = None
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                sys.exit(f"no {check} slack of corner {corner} in {path}")
+    return slacks
+
+
 def need(data, key, path):
     if key not in data:
         sys.exit(f"no {key} in {path}")
@@ -58,7 +80,10 @@ def main():
         "hold_ws_ps": hold,
         "drc": drc,
     }
-    passed = drc == 0 and setup >= 0 and hold >= 0
+    corners = corner_slacks(logs / "run.log")
+    for (corner, check), slack in sorted(corners.items()):
+        row[f"{check}_{corner}_ps"] = slack
+    passed = drc == 0 and setup >= 0 and hold >= 0 and all(v >= 0 for v in corners.values())
     print("| " + " | ".join(f"{key}={value}" for key, value in row.items()) + f" | {'PASS' if passed else 'FAIL'} |")
     return 0 if passed else 1
 
