@@ -57,8 +57,10 @@ elab:
 test:
 	$(MAKE) -j3 test-model test-unit test-top
 
-# Reference model alone, cross-checked in Python
+# Reference model alone, cross-checked in Python, and the software header
+# checked against the model's register map and encodings
 test-model:
+	$(PYTHON) dv/py/check_regs.py
 	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD) PYTHON=$(PYTHON) run
 
 UNIT_JOBS ?= $(shell n=$$(nproc); [ $$n -ge 4 ] && echo 4 || echo $$n)

@@ -165,8 +165,9 @@ and wrap.
    * - 0x000
      - ``ID``
      - RO
-     - ``0x544D5801``
-     - Block identifier
+     - ``0x544D5810``
+     - [31:8] block identifier ``0x544D58`` ("TMX"), [7:4] major and [3:0]
+       minor release number (1.0)
    * - 0x004
      - ``CONFIG``
      - RO

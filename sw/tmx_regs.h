@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 /* Register offsets from the AXI4-Lite base */
-#define TMX_ID             0x000u /* RO  0x544D5801 */
+#define TMX_ID             0x000u /* RO  "TMX"[31:8], major[7:4], minor[3:0] */
 #define TMX_CONFIG         0x004u /* RO  LANES[7:0], SPM_KB[23:8], log2 BLK[27:24], log2 SLICES[31:28] */
 #define TMX_CTRL           0x008u /* RW  ENABLE, W1 pulses ABORT and RESTART */
 #define TMX_STATUS         0x00Cu /* RO */
@@ -30,7 +30,12 @@
 #define TMX_CNT_ZERO_SKIP  0x058u /* RO  lane groups skipped as zero */
 #define TMX_CNT_JOBS       0x05Cu /* RO  jobs retired */
 
-#define TMX_ID_VALUE       0x544D5801u
+#define TMX_ID_VALUE       0x544D5810u
+#define TMX_ID_BLOCK(id)   ((id) >> 8)          /* 0x544D58, "TMX" */
+#define TMX_ID_MAJOR(id)   (((id) >> 4) & 0xFu)
+#define TMX_ID_MINOR(id)   ((id) & 0xFu)
+#define TMX_VERSION_MAJOR  1u
+#define TMX_VERSION_MINOR  0u
 
 /* CTRL */
 #define TMX_CTRL_ENABLE    (1u << 0)

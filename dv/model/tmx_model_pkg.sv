@@ -34,7 +34,7 @@ package tmx_model_pkg;
   localparam bit [11:0] REG_CNT_ZERO_SKIP = 12'h058;
   localparam bit [11:0] REG_CNT_JOBS = 12'h05C;
 
-  localparam bit [31:0] ID_VALUE = 32'h544D_5801;
+  localparam bit [31:0] ID_VALUE = 32'h544D_5810;
 
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
   localparam bit [31:0] CTRL_ABORT = 32'h2;
