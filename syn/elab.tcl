@@ -12,11 +12,24 @@ if {$macros} {
   yosys read_slang --keep-hierarchy --top tmx_top -F rtl/tmx_${build}.f
 }
 yosys hierarchy -check -top tmx_top
-yosys proc
-yosys opt_clean
 
-yosys select -assert-none {t:$*latch*} tmx_cg*/* %d
-yosys check -assert
+# Only the RAM and clock-gate wrappers differ between the two variants, so
+# the macro variant checks them and the modules they instantiate, and leaves
+# the rest of the design to the behavioral run. The ports of the wrappers are
+# the same in both variants.
+if {$macros} {
+  yosys select -set checked {tmx_ram_1rw$*} {tmx_ram_1r1w$*} {tmx_cg$*}
+  yosys select -set checked @checked @checked %M
+  yosys select -set checked @checked @checked %M
+  set scope @checked
+} else {
+  set scope *
+}
+yosys proc $scope
+yosys opt_clean $scope
+
+yosys select -assert-none {t:$*latch*} $scope %i tmx_cg*/* %d
+yosys check -assert $scope
 
 # The macro variant must instantiate macros at all, or it checked the
 # behavioral models again. No array left in flops may hold more than the
