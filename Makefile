@@ -38,19 +38,28 @@ lint-slang:
 	done
 
 # Yosys elaboration checks on the behavioral and the macro variant of the
-# RAM and clock-gate wrappers, then the macro mapping
+# RAM and clock-gate wrappers, then the macro mapping. Each Yosys run is
+# single-threaded, so the runs of the two builds and two variants go
+# ELAB_JOBS at a time, the shipped behavioral check first, which is the
+# longest.
+ELAB_JOBS ?= 2
+ELAB_RUNS := $(BUILDS:%=elab-%) $(BUILDS:%=elab-%-macros)
+
+.PHONY: $(ELAB_RUNS)
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
-	  echo "yosys elab $$b"; \
-	  B=$$b $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl || exit 1; \
-	  echo "yosys elab $$b, TMX_MACROS"; \
-	  B=$$b MACROS=1 $(YOSYS) -q -l $(BUILD)/elab/$${b}_tmx_macros.log -c syn/elab.tcl || exit 1; \
-	done
-	@for b in $(BUILDS); do \
-	  echo "yosys macro mapping $$b"; \
-	  B=$$b $(YOSYS) -q -l $(BUILD)/elab/$${b}_macros.log -c syn/macros.tcl || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) $(ELAB_RUNS)
+
+$(BUILDS:%=elab-%): elab-%:
+	@echo "yosys elab $*"
+	@B=$* $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+$(BUILDS:%=elab-%-macros): elab-%-macros:
+	@echo "yosys elab $*, TMX_MACROS"
+	@B=$* MACROS=1 $(YOSYS) -q -l $(BUILD)/elab/$*_tmx_macros.log -c syn/elab.tcl
+	@echo "yosys macro mapping $*"
+	@B=$* $(YOSYS) -q -l $(BUILD)/elab/$*_macros.log -c syn/macros.tcl
 
 # Tests
 # The three parts build their own simulators, so they run side by side
@@ -96,11 +105,10 @@ mutants:
 
 # The CI command: the five targets side by side, each timed into its own log,
 # so the log shows where the time goes. make test holds the longest chain (the
-# shipped toggle simulator's build and its tests), so the other four run at a
-# lower priority and take the cores that it leaves idle. The mutant runner
-# gets half of the cores, or both on a 2-core machine, where it runs mostly
-# after make test, and each Verilator build compiles on half of them, because
-# a shipped-size compiler process takes up to 4 GB.
+# shipped simulator's build and its tests), so the other four run at a lower
+# priority and take the cores that it leaves idle. The mutant runner gets half
+# of the cores, or both on a 2-core machine, and each Verilator build compiles
+# on half of them, because a shipped-size compiler process takes up to 4 GB.
 CI_TARGETS := lint elab test formal mutants
 CI_CORES := $(shell nproc)
 CI_HALF := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
