@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-toggle-ship coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-toggle-ship coverage formal formal-full mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
 
 all: lint elab test
 
@@ -80,13 +80,20 @@ test-toggle-ship:
 coverage:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) PYTHON=$(PYTHON) SKIP_BUILDS=ship_toggle coverage
 
-# SymbiYosys proofs
+# SymbiYosys proofs. make formal-full adds the lane tasks that take too
+# long for CI.
+LANE_TASKS := int8_mult int8 fp8 fp4 fp4_control int8_control
+LANE_FULL_TASKS := int8_mult_quad full_int8_control full_fp4_control full_fp8_control
+
 formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/seq dv/formal/tmx_seq.sby
 	sby -f --prefix $(BUILD)/formal/cmd dv/formal/tmx_cmd.sby
-	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby
+	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby $(LANE_TASKS)
 	sby -f --prefix $(BUILD)/formal/align_equiv dv/formal/tmx_dma_rd_align_equiv.sby
+
+formal-full: formal
+	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby $(LANE_FULL_TASKS)
 
 # Mutants of dv/mutants/table.tsv, each on a copy of the sources
 MUTANT_JOBS ?= 4

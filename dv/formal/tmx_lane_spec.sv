@@ -127,17 +127,6 @@ module tmx_lane_spec (
     top = 0;
     window = (fa == FMT_FP16 || fa == FMT_BF16) ? 32 : 16;
 
-    // INT8: the exact integer sum
-    if (fa == FMT_INT8) begin
-      for (int k = 0; k < MULTS; k++) begin
-        if (k < n) begin
-          sum += longint'($signed(a[8*(first+k)+:8])) * longint'($signed(b[8*(first+k)+:8]));
-        end
-      end
-      out[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
-      return out;
-    end
-
     // Scales exist for the MX formats only
     if (fa != FMT_MXE4M3 && fa != FMT_MXE5M2 && fa != FMT_MXFP4) xa = 8'd127;
     if (fb != FMT_MXE4M3 && fb != FMT_MXE5M2 && fb != FMT_MXFP4) xb = 8'd127;
@@ -191,9 +180,25 @@ module tmx_lane_spec (
     return out;
   endfunction
 
+  // INT8 products, exact in 16 bits. The INT8 lane proof ties the lane's
+  // multipliers to these wires by name.
+  logic signed [15:0] int8_product[0:MULTS-1];
+
   always @* begin
-    gs = '0;
-    if (fmt_a == FMT_FP4 || fmt_a == FMT_MXFP4) begin
+    for (int k = 0; k < MULTS; k++) begin
+      int8_product[k] =
+          16'(longint'($signed(a_bytes[8*k+:8])) * longint'($signed(b_bytes[8*k+:8])));
+    end
+  end
+
+  always @* begin
+    longint sum;
+    gs  = '0;
+    sum = 0;
+    if (fmt_a == FMT_INT8) begin
+      for (int k = 0; k < MULTS; k++) sum += longint'(int8_product[k]);
+      gs[GS_MANT+:GS_MANT_W] = GS_MANT_W'(sum);
+    end else if (fmt_a == FMT_FP4 || fmt_a == FMT_MXFP4) begin
       gs[0+:GS_W] =
           group_sum(fmt_a, fmt_b, a_bytes, b_bytes, 0, MULTS, a_scales[7:0], b_scales[7:0]);
       gs[GS_W+:GS_W] =
