@@ -57,8 +57,8 @@ module tmx_lane_env (
   wire step_col = (FREE_CONTROL == 0) ? 1'b1 : in_col;
   wire [1:0] step_live = (FREE_CONTROL == 0) ? 2'b11 : in_live;
 
-  // Formats and row mask hold for a sweep, and the raw A row of the
-  // specification loads where tmx_unpack loads its decoded row
+  // Formats hold for a sweep, and the raw A row of the specification loads
+  // where tmx_unpack loads its decoded row
   reg have_a_reg;
   reg [RAW_W-1:0] a_row_reg;
   reg [SCALES_W-1:0] a_scales_reg;
