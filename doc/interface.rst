@@ -1077,8 +1077,9 @@ SRAM sleep
 ----------
 
 The SRAMs sleep once the block has been idle for ``IDLE_DELAY`` cycles. The
-block is idle while no job is in flight, no descriptor can be fetched, no AXI4
-transaction is outstanding and no register access is in progress. A ring that
+block is idle while no job is in flight, no descriptor can be fetched and no
+AXI4 transaction is outstanding. Register accesses touch no SRAM, so a driver
+that polls ``STATUS`` or the counters leaves them asleep. A ring that
 cannot fetch because ``ENABLE`` is clear, the ring is halted or the fetch
 pointer equals the tail counts as idle, so descriptors left on a halted or
 disabled ring do not keep the SRAMs awake. The SRAMs wake one cycle after a

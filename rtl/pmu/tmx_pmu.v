@@ -173,10 +173,11 @@ module tmx_pmu #(
   // Idle sleep, woken by the next edge after a job can start. cmd_idle counts
   // a halted or disabled ring as idle, so descriptors left on it do not keep
   // the SRAMs awake, while they still deny a quiesce request through busy.
+  // Register accesses touch no RAM, so a polling driver leaves them asleep.
   reg  [IDLE_W-1:0] idle_count_reg;
   reg               idle_sleep_reg;
 
-  wire              idle = drained;
+  wire              idle = cmd_idle && dma_quiet && seq_idle;
   wire              idle_reached = (idle_count_reg >= cfg_idle_delay);
 
   always @(posedge clk) begin
