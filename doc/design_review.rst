@@ -4,9 +4,12 @@ Design review
 Before design work started, the architecture was reviewed by engineers who
 had no part in it. They worked concrete cases through the plan, step by step,
 and reported only faults they could show with a failing case. Each finding
-below was fixed in the architecture before the RTL was written. A test marked
-"not built" needs a feature that is not in this release and cannot run yet.
-The results of each named test at this release are in the README.
+below was fixed in the architecture before the RTL was written. The last
+column names the tests that check each fix. Top-level tests are listed in the
+test plan with what they check, and unit tests are named with their
+testbench. A test listed as a known failure runs and reports its figure but
+still misses, and the README's Known issues say which and why. The results
+of each named test at this release are in the README.
 
 First review
 ------------
@@ -75,8 +78,9 @@ First review
      - Data corruption
      - A skipping lane still hands the accumulator a zero group sum with its
        init and final marks.
-     - ``zero_groups_first_last``, and ``zero_groups`` of the lane unit
-       testbench
+     - ``toggle_zero_skip`` (the zero-skip target job, every result checked
+       against the model), ``zero_groups_first_last``, and ``zero_groups`` of
+       the lane unit testbench
    * - 7
      - The scale store held one line per row, so a step that needs the scales
        of 8 columns took 8 cycles, which puts MXFP4 at about 12%
@@ -84,7 +88,8 @@ First review
      - Target miss
      - A scale line holds one K slice for a group of eight rows, so one read
        serves a step.
-     - ``mx_scale_layout``, ``utilization_mxfp4_256``
+     - ``mx_scale_layout``, ``utilization_mxfp4_256`` and
+       ``utilization_mxfp4_mxout_256`` (five seeds each)
    * - 8
      - A zero term kept its old operand value while held, and the INT8 path
        still summed its product. An old infinity flag could also meet a zero
@@ -107,16 +112,18 @@ First review
        and by calculation MXFP4 became load-bound at about 88%.
      - Target miss
      - Rows at most 64 bytes apart are read as one covering span.
-     - ``utilization_mxfp4_256`` (A scales row-major), ``un_scale`` (DMA unit
-       testbench)
+     - ``utilization_mxfp4_256`` (A scales row-major, five seeds),
+       ``un_scale`` (DMA unit testbench)
    * - 11
      - The store path kept up only because the plan assumed a 32-cycle write
        response, and MX output spent two bursts per row.
      - Target miss
      - The store path is sized for a 48-cycle write response, and the targets
        are measured at 48. MX scales go out as one burst per sub-tile row.
-     - ``utilization_mxfp4_mxout_256`` (counts the scale bursts per sub-tile
-       row), ``wr_rate_mx_span`` (DMA unit testbench)
+     - Every utilization test runs at a 48-cycle write response.
+       ``utilization_mxfp4_mxout_256`` (five seeds) counts the scale bursts
+       per sub-tile row, and ``wr_rate_mx_span`` (DMA unit testbench) checks
+       the store rate with MX scales
    * - 12
      - The 16 KB scratchpad of the layout build in 32 banks gave banks of
        4,096 bits, which stay flops (about 385,000 cells by estimate).
@@ -124,8 +131,8 @@ First review
      - Banks scale as ``4·LANES``, so the layout build has 8 banks of 64 ×
        256 bits, one macro each.
      - ``make elab`` checks that each of the 8 banks maps to one
-       ``fakeram7_64x256`` macro. ``make pnr`` of the layout build was not
-       run, because its 975,806 cells do not fit this machine (README,
+       ``fakeram7_64x256`` macro. ``make pnr`` of the whole layout build was
+       not run, because its 1,336,846 cells do not fit this machine (README,
        Measured results)
 
 Second review
@@ -217,9 +224,13 @@ rows continue the numbering of the first review.
        and every job start clear the flags. As built, the hold covers the
        whole block instead of each entry: a block's first updates wait until
        all of its C is written, and final steps never wait.
-     - ``prior_c_fence_chain``, ``prior_c_ragged`` (both builds, N = 200
-       in the shipped one), ``prior_c_slverr_drain``, ``prior_c_abort``,
-       ``prior_c_switch``
+     - ``prior_c_fence_chain`` (the hang of the plan's first form),
+       ``prior_c_ragged`` (both builds, N = 200 in the shipped one),
+       ``prior_c_slverr_drain`` (SLVERR on a C read while the previous job
+       drains), ``prior_c_abort``, ``prior_c_freed_stop`` (abort, SLVERR and
+       DECERR while C goes into freed entries, then a restart),
+       ``prior_c_switch`` and ``prior_c_alternate`` (jobs with and without
+       prior C in turn)
    * - 14
      - A prior C reservation of 32 beats holds only 4 rows of 32-bit C, but
        the first sub-tile row needs 8, so every prior-C job of two or more
@@ -229,8 +240,9 @@ rows continue the numbering of the first review.
      - A queue of one sub-tile row of C (64 beats of 32-bit values) with
        about 100 beats in flight. Prior-C jobs are budgeted as load-bound,
        at about 88%.
-     - ``utilization_int8_prior_c_256`` (target 80%),
-       ``prior_c_multiblock``
+     - ``utilization_int8_prior_c_256`` (the INT32 prior C job checked
+       against the model and measured against its 80% target),
+       ``prior_c_multiblock`` (FP16 and FP32 prior C on multi-block jobs)
    * - 15
      - Tap-major im2col bursts with a tap of half a line (MXFP4 with 32
        channels, INT8 with 16 or 48) complete a line only after the rest of
@@ -241,7 +253,8 @@ rows continue the numbering of the first review.
      - Tap-major bursts only when a tap is a whole number of lines, and row
        by row otherwise. The MX scale walk follows the same rule.
      - ``conv_channels``, ``conv_channels_b`` (16, 48 and 64 INT8 channels
-       against ConvInteger, 32 MXFP4 channels against the model)
+       against ConvInteger and the model, 32 MXFP4 channels against the
+       model, each at strides 1 and 2)
    * - 16
      - A deeper drain buffer hides the store deficit of every block but the
        last, which has no next chunk to catch up in. With a 376-cycle
@@ -250,8 +263,9 @@ rows continue the numbering of the first review.
      - The first chunk's loads are issued from the descriptor's first beat
        while the extension record is read, and the last block's tail is
        budgeted, about 91% in all.
-     - ``utilization_mxfp4_256``, at one seed, which reports the
-       descriptor phase, the first step and the tail
+     - ``utilization_mxfp4_256`` at five seeds (``utilization_mxfp4_256``
+       and ``_2`` to ``_5``), each of which prints the descriptor phase, the
+       first step and the tail
    * - 17
      - The transposer and the post parameters were planned as 1R1W macros,
        but both are read across their words, so a transposed tile would
@@ -260,6 +274,9 @@ rows continue the numbering of the first review.
      - Target miss
      - Both are flop banks of under 4,096 bits each, with the reason written
        beside them.
-     - DMA unit tests ``un_trans_rate`` and ``un_scale_trans_rate``,
-       ``load_rate_trans_b``, ``utilization_attn_pv_int8``,
-       ``latency_64x64x64``, the post-processor rate test
+     - ``rate`` of the post-processor testbench (whole blocks drained with
+       the ready never low), ``latency_64x64x64`` (1,500-cycle target) and
+       ``utilization_attn_pv_int8`` (70% target) check the rates.
+       ``un_trans_rate`` and ``un_scale_trans_rate`` (DMA unit testbench) and
+       ``load_rate_trans_b`` print the transposed load rates without a
+       threshold

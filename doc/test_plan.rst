@@ -5,8 +5,13 @@ Every test below is self-checking. The top-level tests compare the whole
 memory image after each job with the reference model, which was written from
 the interface specification and the numerical specification of the README.
 They run with assertions on, random initial state, fixed seeds and a cycle
-watchdog, and ``make test`` runs all of them. Most random traffic uses the
-layout build, and the measurements and a directed set use the shipped build.
+watchdog. Most random traffic uses the layout build, and the measurements and
+a directed set use the shipped build. ``make test`` runs every test of the
+list except the shipped toggle tests, whose simulator takes about 38 CPU
+minutes to build, so they run in ``make test-toggle-ship``. A test named in
+the known-failures list still runs and prints its figures, but its failure
+does not fail the target. The README's Known issues give the reason for each
+of them.
 
 Top-level tests
 ---------------
@@ -58,10 +63,15 @@ Top-level tests
      - both
      - Two single-chunk blocks with different bias and requantization
        parameters under random latency (finding 9)
-   * - ``abort_restart``, ``slverr_restart``, ``abort_during_error``
+   * - ``abort_restart``
      - both
-     - Abort and SLVERR in mid-chunk, restart of the same and of a different
-       job, abort widening an error drain (finding 4)
+     - Abort in mid-chunk, then a restart of the same and of a different job
+       (finding 4)
+   * - ``slverr_restart``, ``abort_during_error``
+     - layout
+     - Read SLVERR on A, read DECERR on B, write SLVERR and DECERR on D, each
+       followed by a restart, and an abort that widens an error drain
+       (finding 4)
    * - ``err_overlap_predecessor``
      - both
      - An error on the first load of a job whose predecessor is still storing
@@ -69,10 +79,12 @@ Top-level tests
    * - ``enable_toggle``
      - layout
      - ENABLE switched off and on while jobs are queued
-   * - ``reset_mid_traffic``, ``reset_first_cycle``
+   * - ``reset_mid_traffic``
+     - layout
+     - Reset with bursts outstanding (second review, case 2)
+   * - ``reset_first_cycle``
      - both
-     - Reset with bursts outstanding, and a register access and a doorbell in
-       the first cycle after reset (second review, case 2)
+     - A register access and a doorbell in the first cycle after reset
    * - ``qchannel_idle_accept``, ``qchannel_busy_deny``,
        ``qchannel_doorbell_deny``, ``qchannel_random``
      - layout
@@ -81,9 +93,12 @@ Top-level tests
      - layout
      - A register write during quiescence raises ``qactive`` and completes
        after the exit (second review, case 1)
-   * - ``latency_64x64x64``, ``utilization_256x256x1024``
+   * - ``latency_64x64x64``
      - shipped
-     - The latency and utilization targets
+     - The 64×64×64 INT8 latency target (finding 17)
+   * - ``utilization_256x256x1024`` (five seeds)
+     - shipped
+     - INT8 utilization with INT32 output
    * - ``fp_random`` (four seeds, and ``fp_random_ship``)
      - both
      - Random jobs over every accepted format pair and MX variant, every
@@ -126,7 +141,7 @@ Top-level tests
      - both
      - Two MXFP4 blocks with 2^20 between their scales (finding 2)
    * - ``fp16_half_walk``, ``fp16_bf16_rate``
-     - both
+     - layout, shipped
      - The 16-bit walk over both slice halves and its 512 MACs per cycle
        (finding 5)
    * - ``mx_scale_layout``, ``zero_term_mask``
@@ -140,13 +155,16 @@ Top-level tests
        steps and of the sequencer's load commands, DMA reports and steps,
        waits before a half is claimed included
    * - ``utilization_fp8_256``, ``utilization_mxfp4_256``,
-       ``utilization_mxfp4_mxout_256``
+       ``utilization_mxfp4_mxout_256`` (five seeds each)
      - shipped
-     - FP8 and MXFP4 utilization, and MXFP4 output with one scale burst per
-       sub-tile row (findings 7, 10 and 11)
+     - FP8 and MXFP4 utilization with FP32 output, and MXFP4 output with at
+       most one scale burst per sub-tile row (findings 7, 10, 11 and 16).
+       Each run also prints the descriptor phase, the first step and the
+       tail
    * - ``toggle_zero_skip``, ``toggle_idle``, ``toggle_stall_hold``,
        ``toggle_sram_sleep``, ``toggle_held_slices``
-     - both, with toggle coverage
+     - both, with toggle coverage (the shipped ones in
+       ``make test-toggle-ship``)
      - The zero-skip and idle energy targets. Operands held on stalls: the
        same register toggles with and without stalls, valid flags and step
        tags aside, and no lane operand register ever zero in a stalled dense
@@ -171,11 +189,13 @@ Top-level tests
        operand and scale tensor, and GEMMs with B stored K×N (ragged K, odd
        FP4 widths). ``nn_pv_mx_random`` and ``nn_bkn_mx_random`` hold the MX
        cases, whose B scales are transposed on load
-   * - ``nn_mix_random``, ``nn_mix_kn_random``, ``nn_directed`` (and
-       ``_kn``)
+   * - ``nn_mix_random``, ``nn_mix_kn_random``
+     - layout
+     - Convolution, attention, K×N and plain GEMM jobs mixed in one ring
+   * - ``nn_directed`` (and ``_kn``)
      - both
-     - Convolution, attention, K×N and plain GEMM jobs mixed in one ring,
-       and directed cases at each build's block size. The K×N set has an
+     - Directed convolution, attention and K×N cases at each build's block
+       size. The K×N set has an
        MX8 ATTN_PV of two batch entries, an MXFP4 ``b_kn`` GEMM with odd N and
        6 chunks, and an MX8 ``b_kn`` GEMM whose B scales are 0 and 254 in
        alternate columns of the first group row with one 0xFF (NaN scale) in
@@ -317,18 +337,60 @@ Top-level tests
      - P of 256×1024 times V of 1024 rows by 128 columns in a tensor with a
        1 KB row stride: INT8 ATTN_PV (target at least 70%), and a ``b_kn``
        GEMM of the same shape and an MXFP4 ATTN_PV (reported)
-   * - ``utilization_int8_prior_c_256``, ``utilization_int8_int8out_256``,
-       ``utilization_fp8_e4m3out_256``
+   * - ``utilization_int8_prior_c_256``
      - shipped
-     - The 256×256×1024 GEMM with an INT32 prior C (target at least 80%),
-       and in INT8 with requantized INT8 output and FP8 with E4M3 output
-       (target at least 90%, as for wide output)
+     - The 256×256×1024 INT8 GEMM with an INT32 prior C (target at least
+       80%, finding 14)
+   * - ``utilization_int8_int8out_256``, ``utilization_fp8_e4m3out_256``
+       (five seeds each)
+     - shipped
+     - The 256×256×1024 GEMM in INT8 with requantized INT8 output and in
+       FP8 with E4M3 output (target at least 90%, as for wide output)
+   * - ``sem_signal_queue``
+     - layout
+     - Three SEM_SIGNALs waiting behind GEMMs whose write responses come
+       300 to 500 cycles late, two of them back to back, with later GEMMs
+       fetched and loaded meanwhile. Each signal must be one single-beat
+       write issued only after every store of the jobs before it and every
+       earlier signal was answered, the GEMM behind the first signal must
+       read its A before that signal is written, and in the second round a
+       job with the fence bit must read nothing until every earlier job,
+       signals included, has retired
+   * - ``sram_sleep_halted``
+     - layout
+     - The ring stopped with descriptors on it after a read SLVERR, after
+       an abort and with ENABLE clear. Every RAM wrapper must be asleep 400
+       cycles later (``IDLE_DELAY`` of 32) and stay asleep for 200 more,
+       must be asleep again 100 cycles after a ``STATUS`` read, may never
+       be accessed asleep, and must wake for the restart or the enable,
+       whose jobs run at once to the model's result
+   * - ``prior_c_alternate``
+     - layout
+     - Eight jobs with and without prior C in turn, with no fence, in
+       INT32, FP32 and FP16 accumulation, including ragged block columns,
+       so the loads of each job meet the last block of the one before
+   * - ``prior_c_freed_stop``
+     - layout
+     - Abort, SLVERR and DECERR while prior C is written into the entries
+       that the block before frees, then a restart: block (0,0) of a
+       2×3-block, three-chunk INT32 prior-C job, and the last, ragged block
+       of a job without prior C in front of an FP16 or FP32 prior-C job.
+       Each stop comes just after the first store burst of the draining
+       block, an abort 0 to 20 cycles later and a read error on the next C
+       read (every C line not yet read is made to fail). The syndrome, head
+       and error address are checked and the restart runs to the model's
+       result. A stop counts as inside the window when a store burst of the
+       draining block is still unanswered or not yet issued, and at least
+       one abort and one read error must do so
 
 All throughput tests run under the conditions of the GEMM targets: the first
 read beat 120 cycles after its address, the write response 48 cycles after
 the last beat and three beats in four on each data channel. Each figure is
 counted from the doorbell to the interrupt and prints a ``RESULT`` line, and
-a figure with a target fails its test when it misses.
+a figure with a target fails its test when it misses. Every 90% target runs
+at five seeds, as ``<test>`` and ``<test>_2`` to ``<test>_5``. The seed
+changes the operand values and where A, B and D start, because each region
+is placed up to three lines past the previous one.
 
 Same-bank line pairs
 ~~~~~~~~~~~~~~~~~~~~
@@ -349,20 +411,283 @@ different banks.
 Unit tests
 ----------
 
-The lane testbench drives tmx_unpack and tmx_array, and single lanes of 32, 4
-and 2 multipliers, in every operand format against the reference model's
-group sums, including ``skip_isolation`` (a skipped lane's multiplier inputs
-do not toggle, second review case 5), ``bf16_held_slices`` and
-``zero_skip_toggles``. The accumulator testbench drives tmx_acc and tmx_post
-with the step walk of tmx_seq and checks every drained value against the
-model's accumulation functions, with the bypass at 8, 9 and 10 steps, every
-rounding edge, prior C and masked-lane toggles. The post-processor testbench
-checks every output format, MX block and activation against the model's post
-functions at 16 elements per cycle. The DMA testbench has its own AXI memory
-with reordering between IDs, backpressure and injected errors, and covers 4
-KB boundaries, unaligned rows, span reads, row merging, MX scale stores and
-error drains. ``make test`` also runs the reference model alone through the
-Python cross-check.
+Four units have testbenches of their own, and the transposer and the
+RAM-backed FIFO have small ones. ``make test-unit`` runs all of them. Each
+bench takes its expected values from the reference model's functions, never
+from its own arithmetic, and runs with the unit's assertions bound in. The
+DMA bench is the exception for stores and semaphore writes, whose bytes it
+computes from the interface specification.
+
+Lane
+~~~~
+
+The lane testbench (``dv/unit/lane``) drives tmx_unpack and tmx_array in
+both builds and scores every group sum against the reference model. It then
+runs single lanes of 32, 4 and 2 multipliers through the formal harness,
+whose specification assertions run there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``dense_random``, ``extreme_values``
+     - Dense INT8 steps back to back, and extremes starting with −128 × −128
+       on every term
+   * - ``sparse_zero_terms``, ``zero_groups``
+     - Zero terms next to large held operands (finding 8), and all-zero
+       groups on the first and last lane rows and at random (finding 6)
+   * - ``masked_lanes``, ``bubbles``
+     - Masked lanes deliver zero and keep still, and idle steps with exact
+       and with free-running lane enables
+   * - ``skip_isolation``
+     - A zero A group on lane row 0 while B loads every step: the lanes of
+       that row do not move (second review, case 5)
+   * - ``flush_and_reset``
+     - Flush and reset in mid-traffic, each followed by a step in the first
+       cycle after it
+   * - ``zero_skip_toggles``
+     - Lane register toggles with half of the A groups zero are at most 60%
+       of the dense run's
+   * - ``fp8_dense``, ``fp8_wide_range``, ``fp8_cancellation``,
+       ``fp8_sparse_zero_groups``, ``fp8_specials``
+     - E4M3 and E5M2 in any pairing: dense values, subnormals beside large
+       operands, near-total cancellation, sparse zeros and zero groups, and
+       infinities and NaNs beside zeros, which must not skip
+   * - ``format_switch``, ``format_switch_all``
+     - INT8 and FP8 sweeps, then every format class, back to back with no gap
+   * - ``mxfp8_scales``, ``fp4_two_groups``
+     - MX block scales and NaN scales, and the two FP4 groups of a step
+       skipping on their own (finding 2)
+   * - ``fp16_bf16_halves``
+     - FP16 and BF16 on both slice halves with subnormals, extremes,
+       specials and zero groups (finding 5)
+   * - ``e4m3_subnormals_with_large``, ``fp16_subnormals_with_large``,
+       ``fp8_cancellation_sign``, ``e5m2_inf_times_zero``, ``e4m3_nan``,
+       ``e8m0_nan_scale``
+     - Single-lane directed cases of the requirements' corner cases
+   * - ``mxfp4_two_groups_2p20``
+     - Two MXFP4 groups of one step with 2^20 between their scales
+       (finding 2)
+   * - ``bf16_held_slices``, ``zero_term_after_inf``
+     - BF16 leaves the last three multipliers of each quad holding, and a
+       zero term next to an old infinity gives no NaN (finding 8)
+   * - ``random_formats_<n>``, ``fp4_half_skips_<n>``, ``specials_<n>``
+     - Random sweeps of every format class, FP4 half skips with held rows,
+       and specials with NaN scales, on lanes of ``n`` = 32, 4 and 2
+       multipliers
+
+Accumulator
+~~~~~~~~~~~
+
+The accumulator testbench (``dv/unit/acc``) drives tmx_acc and tmx_post
+with the step walk of tmx_seq and checks every drained value, write beat and
+entry free against the model's accumulation functions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - Builds
+     - What it shows
+   * - ``full``
+     - shipped
+     - Whole blocks of two chunks with zero and bias start values and INT32
+       and requantized INT8 output
+   * - ``narrow``
+     - both
+     - Blocks of up to eight sub-tile columns, which reach the bypass at 8,
+       9 and 10 steps
+   * - ``random``
+     - both
+     - Random blocks, at least one of which waits for a full drain buffer
+   * - ``reset``, ``mixed_reset``
+     - both
+     - Reset and flush in mid-traffic, with a step in the first cycle after
+       each, and a one-row sub-tile row before them
+   * - ``queue``
+     - both
+     - Wide and narrow single-pass blocks in turn, so that rows complete
+       while the previous row drains
+   * - ``mixed``, ``mixed_narrow``
+     - both
+     - FP32, FP16 and INT32 accumulation with one and two adders, reaching
+       every listed rounding situation (zero on −0, NaN and infinity,
+       overflow, subnormal, signed zero, cancellation), and narrow blocks
+       whose updates reach every forwarding point
+   * - ``edges``
+     - both
+     - Prior C aimed at the rounding edge cases, one update per entry
+   * - ``modes``
+     - both
+     - Short blocks back to back, each in another accumulation and start
+       value
+
+Post-processor
+~~~~~~~~~~~~~~
+
+The post-processor testbench (``dv/unit/post``) checks every output element
+against the model's post functions at 16 elements per cycle in the shipped
+build and ``2·LANES`` in the layout build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``readme``
+     - The README's worked FP16 to E4M3 and E5M2 cases and MX blocks
+   * - ``rate``
+     - Whole blocks in FP32, MXE4M3, MXFP4, INT8 and BF16 output at full
+       output rate: the drain is never held (finding 17)
+   * - ``int``, ``ties``, ``requantize_ties``
+     - Requantization with ties at every rounding point, including products
+       of up to 62 bits, and INT32 values rounded to FP32 by the scale step
+   * - ``scale``, ``special``
+     - Per-column FP32 scale and bias, products in the FP32 subnormal range,
+       and infinities and NaNs
+   * - ``leaky``, ``clamp``
+     - Leaky ReLU and clamp bounds in either order
+   * - ``mx``
+     - MXE4M3, MXE5M2 and MXFP4 output blocks with slow scale output
+   * - ``random``
+     - Random blocks of every kind under ready and output backpressure
+   * - ``flush``, ``reset``
+     - Flush and reset in mid-block, then three more blocks
+
+DMA
+~~~
+
+The DMA testbench (``dv/unit/dma``) has its own AXI memory with reordering
+between IDs, backpressure and injected errors. The write-path bench (``wr``)
+holds the store path alone, and the unit bench holds the whole tmx_dma in
+the shipped (``unit``) and layout (``layout``) builds. Every store is
+checked byte by byte, every load line against the load model described
+below, and every error against the interface specification's drain rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 48
+
+   * - Test
+     - Benches
+     - What it shows
+   * - ``wr_directed``, ``wr_tiles``, ``wr_random``
+     - wr, and unit for ``wr_directed``, unit and layout for ``wr_random``
+     - Directed rows at every alignment and 4 KB boundary, whole output
+       tiles, and random blocks with merging rows
+   * - ``wr_slverr``, ``wr_decerr``, ``wr_slverr_wstall``,
+       ``wr_slverr_b2b``, ``wr_decerr_b2b``
+     - wr, and unit for ``wr_slverr_wstall``
+     - A write error in the middle of a job, with W held back, with a second
+       error of the same job, and with the block's last burst OK right
+       after it. Later errors are not reported
+   * - ``wr_abort``, ``wr_abort_wstall``, ``wr_reset``
+     - wr, and unit for ``wr_abort``
+     - A drain of every job in flight at a random point, with W held back,
+       and reset in mid-traffic with a command in the first cycle after it
+   * - ``wr_rate``, ``wr_rate_packed``
+     - wr, unit
+     - One 512-byte row every 16 cycles at a 48-cycle write response, with
+       rows apart and packed
+   * - ``wr_mx_random``, ``wr_mx_hold``, ``wr_mx_slverr``,
+       ``wr_mx_decerr``, ``wr_mx_abort``
+     - wr, unit for ``wr_mx_random``, ``wr_mx_hold`` and ``wr_mx_slverr``,
+       layout for ``wr_mx_random``
+     - MX output with its scale stream: random blocks, neither stream
+       waiting for the other, errors on a scale burst and an abort
+   * - ``wr_rate_mx``, ``wr_rate_mx_span``, ``wr_rate_mx_packed``
+     - wr, and unit for ``wr_rate_mx``
+     - The store rate with MX scales, one scale burst per sub-tile row
+       (finding 11)
+   * - ``sem_basic``, ``sem_slverr``, ``sem_decerr``, ``sem_abort``
+     - wr, unit except ``sem_decerr``, layout for ``sem_basic``
+     - Semaphore writes between store bursts, their errors and an abort
+       caught with the write queued, out or answered
+   * - ``un_mixed``, ``un_span``
+     - unit, layout
+     - Jobs of one or two chunks with parameters and stores, and rows at
+       most 64 bytes apart read as their covering span
+   * - ``un_rd_slverr``, ``un_rd_decerr``, ``un_scale_slverr``,
+       ``un_prior_decerr``
+     - unit, and layout for ``un_rd_slverr``
+     - A read error on A, B scales or prior C of one job while the jobs
+       before it store
+   * - ``un_two_errors``, ``un_two_errors_rd``
+     - unit
+     - A read and a write error on two jobs in either order: the drain ends
+       at the earlier job
+   * - ``un_abort``, ``un_reset``
+     - unit, and layout for ``un_abort``
+     - An abort and a reset in mid-traffic, then more jobs
+   * - ``un_scale``, ``un_prior``, ``un_mx_mixed``
+     - unit, layout
+     - Scale tiles in every read shape (finding 10), prior C of 32- and
+       16-bit values with the accumulator holding its ready low, and random
+       MX jobs
+   * - ``un_rready``, ``un_rready_throttled``
+     - unit
+     - ``rready`` drops for one cycle at a time only, with same-bank pairs
+       at row ends and compute refusing the A ports one cycle in sixteen
+   * - ``un_conv``, ``un_conv_fp4``, ``un_conv_16``, ``un_conv_mx``
+     - unit, layout
+     - im2col A loads of 8-, 4- and 16-bit elements, and MX convolutions
+       with their activation scales
+   * - ``un_conv_slverr``, ``un_conv_decerr``
+     - unit, and layout for ``un_conv_slverr``
+     - An error on a source beat of an im2col load
+   * - ``un_trans``, ``un_trans_fp4``, ``un_trans_8``, ``un_trans_16``
+     - unit, and layout except ``un_trans_8``
+     - Transposed B tiles of mixed and of single element widths
+   * - ``un_scale_trans``, ``un_mx_trans``, ``un_scale_trans_slverr``
+     - unit, layout
+     - Transposed B scales over full and ragged widths and ragged K, with
+       spans, a span across a 4 KB boundary and rows a page apart, mixed
+       with plain scale loads, and an error on the last row
+   * - ``un_plane``, ``un_plane_mixed``, ``un_plane_decerr``,
+       ``un_plane_prior_slverr``
+     - unit, and layout except ``un_plane_prior_slverr``
+     - Loads of every stream in planes with ragged last planes, unaligned
+       plane strides and a plane edge just before a 4 KB boundary, and read
+       errors on a plane A tile and a plane prior C
+   * - ``xf_trans_ragged4``, ``xf_trans_ragged8``, ``xf_trans_ragged16``
+     - unit, layout
+     - Ragged transposed tiles of one width back to back under long,
+       varying read latency and refused scratchpad ports
+   * - ``xf_trans_rready``, ``xf_trans_rready16``
+     - unit
+     - Full transposed tiles at full read rate, with ``rready`` dropping for
+       one cycle at most
+   * - ``xf_conv_s2_d2``
+     - unit, layout
+     - A 48-channel layer with stride 2 and dilation 2 and MXFP8 scales
+   * - ``un_conv_rate``, ``un_conv_rate_c16``, ``xf_conv_rate_s2``,
+       ``un_trans_rate``, ``un_scale_trans_rate``
+     - unit
+     - Load rates of im2col A with 64 and 16 channels and at stride 2, of a
+       transposed 128-column B tile, and the load time of a transposed MXFP4
+       B-scale tile. These print their figures and have no threshold
+       (finding 17)
+
+Transposer and FIFO
+~~~~~~~~~~~~~~~~~~~
+
+The transposer testbench (``dv/unit/xpose``) compares every output line with
+the load model's transposed lines in both builds: ``stream4``, ``stream8``
+and ``stream16`` stream full tiles of one width, ``ragged4``, ``ragged8``
+and ``ragged16`` ragged ones, ``mixed``, ``natural`` and ``random`` mix
+widths and tiles of natural order under backpressure, ``slow_out`` and
+``slow_in`` starve either side, and ``flush`` and ``reset`` cut sets in the
+middle. The FIFO testbench (``dv/unit/fifo``) pushes and pops tmx_fifo_ram
+at random and at full rate against a queue, with flushes, once on the
+behavioral RAM (``fifo_model``) and once on the ASAP7 macro models
+(``fifo_macros``).
+
+Load model
+~~~~~~~~~~
 
 The expected scratchpad, scale store, prior C and parameter data of every
 DMA load come from the load model of the reference model, which turns a
@@ -372,9 +697,7 @@ convolution and transposed load sections of the microarchitecture document
 and the load command fields of the shared header, without the DMA's own
 code. The testbench compares every line written, checks that each report
 comes after all the lines it covers, and rejects any read of a beat that
-holds no byte of a load. The semaphore writes (``sem_basic``,
-``sem_slverr``, ``sem_decerr``, ``sem_abort``) are checked against bytes
-computed in the testbench from the interface specification.
+holds no byte of a load.
 
 ``make test-model`` checks the load model itself. For random GEMM, K×N
 GEMM, attention and convolution jobs in every operand format it builds
@@ -384,36 +707,11 @@ scale accessors of the job model, which follow the interface
 specification's memory layouts. Worked cases with hand-written lines cover
 a three-plane walk, an odd-length FP4 row, transposed 4-, 8- and 16-bit
 elements, FP4 scale pairs, scale rows of a second row group, parameter
-records and an im2col row with padding.
-
-The DMA tests cover im2col loads (``un_conv``, ``un_conv_fp4``,
-``un_conv_16``, ``un_conv_mx``, ``un_conv_slverr``, ``un_conv_decerr``),
-transposed loads (``un_trans``, ``un_trans_fp4``, ``un_trans_8``,
-``un_trans_16``), transposed B scales (``un_scale_trans``, ``un_mx_trans``,
-``un_scale_trans_slverr``) and plane loads on every stream (``un_plane``,
-``un_plane_mixed``, ``un_plane_decerr``, ``un_plane_prior_slverr``), and
-measure the load rates (``un_conv_rate``, ``un_conv_rate_c16``,
-``xf_conv_rate_s2``, ``un_trans_rate``) and the load time of a transposed
-MXFP4 B-scale tile (``un_scale_trans_rate``). The ``xf_*`` tests load
-transposed 4-, 8- and 16-bit tiles with ragged N and K under read latency
-and back-pressure, and a 48-channel im2col at stride 2 and dilation 2. ``un_scale_trans`` takes FP4 pairs and 8-bit scales over
-full and ragged widths (a partial last column group, one column, ``LANES``−1
-columns) and ragged K, with spans, a span across a 4 KB boundary and rows one
-page apart, mixed with plain scale loads and B tiles of both layouts.
-``un_plane`` loads A, B, both scale streams, prior C and parameters in planes
-with ragged last planes, unaligned plane strides, contiguous planes, planes
-of one row and a plane edge 10 bytes before a 4 KB boundary, and then runs
-random MX jobs with 70% of the plain loads in planes. The read errors hit the
-last row of a transposed scale load, of a plane A tile and of a plane prior
-C. The transposer
-has a testbench of its own (``dv/unit/xpose``) that compares every output
-line with the load model's lines under back-pressure, flush and reset, in
-both builds. The RAM-backed FIFO has one too (``dv/unit/fifo``), which
-pushes and pops at random and full rates against a queue, with flushes, on
-the behavioral RAM and on the ASAP7 macro models. ``make
-test-model`` runs random convolutions, K×N GEMMs and attention batches
-through the model alone, with every INT8 one compared with ConvInteger or
-MatMulInteger and the floating-point ones through the exact-arithmetic check.
+records and an im2col row with padding. It also runs random convolutions,
+K×N GEMMs and attention batches through the model alone, with every INT8
+one compared with ConvInteger or MatMulInteger and the floating-point ones
+through the exact-arithmetic check. ``make test`` runs the reference model
+alone through the Python cross-check as well.
 
 Coverage
 --------

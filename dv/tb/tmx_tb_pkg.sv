@@ -22,4 +22,5 @@ package tmx_tb_pkg;
   `include "tmx_load_tests.svh"
   `include "tmx_energy_tests.svh"
   `include "tmx_tput_tests.svh"
+  `include "tmx_ring_tests.svh"
 endpackage
