@@ -230,7 +230,7 @@ rows continue the numbering of the first review.
        drains), ``prior_c_abort``, ``prior_c_freed_stop`` (abort, SLVERR and
        DECERR while C goes into freed entries, then a restart),
        ``prior_c_switch`` and ``prior_c_alternate`` (jobs with and without
-       prior C in turn)
+       prior C in turn, the second in both builds)
    * - 14
      - A prior C reservation of 32 beats holds only 4 rows of 32-bit C, but
        the first sub-tile row needs 8, so every prior-C job of two or more

@@ -364,8 +364,8 @@ Top-level tests
        must be asleep again 100 cycles after a ``STATUS`` read, may never
        be accessed asleep, and must wake for the restart or the enable,
        whose jobs run at once to the model's result
-   * - ``prior_c_alternate``
-     - layout
+   * - ``prior_c_alternate`` (and ``_ship``)
+     - both
      - Eight jobs with and without prior C in turn, with no fence, in
        INT32, FP32 and FP16 accumulation, including ragged block columns,
        so the loads of each job meet the last block of the one before
