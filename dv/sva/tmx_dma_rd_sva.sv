@@ -544,3 +544,66 @@ bind tmx_dma_rd_lbuf tmx_dma_rd_lbuf_sva #(
     .m_valid(m_valid),
     .m_pop  (m_pop)
 );
+
+// Tap-major im2col pieces and runs
+module tmx_dma_rd_cv_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire m_piece_valid,
+    input wire m_piece_ready,
+    input wire m_run_valid,
+    input wire m_run_ready,
+    input wire [11:0] m_run_bytes,
+    input wire pend_tap,
+    input wire pend_zero,
+    input wire [11:0] pend_bytes,
+    input wire keep,
+    input wire run_out,
+    input wire run_join,
+    input wire [3:0] run_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  a_tap_lines :
+  assert property (m_piece_valid && pend_tap |-> (pend_bytes[4:0] == 5'd0) && (pend_bytes != 12'd0))
+  else $error("tap-major piece is not whole lines");
+  a_tap_run_len :
+  assert property (m_run_valid && pend_tap |-> (m_run_bytes != 12'd0) && (m_run_bytes <= 12'd2048))
+  else $error("tap-major run empty or longer than 2 KB");
+  a_keep_inside :
+  assert property (m_piece_valid && keep |-> !run_out && !pend_zero)
+  else $error("the last piece of a run keeps its beat");
+  a_run_pair :
+  assert property (m_run_valid && m_run_ready |-> m_piece_valid && m_piece_ready)
+  else $error("run sent without its last piece");
+
+  c_keep :
+  cover property (m_piece_valid && m_piece_ready && keep);
+  c_join_next_beat :
+  cover property (m_piece_valid && m_piece_ready && run_join && !keep);
+  c_run_full :
+  cover property (m_run_valid && m_run_ready && pend_tap && (run_count == 4'd15));
+
+endmodule
+
+bind tmx_dma_rd_cv tmx_dma_rd_cv_sva u_tmx_dma_rd_cv_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .m_piece_valid(m_piece_valid),
+    .m_piece_ready(m_piece_ready),
+    .m_run_valid  (m_run_valid),
+    .m_run_ready  (m_run_ready),
+    .m_run_bytes  (m_run_bytes),
+    .pend_tap     (pend_tap_reg),
+    .pend_zero    (pend_zero_reg),
+    .pend_bytes   (pend_bytes_reg),
+    .keep         (keep),
+    .run_out      (run_out),
+    .run_join     (run_join),
+    .run_count    (run_count_reg)
+);

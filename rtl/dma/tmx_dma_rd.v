@@ -181,8 +181,11 @@ module tmx_dma_rd #(
   localparam integer P_BEATS = (2 * C_ROW_BEATS < 8) ? 8 : 2 * C_ROW_BEATS;
   localparam integer P_BURST = (P_BEATS < 16) ? P_BEATS : 16;
   localparam integer S_BEATS = 32;  // scale beat queue, reserved at issue
-  localparam integer A_BEATS = 16;  // A beat queue, reserved at issue during im2col
-  localparam integer B_BEATS = 16;  // B beat queue, reserved at issue for transposed loads
+  // A and B beat queues. A fakeregfile_64x64 holds 64 words, so 64 beats
+  // take no more macros than 16 and cover 64-byte beats at 32 bytes a cycle
+  // over a 125-cycle round trip.
+  localparam integer A_BEATS = 64;  // reserved at issue during im2col
+  localparam integer B_BEATS = 64;  // reserved at issue while the transposer drains
   localparam [4:0] B_FIRST = 5'd6;  // read slots B may take ahead of A
 
   // Routed command fields
@@ -203,8 +206,7 @@ module tmx_dma_rd #(
   localparam integer XCMD_W = X_FINAL + 1;
 
   // im2col pieces and runs
-  localparam integer PIECE_W = LBYTES_W + 6 + 1 + 8 + 1 + 1 + 2 + 1 + JOB_W;
-  localparam integer PIECES = 16;
+  localparam integer PIECE_W = LBYTES_W + 6 + 1 + 8 + 1 + 1 + 2 + 1 + JOB_W + 7 + 2;
   localparam integer RUN_BYTES = 0;
   localparam integer RUN_ADDR = RUN_BYTES + LBYTES_W;
   localparam integer RUN_JOB = RUN_ADDR + AXI_AW;
@@ -444,7 +446,8 @@ module tmx_dma_rd #(
   // lines wait behind it. The reservation counts every B beat in flight or
   // queued. The transposer itself takes a beat a cycle.
   reg b_trans_reg;
-  wire [4:0] b_queued;
+  localparam integer B_CNT_W = $clog2(B_BEATS) + 1;
+  wire [B_CNT_W-1:0] b_queued;
   wire b_cmd_take;
   wire b_cmd_trans;
 
@@ -455,9 +458,10 @@ module tmx_dma_rd #(
       b_trans_reg <= b_cmd_trans;
     end
   end
-  wire [9:0] b_held = {1'b0, inflight_reg[SB]} + {5'd0, b_queued};
-  assign credit[SB] = (b_trans_reg || !(tr_busy || tr_desc_valid)) ? 5'd16 :
-      ((b_held >= B_BEATS[9:0]) ? 5'd0 : B_BEATS[4:0] - b_held[4:0]);
+  wire [9:0] b_held = {1'b0, inflight_reg[SB]} + {{(10 - B_CNT_W) {1'b0}}, b_queued};
+  wire [9:0] b_room = (b_held >= B_BEATS[9:0]) ? 10'd0 : B_BEATS[9:0] - b_held;
+  assign credit[SB] = (b_trans_reg || !(tr_busy || tr_desc_valid) || (b_room >= 10'd16)) ? 5'd16 :
+      b_room[4:0];
   wire [7:0] p_room = P_BEATS[7:0] - p_reserved_reg;
   assign credit[SP] = (p_room > 8'd16) ? 5'd16 : p_room[4:0];
   wire [5:0] s_room = S_BEATS[5:0] - s_reserved_reg;
@@ -703,6 +707,9 @@ module tmx_dma_rd #(
         wire                    gather_half;
         wire [             1:0] gather_mode;
         wire [             1:0] cv_count_unused;
+        // A tap-major piece is one pixel's tap, so the A piece queue holds
+        // about as many pieces as the A beat queue holds 64-byte beats
+        localparam integer PIECES = (s == SA) ? 64 : 16;
         wire [$clog2(PIECES):0] piece_count_unused;
         wire [             2:0] run_count_unused;
         reg                     mode_reg;
@@ -724,9 +731,12 @@ module tmx_dma_rd #(
             .count  (cv_count_unused)
         );
 
+        // Scale taps are never whole lines, and the scale writer takes its
+        // rows in order, so only the A stream walks tap-major
         tmx_dma_rd_cv #(
-            .LANES (LANES),
-            .SPM_KB(SPM_KB)
+            .LANES    (LANES),
+            .SPM_KB   (SPM_KB),
+            .TAP_MAJOR((s == SA) ? 1 : 0)
         ) u_cv (
             .clk          (clk),
             .rst_n        (rst_n),

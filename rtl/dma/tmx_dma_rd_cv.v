@@ -1,15 +1,20 @@
 // im2col walker for LF_CONV loads. We walk the tile's output pixels in row
-// order and, in_image each row, the taps from the chunk's first byte on. Each
+// order and, within each row, the taps from the chunk's first byte on. Each
 // step yields one piece of the row: bytes read from the input pixel, or zeros
 // for a padded pixel or a channel tail. Pieces that continue each other in
 // memory or are both zero are merged, read pieces go out as runs for the
 // burst generator, and every piece goes to the packer in destination order.
-// The start address and the step sizes come from a shift-add setup, so no
-// signal is multiplied in a single cycle. The setup of the next command runs
-// while the current one walks and is handed over in one cycle.
+// When every tap of the chunk is a whole number of lines, we walk tap-major
+// instead: for each run of output pixels along an output row, each tap
+// segment of the chunk goes over all pixels of the run, one piece per pixel,
+// and pieces less than 64 bytes apart share one run. The start address and the
+// step sizes come from a shift-add setup, so no signal is multiplied in a
+// single cycle. The setup of the next command runs while the current one
+// walks and is handed over in one cycle.
 module tmx_dma_rd_cv #(
-    parameter integer LANES  = 8,
-    parameter integer SPM_KB = 128
+    parameter integer LANES     = 8,
+    parameter integer SPM_KB    = 128,
+    parameter integer TAP_MAJOR = 1
 ) (
     clk,
     rst_n,
@@ -44,7 +49,10 @@ module tmx_dma_rd_cv #(
   localparam integer P_MODE = P_LAST + 1;
   localparam integer P_HALF = P_MODE + 2;
   localparam integer P_JOB = P_HALF + 1;
-  localparam integer PIECE_W = P_JOB + JOB_W;
+  localparam integer P_SLICE = P_JOB + JOB_W;
+  localparam integer P_TAP = P_SLICE + 7;
+  localparam integer P_KEEP = P_TAP + 1;
+  localparam integer PIECE_W = P_KEEP + 1;
 
   input wire clk;
   input wire rst_n;
@@ -73,6 +81,8 @@ module tmx_dma_rd_cv #(
 
   localparam integer POS_W = 22;  // signed input coordinates
   localparam integer MUL_W = 16;
+  localparam integer RUN_PIECES = 15;  // 64-byte pieces at any offset fit one burst
+  localparam [AXI_AW-1:0] RUN_START_MAX = 40'd1792;
 
   localparam [1:0] SET_IDLE = 2'd0;
   localparam [1:0] SET_RUN = 2'd1;
@@ -199,6 +209,14 @@ module tmx_dma_rd_cv #(
   reg [CVB_W-1:0] c_reg;
   reg [LBYTES_W-1:0] left_reg;
 
+  // Tap-major walk: the run of pixels, the pixel in it and its cursors
+  reg tap_reg;
+  reg run_setup_reg;
+  reg [7:0] run_n_reg;
+  reg [7:0] pix_reg;
+  reg [POS_W-1:0] ix_cur_reg;
+  reg [AXI_AW-1:0] pix_cur_reg;
+
   // Stop checks of the setup, the walk and the two piece stages
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
   wire [JOB_W-1:0] next_age = next_job_reg - oldest_job;
@@ -287,9 +305,18 @@ module tmx_dma_rd_cv #(
     endcase
   end
 
+  // A chunk is walked tap-major when each of its pieces is whole lines and
+  // the taps of neighbouring pixels lie less than 64 bytes apart. Otherwise
+  // the row walk reads longer runs, because the taps of one pixel along the
+  // kernel row follow each other in memory.
+  wire next_tap = (TAP_MAJOR != 0) && (next_cbytes_reg == next_tbytes_reg) &&
+      (next_tbytes_reg[4:0] == 5'd0) && (next_c0_reg[4:0] == 5'd0) &&
+      (next_bytes_reg[4:0] == 5'd0) &&
+      (next_sxpix_reg < {{(AXI_AW - CVB_W) {1'b0}}, next_tbytes_reg} + 40'd64);
+
   // Piece of the current step
   wire [POS_W-1:0] iy = iy0_reg + rdy_reg;
-  wire [POS_W-1:0] ix = ix0_reg + sdx_reg;
+  wire [POS_W-1:0] ix = (tap_reg ? ix_cur_reg : ix0_reg) + sdx_reg;
   wire in_image = !iy[POS_W-1] && !ix[POS_W-1] && (iy < {{(POS_W - DIM_W) {1'b0}}, ih_reg}) &&
       (ix < {{(POS_W - DIM_W) {1'b0}}, iw_reg});
   wire read_piece = in_image && (c_reg < cbytes_reg);
@@ -300,13 +327,23 @@ module tmx_dma_rd_cv #(
   wire cmd_end = row_end && (rows_left_reg == {{(LROWS_W - 1) {1'b0}}, 1'b1});
   wire tail_next = read_piece && (cbytes_reg != tbytes_reg);
   wire s_wrap = (s_reg + 1'b1 == ks_reg);
+
+  // Tap-major run, pass and command ends. A run reaches the end of the
+  // output row or of the tile, and its length is set in a bubble cycle.
+  wire [DIM_W-1:0] row_rest = ow_reg - ox_reg;
+  wire [7:0] run_rows = ({{(DIM_W - LROWS_W) {1'b0}}, rows_left_reg} < row_rest) ?
+      rows_left_reg[7:0] : row_rest[7:0];
+  wire pass_end = (pix_reg + 1'b1 == run_n_reg);
+  wire run_end = pass_end && !short;
+  wire tap_cmd_end = run_end && (rows_left_reg == {{(LROWS_W - 8) {1'b0}}, run_n_reg});
+  wire [7:0] tap_row = row_reg + pix_reg;
+  wire [6:0] kslice = bytes_reg[LBYTES_W-1:5] - left_reg[LBYTES_W-1:5];
   wire ox_wrap = (ox_reg + 1'b1 == ow_reg);
   wire oy_wrap = (oy_reg + 1'b1 == oh_reg);
 
   // Stage between the walk and the merge
   reg stage_valid_reg;
-  reg [AXI_AW-1:0] stage_base_reg;
-  reg [CVB_W-1:0] stage_c_reg;
+  reg [AXI_AW-1:0] stage_addr_reg;
   reg [LBYTES_W-1:0] stage_bytes_reg;
   reg stage_zero_reg;
   reg [7:0] stage_row_reg;
@@ -315,11 +352,14 @@ module tmx_dma_rd_cv #(
   reg [JOB_W-1:0] stage_job_reg;
   reg stage_half_reg;
   reg [1:0] stage_mode_reg;
+  reg stage_tap_reg;
+  reg [6:0] stage_slice_reg;
 
   // Merged piece waiting to go out
   reg pend_valid_reg;
   reg [AXI_AW-1:0] pend_addr_reg;
   reg [AXI_AW-1:0] pend_end_reg;
+  reg [AXI_AW-1:0] pend_reach_reg;
   reg [LBYTES_W-1:0] pend_bytes_reg;
   reg pend_zero_reg;
   reg [7:0] pend_row_reg;
@@ -328,6 +368,13 @@ module tmx_dma_rd_cv #(
   reg [JOB_W-1:0] pend_job_reg;
   reg pend_half_reg;
   reg [1:0] pend_mode_reg;
+  reg pend_tap_reg;
+  reg [6:0] pend_slice_reg;
+
+  // Open run of a tap-major walk, ending with the pending piece
+  reg [AXI_AW-1:0] run_addr_reg;
+  reg [AXI_AW-1:0] run_limit_reg;
+  reg [3:0] run_count_reg;
 
   // Pieces carry their own job, half and mode, so the next command can
   // start walking while the last pieces of the previous one wait
@@ -339,23 +386,45 @@ module tmx_dma_rd_cv #(
   wire accept = (set_state_reg == SET_IDLE) && s_cmd_valid;
   assign s_cmd_ready = accept;
 
-  wire [AXI_AW-1:0] stage_addr = stage_base_reg + {{(AXI_AW - CVB_W) {1'b0}}, stage_c_reg};
-  wire [AXI_AW-1:0] stage_end = stage_base_reg +
-      {{(AXI_AW - CVB_W) {1'b0}}, stage_c_reg} + {{(AXI_AW - LBYTES_W) {1'b0}}, stage_bytes_reg};
-  wire merge = pend_live && !pend_rowend_reg && (pend_zero_reg == stage_zero_reg) &&
-      (stage_zero_reg || (stage_addr == pend_end_reg));
-  wire out_room = m_piece_ready && (pend_zero_reg || m_run_ready);
-  wire pend_out = pend_live && (pend_rowend_reg || (stage_live && !merge));
+  wire [AXI_AW-1:0] stage_addr = stage_addr_reg;
+  wire [AXI_AW-1:0] stage_end = stage_addr_reg + {{(AXI_AW - LBYTES_W) {1'b0}}, stage_bytes_reg};
+  wire merge = pend_live && !pend_tap_reg && !pend_rowend_reg &&
+      (pend_zero_reg == stage_zero_reg) && (stage_zero_reg || (stage_addr == pend_end_reg));
+
+  // A tap-major piece joins the open run when it starts less than 64 bytes
+  // after the run's end, so that every beat of the run holds a byte of the
+  // load. It then starts in the beat where the pending piece ends (keep) or
+  // in the next one. The limits are registered to keep the adders off the
+  // handshake path. A piece is at most one 256-byte chunk, so a run stays
+  // within 2 KB.
+  wire run_near = (stage_addr >= pend_end_reg) && (stage_addr < pend_reach_reg);
+  wire [1:0] last_beat = pend_end_reg[7:6] - {1'b0, pend_end_reg[5:0] == 6'd0};
+  wire [1:0] beat_step = stage_addr[7:6] - last_beat;
+  wire run_join = pend_live && pend_tap_reg && !pend_zero_reg && !pend_last_reg && stage_live &&
+      stage_tap_reg && !stage_zero_reg && run_near && (stage_addr < run_limit_reg) &&
+      (run_count_reg != RUN_PIECES[3:0]);
+  wire keep = run_join && (beat_step == 2'd0);
+  wire run_close = pend_tap_reg && !pend_zero_reg && !run_join;
+  wire run_out = pend_tap_reg ? run_close : !pend_zero_reg;
+
+  wire out_room = m_piece_ready && (!run_out || m_run_ready);
+  wire pend_out = pend_live && (pend_tap_reg ? (pend_last_reg || stage_live) :
+      (pend_rowend_reg || (stage_live && !merge)));
   wire pend_block = pend_out && !out_room;
   wire stage_take = stage_live && !pend_block;
-  wire walk_step = walk_reg && !walk_killed && (!stage_live || stage_take);
+  wire walk_go = walk_reg && !walk_killed && (!stage_live || stage_take);
+  wire walk_step = walk_go && !(tap_reg && run_setup_reg);
+  wire run_setup = walk_reg && !walk_killed && tap_reg && run_setup_reg;
 
   // The walk takes the next command once the current one has ended
   wire launch = (set_state_reg == SET_READY) && !setup_killed && !walk_reg;
 
-  assign m_piece_valid = pend_out && (pend_zero_reg || m_run_ready);
-  assign m_run_valid = pend_out && !pend_zero_reg && m_piece_ready;
+  assign m_piece_valid = pend_out && (!run_out || m_run_ready);
+  assign m_run_valid = pend_out && run_out && m_piece_ready;
   assign m_piece_data = {
+    keep,
+    pend_tap_reg,
+    pend_slice_reg,
     pend_job_reg,
     pend_half_reg,
     pend_mode_reg,
@@ -366,9 +435,10 @@ module tmx_dma_rd_cv #(
     pend_addr_reg[5:0],
     pend_bytes_reg
   };
+  wire [LBYTES_W-1:0] run_bytes = pend_end_reg[LBYTES_W-1:0] - run_addr_reg[LBYTES_W-1:0];
   assign m_run_job = pend_job_reg;
-  assign m_run_addr = pend_addr_reg;
-  assign m_run_bytes = pend_bytes_reg;
+  assign m_run_addr = pend_tap_reg ? run_addr_reg : pend_addr_reg;
+  assign m_run_bytes = pend_tap_reg ? run_bytes : pend_bytes_reg;
 
   assign idle = (set_state_reg == SET_IDLE) && !walk_reg && !stage_valid_reg && !pend_valid_reg;
 
@@ -387,6 +457,10 @@ module tmx_dma_rd_cv #(
       pend_job_reg    <= {JOB_W{1'b0}};
       pend_rowend_reg <= 1'b0;
       pend_zero_reg   <= 1'b0;
+      pend_tap_reg    <= 1'b0;
+      pend_last_reg   <= 1'b0;
+      tap_reg         <= 1'b0;
+      run_setup_reg   <= 1'b0;
     end else begin
       // Setup of the next command
       if (set_state_reg != SET_IDLE && setup_killed) begin
@@ -427,8 +501,20 @@ module tmx_dma_rd_cv #(
         walk_reg      <= 1'b1;
         job_reg       <= next_job_reg;
         rows_left_reg <= next_rows_reg;
+        tap_reg       <= next_tap;
+        run_setup_reg <= 1'b1;
       end else if (walk_reg && walk_killed) begin
         walk_reg <= 1'b0;
+      end else if (run_setup) begin
+        run_setup_reg <= 1'b0;
+      end else if (walk_step && tap_reg) begin
+        if (tap_cmd_end) begin
+          walk_reg <= 1'b0;
+        end
+        if (run_end) begin
+          rows_left_reg <= rows_left_reg - {{(LROWS_W - 8) {1'b0}}, run_n_reg};
+          run_setup_reg <= 1'b1;
+        end
       end else if (walk_step) begin
         if (cmd_end) begin
           walk_reg <= 1'b0;
@@ -449,6 +535,8 @@ module tmx_dma_rd_cv #(
         pend_job_reg    <= stage_job_reg;
         pend_zero_reg   <= stage_zero_reg;
         pend_rowend_reg <= stage_rowend_reg;
+        pend_tap_reg    <= stage_tap_reg;
+        pend_last_reg   <= stage_last_reg;
       end else if ((pend_out && out_room) || !pend_live) begin
         pend_valid_reg <= 1'b0;
       end
@@ -572,10 +660,21 @@ module tmx_dma_rd_cv #(
       toff_reg     <= next_roff0_reg + next_soff0_reg;
       c_reg        <= next_c0_reg;
       left_reg     <= next_bytes_reg;
+    end else if (run_setup) begin
+      run_n_reg   <= run_rows;
+      pix_reg     <= 8'd0;
+      ix_cur_reg  <= ix0_reg;
+      pix_cur_reg <= pixel_reg;
     end else if (walk_step) begin
-      if (row_end) begin
-        // Next output pixel, ox wrapping into oy and oy into the image
-        row_reg  <= row_reg + 1'b1;
+      if (tap_reg && !pass_end) begin
+        // Next pixel of the run
+        pix_reg     <= pix_reg + 1'b1;
+        ix_cur_reg  <= ix_cur_reg + {{(POS_W - GEO_W) {1'b0}}, sx_reg};
+        pix_cur_reg <= pix_cur_reg + sxpix_reg;
+      end else if (row_end) begin
+        // Next output pixel or, tap-major, the next run, ox wrapping into oy
+        // and oy into the image
+        row_reg  <= row_reg + (tap_reg ? run_n_reg : 8'd1);
         s_reg    <= s0_reg;
         rdy_reg  <= rdy0_reg;
         sdx_reg  <= sdx0_reg;
@@ -583,7 +682,7 @@ module tmx_dma_rd_cv #(
         toff_reg <= roff0_reg + soff0_reg;
         c_reg    <= c0_reg;
         left_reg <= bytes_reg;
-        if (!ox_wrap) begin
+        if (!ox_wrap && !tap_reg) begin
           ox_reg    <= ox_reg + 1'b1;
           ix0_reg   <= ix0_reg + {{(POS_W - GEO_W) {1'b0}}, sx_reg};
           pixel_reg <= pixel_reg + sxpix_reg;
@@ -604,7 +703,10 @@ module tmx_dma_rd_cv #(
           end
         end
       end else begin
-        left_reg <= left_reg - piece_bytes;
+        pix_reg     <= 8'd0;
+        ix_cur_reg  <= ix0_reg;
+        pix_cur_reg <= pixel_reg;
+        left_reg    <= left_reg - piece_bytes;
         if (tail_next) begin
           c_reg <= cbytes_reg;
         end else begin
@@ -629,22 +731,32 @@ module tmx_dma_rd_cv #(
   // Stage and merge payload needs no reset, the valid bits cover it
   always @(posedge clk) begin
     if (walk_step) begin
-      stage_base_reg   <= pixel_reg + toff_reg;
-      stage_c_reg      <= c_reg;
-      stage_bytes_reg  <= piece_bytes;
-      stage_zero_reg   <= !read_piece;
-      stage_row_reg    <= row_reg;
+      stage_addr_reg   <= (tap_reg ? pix_cur_reg : pixel_reg) + toff_reg +
+          {{(AXI_AW - CVB_W) {1'b0}}, c_reg};
+      stage_bytes_reg <= piece_bytes;
+      stage_zero_reg <= !read_piece;
+      stage_row_reg <= tap_reg ? tap_row : row_reg;
       stage_rowend_reg <= row_end;
-      stage_last_reg   <= cmd_end;
-      stage_half_reg   <= half_reg;
-      stage_mode_reg   <= mode_reg;
+      stage_last_reg <= tap_reg ? tap_cmd_end : cmd_end;
+      stage_half_reg <= half_reg;
+      stage_mode_reg <= mode_reg;
+      stage_tap_reg <= tap_reg;
+      stage_slice_reg <= kslice;
     end
     if (stage_take) begin
-      pend_end_reg  <= stage_end;
-      pend_row_reg  <= stage_row_reg;
-      pend_last_reg <= stage_last_reg;
-      pend_half_reg <= stage_half_reg;
-      pend_mode_reg <= stage_mode_reg;
+      pend_end_reg   <= stage_end;
+      pend_reach_reg <= stage_end + 40'd64;
+      pend_row_reg   <= stage_row_reg;
+      pend_half_reg  <= stage_half_reg;
+      pend_mode_reg  <= stage_mode_reg;
+      pend_slice_reg <= stage_slice_reg;
+      if (run_join) begin
+        run_count_reg <= run_count_reg + 1'b1;
+      end else begin
+        run_addr_reg  <= stage_addr;
+        run_limit_reg <= stage_addr + RUN_START_MAX;
+        run_count_reg <= 4'd1;
+      end
       if (merge) begin
         pend_bytes_reg <= pend_bytes_reg + stage_bytes_reg;
       end else begin

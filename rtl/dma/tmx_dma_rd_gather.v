@@ -1,9 +1,10 @@
 // Packer for im2col pieces. Each piece is a run of bytes from the stream's
 // beats or a run of zeros, in destination order, and we pack them into a
 // 64-byte staging register that goes out as two lines once full and as one
-// or two zero-padded lines at the end of each row. A two-beat window lets a
-// long run move one beat a cycle at any byte offset. Once the job is stopped,
-// pieces and beats are dropped unread.
+// or two zero-padded lines at the end of each row. A tap-major piece is whole
+// lines of one row from its own first slice on, and it goes out by itself.
+// A two-beat window lets a long run move one beat a cycle at any byte offset.
+// Once the job is stopped, pieces and beats are dropped unread.
 module tmx_dma_rd_gather #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -45,7 +46,10 @@ module tmx_dma_rd_gather #(
   localparam integer P_MODE = P_LAST + 1;
   localparam integer P_HALF = P_MODE + 2;
   localparam integer P_JOB = P_HALF + 1;
-  localparam integer PIECE_W = P_JOB + JOB_W;
+  localparam integer P_SLICE = P_JOB + JOB_W;
+  localparam integer P_TAP = P_SLICE + 7;
+  localparam integer P_KEEP = P_TAP + 1;
+  localparam integer PIECE_W = P_KEEP + 1;
 
   input wire clk;
   input wire rst_n;
@@ -93,6 +97,8 @@ module tmx_dma_rd_gather #(
   wire piece_rowend = s_piece_data[P_ROWEND];
   wire piece_last = s_piece_data[P_LAST];
   wire [7:0] piece_row = s_piece_data[P_ROW+:8];
+  wire piece_tap = s_piece_data[P_TAP];
+  wire piece_keep = s_piece_data[P_KEEP];
 
   // Stop check
   wire [JOB_W-1:0] stop_age = stop_job - oldest_job;
@@ -104,6 +110,7 @@ module tmx_dma_rd_gather #(
   wire [LBYTES_W-1:0] left = started_reg ? left_reg : s_piece_data[P_BYTES+:LBYTES_W];
   wire [5:0] offset = started_reg ? offset_reg : s_piece_data[P_OFFSET+:6];
   wire [6:0] room = 7'd64 - fill_reg;
+  wire [6:0] slice = (piece_tap && !started_reg) ? s_piece_data[P_SLICE+:7] : slice_reg;
   wire [7:0] window = win_valid_reg[0] ? (win_valid_reg[1] ? 8'd128 : 8'd64) - {2'd0, offset} :
       8'd0;
   wire [7:0] limit_a = ({1'b0, room} < window || piece_zero) ? {1'b0, room} : window;
@@ -115,14 +122,14 @@ module tmx_dma_rd_gather #(
   // Lines go out when the staging register is full or the row ends
   wire [7:0] fill_sum = {1'b0, fill_reg} + {1'b0, take7};
   wire row_done = piece_end && piece_rowend;
-  wire flush_lines = (fill_sum == 8'd64) || row_done;
+  wire flush_lines = (fill_sum == 8'd64) || row_done || (piece_tap && piece_end);
   wire go = s_piece_valid && !killed && (take != {LBYTES_W{1'b0}}) && (!flush_lines || out_room);
 
   // Beats used up: every beat the cursor passes, and at the end of a read
-  // piece the beat that holds its last byte
+  // piece the beat that holds its last byte unless the next piece starts in it
   wire [6:0] offset_sum = {1'b0, offset} + take7;
   wire [1:0] pops = (!go || piece_zero) ? 2'd0 :
-      ({1'b0, offset_sum >= 7'd64} + {1'b0, piece_end && (offset_sum != 7'd64)});
+      ({1'b0, offset_sum >= 7'd64} + {1'b0, piece_end && (offset_sum != 7'd64) && !piece_keep});
 
   assign s_piece_ready = killed || (go && piece_end);
 
@@ -184,14 +191,15 @@ module tmx_dma_rd_gather #(
         started_reg <= !piece_end;
         left_reg    <= left - take;
         offset_reg  <= offset_sum[5:0];
-        if (row_done) begin
+        if (row_done || (piece_tap && piece_end)) begin
           fill_reg  <= 7'd0;
           slice_reg <= 7'd0;
         end else if (flush_lines) begin
           fill_reg  <= 7'd0;
-          slice_reg <= slice_reg + 7'd2;
+          slice_reg <= slice + 7'd2;
         end else begin
-          fill_reg <= fill_sum[6:0];
+          fill_reg  <= fill_sum[6:0];
+          slice_reg <= slice;
         end
       end
     end
@@ -226,7 +234,7 @@ module tmx_dma_rd_gather #(
   assign m_line_valid  = {emit && second, emit};
   assign m_line_data   = stage_next;
   assign m_line_row    = {piece_row, piece_row};
-  assign m_line_slice  = {slice_reg + 7'd1, slice_reg};
+  assign m_line_slice  = {slice + 7'd1, slice};
   assign m_line_bytes  = {second_bytes, first_bytes};
   assign m_line_rowend = {row_done, row_done && !second};
   assign m_line_last   = {row_done && piece_last, row_done && piece_last && !second};

@@ -118,6 +118,35 @@ class xfer_tests extends unit_tests;
     finish_checks("conv s2 d2");
   endtask
 
+  // Layers whose taps are whole lines, so the A tiles are read tap-major,
+  // with the strides, dilations, padding, unaligned starts and tiles inside
+  // an output row of the random layers, under varying read latency and
+  // refused scratchpad ports
+  task test_conv_tap(int layers);
+    mem.read_latency_min = 20;
+    mem.read_latency_max = 200;
+    mem.r_valid_pct = 80;
+    load.spw_ready_pct = 80;
+    for (int j = 0; j < layers; j++) begin
+      int halves = 1 << $urandom_range(2);
+      int m, rows, m0, chunks, ck;
+      conv_layer(halves, 32, 3, j % 2);
+      cv_cin = 32 * ((halves == 1) ? 2 * $urandom_range(2, 1) : $urandom_range(4, 1));
+      cv_cp = cv_cin;
+      cv_stride = cv_iw * cv_cin * halves / 2 + ($urandom_range(1) ? 0 : $urandom_range(70));
+      m = cv_batch * cv_oh * cv_ow;
+      m0 = $urandom_range(m - 1);
+      rows = (m - m0 < blk) ? m - m0 : $urandom_range(blk, blk / 2);
+      chunks = (cv_r * cv_s * cv_cp * halves / 2 + chunk_bytes - 1) / chunk_bytes;
+      ck = $urandom_range(chunks - 1);
+      void'(add_conv(j, chunk[0], m0, rows, ck, 0, 0));
+      if (halves <= 2) void'(add_conv(j, chunk[0], m0, rows, ck, 1, halves == 1));
+      chunk++;
+    end
+    wait_done("conv tap");
+    finish_checks("conv tap");
+  endtask
+
   // Load rate of 8-bit im2col A tiles with stride 2: 3x3 kernel, 64x64
   // input with padding 1, so a 32x32 output as the stride-1 rate test has
   task test_conv_rate_s2(int cin);

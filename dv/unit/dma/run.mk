@@ -46,7 +46,8 @@ TESTS := \
 	unit:un_plane_prior_slverr:1 layout:un_plane:3 layout:un_plane_mixed:2 layout:un_plane_decerr:2 \
 	unit:xf_trans_ragged4:1 unit:xf_trans_ragged8:1 unit:xf_trans_ragged16:1 layout:xf_trans_ragged4:2 \
 	layout:xf_trans_ragged8:2 layout:xf_trans_ragged16:2 unit:xf_trans_rready:1 unit:xf_trans_rready16:1 \
-	unit:xf_conv_s2_d2:1 layout:xf_conv_s2_d2:2 unit:xf_conv_rate_s2:1
+	unit:xf_conv_s2_d2:1 layout:xf_conv_s2_d2:2 unit:xf_conv_rate_s2:1 \
+	unit:xf_conv_tap:1 unit:xf_conv_tap:2 layout:xf_conv_tap:3
 
 .PHONY: run build
 

@@ -246,6 +246,7 @@ module tb_dma #(
       "xf_trans_rready16": tests.test_trans_rready(2);
       "xf_conv_s2_d2": tests.test_conv_s2_d2();
       "xf_conv_rate_s2": tests.test_conv_rate_s2(64);
+      "xf_conv_tap": tests.test_conv_tap(16);
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",
