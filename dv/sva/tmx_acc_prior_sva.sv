@@ -11,7 +11,9 @@ module tmx_acc_prior_sva (
     write_ram,
     write_entry,
     pc_wen,
-    pc_waddr
+    pc_waddr,
+    pc_done,
+    pc_entry
 );
 
   parameter integer LANES = 8;
@@ -34,6 +36,8 @@ module tmx_acc_prior_sva (
   input logic [ENTRY_W-1:0] write_entry;
   input logic [NLANE-1:0] pc_wen;
   input logic [ENTRY_W-2:0] pc_waddr;
+  input logic pc_done;
+  input logic [ENTRY_W-1:0] pc_entry;
 
   wire [ENTRY_W-1:0] entry = {s_gs_tag[T_TI+:SUB_W], s_gs_tag[T_TJ+:SUB_W]};
   wire init = s_gs_tag[T_INIT];
@@ -58,7 +62,7 @@ module tmx_acc_prior_sva (
     end
   end
 
-  wire [ENTRY_W-1:0] pc_entry = {pc_waddr, pc_half};
+  wire [ENTRY_W-1:0] pc_write_entry = {pc_waddr, pc_half};
 
   // Shadow of entry use and of the lane rows of C written since a first
   // update last took them. An entry is in use while more first updates than
@@ -79,12 +83,12 @@ module tmx_acc_prior_sva (
       if (s_gs_valid && init) opens[entry] <= opens[entry] + 1;
       if (write_valid && write_final) closes[write_entry] <= closes[write_entry] + 1;
       // The first beat of a block of C starts a new set of rows
-      if (pc_any && pc_entry == '0 && pc_row == '0) begin
+      if (pc_any && pc_write_entry == '0 && pc_row == '0) begin
         for (int e = 0; e < ENTRIES; e++) c_rows[e] <= '0;
         c_rows[0] <= LANES'(1);
       end else begin
         if (prior_init) c_rows[entry] <= '0;
-        if (pc_any) c_rows[pc_entry][pc_row] <= 1'b1;
+        if (pc_any) c_rows[pc_write_entry][pc_row] <= 1'b1;
       end
     end
   end
@@ -97,8 +101,8 @@ module tmx_acc_prior_sva (
 
   a_prior_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      pc_any |-> (opens[pc_entry] == closes[pc_entry]))
-  else $error("tmx_acc: prior C written into entry %0d before its final step", pc_entry);
+      pc_any |-> (opens[pc_write_entry] == closes[pc_write_entry]))
+  else $error("tmx_acc: prior C written into entry %0d before its final step", pc_write_entry);
 
   a_prior_slot :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -107,14 +111,20 @@ module tmx_acc_prior_sva (
 
   a_prior_read :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (pc_any && s_gs_valid) |-> (entry != pc_entry))
-  else $error("tmx_acc: prior C write to entry %0d while a step reads it", pc_entry);
+      (pc_any && s_gs_valid) |-> (entry != pc_write_entry))
+  else $error("tmx_acc: prior C write to entry %0d while a step reads it", pc_write_entry);
 
   a_prior_first :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       prior_init |-> ((rowm & ~c_rows[entry]) == '0))
   else $error("tmx_acc: first update of entry %0d before its prior C (rows %b of %b)",
               entry, c_rows[entry], rowm);
+
+  // An entry is reported once every lane row of its C is in the bank
+  a_prior_done_rows :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      pc_done |-> (c_rows[pc_entry] == '1))
+  else $error("tmx_acc: entry %0d reported with C rows %b", pc_entry, c_rows[pc_entry]);
 
 endmodule
 
@@ -132,5 +142,7 @@ bind tmx_acc tmx_acc_prior_sva #(
     .write_ram  (write_ram),
     .write_entry(write_entry),
     .pc_wen     (pc_wen),
-    .pc_waddr   (pc_waddr)
+    .pc_waddr   (pc_waddr),
+    .pc_done    (m_pc_done),
+    .pc_entry   (m_pc_entry)
 );

@@ -25,6 +25,8 @@ module tmx_seq_sva #(
     s_ld_sdone_valid,
     s_ld_sdone_half,
     s_ld_cdone_valid,
+    s_pc_done,
+    s_pc_entry,
     m_st_valid,
     m_st_ready,
     m_st_cmd,
@@ -89,6 +91,8 @@ module tmx_seq_sva #(
   input logic s_ld_sdone_valid;
   input logic s_ld_sdone_half;
   input logic s_ld_cdone_valid;
+  input logic s_pc_done;
+  input logic [ENTRY_W-1:0] s_pc_entry;
   input logic m_st_valid;
   input logic m_st_ready;
   input logic [SCMD_W-1:0] m_st_cmd;
@@ -654,6 +658,24 @@ module tmx_seq_sva #(
   a_prior_wait_matches :
   assert property (@(posedge clk) !live || (prior_wait_reg == prior_pend_sh));
 
+  // C written flags. A flag is set only while its load is out, and all are
+  // clear by the time the next load is out, so no flag outlives its block.
+  wire step_need_prior = u_step.need_prior_reg[u_step.half_reg];
+
+  a_written_clear :
+  assert property (@(posedge clk) !live || prior_pend_sh || (u_step.written_reg == '0) ||
+                   u_step.prior_complete);
+
+  // A first update of a prior C block issues only with its entry's flag or
+  // all of the block's C, and no other step ever waits on a flag
+  a_written_first :
+  assert property (@(posedge clk) !live || !u_step.issue || !step_need_prior || !u_step.first_update ||
+                   u_step.written_reg[u_step.cur_entry] || prior_done_reg[u_step.half_reg]);
+
+  a_written_final_free :
+  assert property (@(posedge clk) !live || !u_step.active || !u_step.last_update || u_step.first_update ||
+                   u_step.prior_first_ok);
+
   a_load_mx_fmt :
   assert property (@(posedge clk) !live || !load_active ||
                    (u_load.mx_reg == fmt_is_mx(u_load.fmt_a_reg)));
@@ -773,6 +795,9 @@ module tmx_seq_sva #(
   m_cdone_expected :
   assume property (@(posedge clk) !live || !s_ld_cdone_valid || prior_pend_sh);
 
+  m_pc_done_expected :
+  assume property (@(posedge clk) !live || !s_pc_done || prior_pend_sh);
+
   m_sdone_expected :
   assume property (@(posedge clk) !live || !s_ld_sdone_valid ||
                    (s_ld_sdone_half ? (s_count_sh[1] < scales_sent_1) : (s_count_sh[0] < scales_sent_0)));
@@ -798,6 +823,10 @@ module tmx_seq_sva #(
   a_cdone_expected :
   assert property (@(posedge clk) !live || !s_ld_cdone_valid || prior_pend_sh);
 
+  // The entry reports of a load reach the walker no later than its cdone
+  a_pc_done_expected :
+  assert property (@(posedge clk) !live || !s_pc_done || prior_pend_sh);
+
   a_sdone_expected :
   assert property (@(posedge clk) !live || !s_ld_sdone_valid ||
                    (s_ld_sdone_half ? (s_count_sh[1] < scales_sent_1) : (s_count_sh[0] < scales_sent_0)));
@@ -807,15 +836,28 @@ module tmx_seq_sva #(
 `ifndef FORMAL
   // Prior C, checked in simulation only: the LD_PRIOR of a block waits until
   // the other half holds no first chunk and PRIOR_GAP cycles have passed
-  // since the last first update, and the block's steps wait for cdone while
-  // the other half goes on.
-  a_prior_hold :
-  assert property (@(posedge clk) !live || !m_step_valid || !prior_pend_sh ||
-                   (m_step_half != prior_half_sh));
+  // since the last first update. A first update from prior C follows the
+  // report of its entry or the cdone, and the half of a block whose C is
+  // still out is not released.
+  logic [SUB*SUB-1:0] reported_sh;
 
-  a_prior_init_after_cdone :
+  always_ff @(posedge clk) begin
+    if (!live || (ld_take && ld_prior)) reported_sh <= '0;
+    else if (s_pc_done) reported_sh[s_pc_entry] <= 1'b1;
+  end
+
+  a_prior_hold :
+  assert property (@(posedge clk) !live || !release_valid || !prior_pend_sh ||
+                   (release_half != prior_half_sh));
+
+  a_prior_init_reported :
   assert property (@(posedge clk) !live || !m_step_valid || !m_step_tag[T_INIT] ||
-                   (m_step_tag[T_INITSEL+:2] != INIT_PRIOR) || prior_done_sh[m_step_half]);
+                   (m_step_tag[T_INITSEL+:2] != INIT_PRIOR) || prior_done_sh[m_step_half] ||
+                   reported_sh[{step_ti, step_tj}]);
+
+  c_prior_init_early :
+  cover property (@(posedge clk) live && m_step_valid && m_step_tag[T_INIT] &&
+                  (m_step_tag[T_INITSEL+:2] == INIT_PRIOR) && !prior_done_sh[m_step_half]);
 
   a_prior_first_left :
   assert property (@(posedge clk) !live || !ld_prior_new ||

@@ -3,7 +3,8 @@
 // says and writes the entry back ten cycles after the read. A write that
 // lands between the read and the first adder is forwarded. The first update
 // of an entry starts from zero, the column bias or the prior C written into
-// the banks beforehand, and the last one goes to the drain buffer.
+// the banks beforehand, and the last one goes to the drain buffer. Each entry
+// whose prior C is complete is reported to the sequencer.
 module tmx_acc (
     clk,
     rst_n,
@@ -22,6 +23,8 @@ module tmx_acc (
     s_pc_line,
     s_pc_c16,
     s_pc_data,
+    m_pc_done,
+    m_pc_entry,
     m_drain_free,
     m_drn_valid,
     m_drn_ready,
@@ -82,6 +85,8 @@ module tmx_acc (
   input wire [PC_LINE_W-1:0] s_pc_line;
   input wire s_pc_c16;
   input wire [LINE_W-1:0] s_pc_data;
+  output wire m_pc_done;
+  output wire [ENTRY_W-1:0] m_pc_entry;
 
   output wire [SUB-1:0] m_drain_free;
   output wire m_drn_valid;
@@ -240,6 +245,8 @@ module tmx_acc (
       .s_pc_c16   (s_pc_c16),
       .s_pc_data  (s_pc_data),
       .m_busy     (pc_busy),
+      .m_pc_done  (m_pc_done),
+      .m_pc_entry (m_pc_entry),
       .m_wen      (pc_wen),
       .m_waddr    (pc_waddr),
       .m_wdata    (pc_wdata)

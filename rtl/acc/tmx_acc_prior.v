@@ -2,7 +2,10 @@
 // one sub-tile and writes that entry half in the lane pairs of the row, on any
 // cycle in which no step writes the half and no block holds the entry. A block
 // holds an entry from its first update until its final reaches the write
-// stage. The line is taken with its last beat, so cdone means all C is in.
+// stage. C arrives in row order, so the beat of the last lane row completes
+// the entry, and we report it to the sequencer, which holds the entry's first
+// update until then. The line is taken with its last beat, so cdone means all
+// C is in.
 module tmx_acc_prior (
     clk,
     rst_n,
@@ -20,6 +23,8 @@ module tmx_acc_prior (
     s_pc_c16,
     s_pc_data,
     m_busy,
+    m_pc_done,
+    m_pc_entry,
     m_wen,
     m_waddr,
     m_wdata
@@ -70,6 +75,8 @@ module tmx_acc_prior (
   input wire [LINE_W-1:0] s_pc_data;
 
   output wire m_busy;
+  output wire m_pc_done;
+  output wire [ENTRY_W-1:0] m_pc_entry;
   output wire [BANKS-1:0] m_wen;
   output wire [BANK_AW-1:0] m_waddr;
   output wire [BANKS*64-1:0] m_wdata;
@@ -130,6 +137,29 @@ module tmx_acc_prior (
 
   assign s_pc_ready = go && last;
   assign m_busy = beat_reg != {BEAT_W{1'b0}};
+
+  // Entry complete
+  localparam integer LAST_ROW_I = LANES - 1;
+  localparam [LANE_W-1:0] LAST_ROW = LAST_ROW_I[LANE_W-1:0];
+  reg done_reg;
+  reg [ENTRY_W-1:0] done_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      done_reg <= 1'b0;
+    end else begin
+      done_reg <= go && (lane_row == LAST_ROW);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      done_entry_reg <= entry;
+    end
+  end
+
+  assign m_pc_done  = done_reg;
+  assign m_pc_entry = done_entry_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -1,9 +1,11 @@
 // Compute walker of the sequencer. It walks each loaded chunk in ti, k, tj
 // order, with the slice half between k and tj for 16-bit formats, and issues
-// one step per cycle when the half's semaphores, the block's parameters, its
-// prior C and a drain row slot allow it. A sweep over tj that is shorter than
-// the accumulator read-to-write distance is padded with idle cycles, so two
-// updates of one entry are never closer than MIN_GAP cycles.
+// one step per cycle when the half's semaphores, the block's parameters and a
+// drain row slot allow it. In a prior C block the first update of an entry
+// also waits until the accumulator reports that entry's C written. A sweep
+// over tj that is shorter than the accumulator read-to-write distance is
+// padded with idle cycles, so two updates of one entry are never closer than
+// MIN_GAP cycles.
 module tmx_seq_step #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -34,6 +36,8 @@ module tmx_seq_step #(
     a_groups,
     prm_done,
     prior_done,
+    s_pc_done,
+    s_pc_entry,
     load_busy,
     record_hold,
     record_wait,
@@ -60,6 +64,7 @@ module tmx_seq_step #(
   localparam [SUB_W-1:0] GAP_LIMIT = GAP_LAST[SUB_W-1:0];
   localparam integer DRAIN_ROWS = 4;
   localparam integer DRAIN_W = 2;
+  localparam integer ENTRIES = SUB * SUB;
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +94,8 @@ module tmx_seq_step #(
   input wire [2*GROUP_W-1:0] a_groups;
   input wire [1:0] prm_done;
   input wire [1:0] prior_done;
+  input wire s_pc_done;
+  input wire [ENTRY_W-1:0] s_pc_entry;
   input wire load_busy;
   input wire [1:0] record_hold;
   input wire record_wait;
@@ -175,11 +182,42 @@ module tmx_seq_step #(
   wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}}) && !khalf_reg;
   wire last_update = last_reg[half_reg] && slice_end;
 
+  // C written flags, one per entry. They are cleared when the block's last
+  // line of C is in, because by then every flag of the block is set and no
+  // line of the next block's C can have arrived: its load waits for this
+  // cdone. The first updates that are still to come then pass on prior_done.
+  reg [ENTRIES-1:0] written_reg;
+  reg [1:0] prior_seen_reg;
+
+  wire prior_complete = (prior_done & ~prior_seen_reg) != 2'b00;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      written_reg <= {ENTRIES{1'b0}};
+      prior_seen_reg <= 2'b00;
+    end else begin
+      prior_seen_reg <= prior_done;
+      if (prior_complete) begin
+        written_reg <= {ENTRIES{1'b0}};
+      end else if (s_pc_done) begin
+        written_reg[s_pc_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // A first update waits for its own entry's C. The chunk's last step waits
+  // for all of the block's C, so that a late cdone never marks the half done
+  // for the chunk that takes it next.
+  wire [ENTRY_W-1:0] cur_entry = {ti_reg, tj_reg};
+  wire cur_prior_done = prior_done[half_reg];
+  wire prior_first_ok = !first_update || written_reg[cur_entry] || cur_prior_done;
+  wire prior_end_ok = !chunk_end || cur_prior_done;
+
   // Issue conditions
   wire [GROUP_W-1:0] groups = half_reg ? a_groups[GROUP_W+:GROUP_W] : a_groups[0+:GROUP_W];
   wire load_ok = b_done[half_reg] && (groups > {1'b0, ti_reg});
   wire prm_ok = !need_prm_reg[half_reg] || prm_done[cur_par];
-  wire prior_ok = !need_prior_reg[half_reg] || prior_done[half_reg];
+  wire prior_ok = !need_prior_reg[half_reg] || (prior_first_ok && prior_end_ok);
   wire gap_ok = (tj_reg != {SUB_W{1'b0}}) || (gap_reg == {GAP_W{1'b0}});
   wire row_open = last_update && (tj_reg == {SUB_W{1'b0}});
   wire drain_ok = !row_open || !busy_reg[drain_slot_reg];

@@ -18,6 +18,7 @@ SOURCES := \
 	$(addprefix $(ROOT)/rtl/acc/,$(shell cat $(ROOT)/rtl/acc/tmx_acc.f)) \
 	$(addprefix $(ROOT)/rtl/post/,$(shell cat $(ROOT)/rtl/post/tmx_post.f)) \
 	$(ROOT)/dv/sva/tmx_acc_sva.sv \
+	$(ROOT)/dv/sva/tmx_acc_prior_sva.sv \
 	$(ROOT)/dv/sva/tmx_post_sva.sv \
 	$(ROOT)/dv/unit/acc/tb_acc_pkg.sv \
 	$(ROOT)/dv/unit/acc/tb_acc.sv

@@ -66,6 +66,8 @@ module tb_acc;
   wire prm_free_par;
   wire stall_store;
   wire pc_ready;
+  wire pc_done;
+  wire [ENTRY_W-1:0] pc_entry;
   wire sout_valid;
   wire [SOUT_W-1:0] sout_data;
   wire [SOUT_CNT_W-1:0] sout_count;
@@ -91,6 +93,8 @@ module tb_acc;
       .s_pc_line   (pc_line),
       .s_pc_c16    (pc_c16),
       .s_pc_data   (pc_data),
+      .m_pc_done   (pc_done),
+      .m_pc_entry  (pc_entry),
       .m_drain_free(drain_free),
       .m_drn_valid (drn_valid),
       .m_drn_ready (drn_ready),
@@ -173,6 +177,10 @@ module tb_acc;
   int block_started;
   longint last_step_cycle;
   bit pc_taken;
+  bit pc_written[SUB*SUB];
+  bit prior_loaded;
+  int overlap_blocks;
+  int early_inits;
   logic [NLANE-1:0] active_hist[16];
   int mode_hist[16];
   bit abort_traffic;
@@ -474,12 +482,13 @@ module tb_acc;
   endtask
 
   // Prior C of a block, sent after the earlier blocks' steps, one line of
-  // eight 32-bit or sixteen FP16 values at a time
+  // eight 32-bit or sixteen FP16 values at a time. It may run beside the
+  // block's own steps, so it waits on the clock and leaves gs_valid alone.
   task automatic load_prior(block_t b);
     int per_line = (b.acc == ACC_MODE_FP16) ? 16 : 8;
     int lines = (b.cols + per_line - 1) / per_line;
     int gap = $urandom_range(0, PRIOR_GAP);
-    while (cycle - last_step_cycle < gap && !abort_traffic) idle_cycle();
+    while (cycle - last_step_cycle < gap && !abort_traffic) @(negedge clk);
     for (int r = 0; r < b.rows && !abort_traffic; r++) begin
       for (int l = 0; l < lines && !abort_traffic; l++) begin
         logic [LINE_W-1:0] line;
@@ -498,13 +507,17 @@ module tb_acc;
         @(negedge clk);
         while (!pc_taken && !abort_traffic) @(negedge clk);
         // On an interruption the line stays offered until the reset or flush
-        if (abort_traffic) return;
+        if (abort_traffic) begin
+          prior_loaded = 1'b1;
+          return;
+        end
         pc_valid = 1'b0;
         prior_lines[b.acc]++;
         while ($urandom_range(0, 3) == 0 && !abort_traffic) @(negedge clk);
       end
     end
-    repeat (CDONE_DELAY) if (!abort_traffic) idle_cycle();
+    repeat (CDONE_DELAY) if (!abort_traffic) @(negedge clk);
+    prior_loaded = 1'b1;
   endtask
 
   // Expected value of one update, with a note of the situation it covers
@@ -534,9 +547,24 @@ module tb_acc;
   task automatic run_block(block_t b);
     int chunks = b.chunks();
     int index = b.index;
+    bit overlap;
     block_started = index;
     wait (params_ready[index] || abort_traffic);
-    if (b.init == INIT_PRIOR && !abort_traffic) load_prior(b);
+    // Half of the prior C blocks start while their C is still arriving, as
+    // the sequencer does, with each first update waiting for its entry
+    overlap = (b.init == INIT_PRIOR) && ($urandom_range(0, 1) != 0);
+    if (b.init == INIT_PRIOR && !abort_traffic) begin
+      prior_loaded = 1'b0;
+      foreach (pc_written[e]) pc_written[e] = 1'b0;
+      if (overlap) begin
+        overlap_blocks++;
+        fork
+          load_prior(b);
+        join_none
+      end else begin
+        load_prior(b);
+      end
+    end
     for (int c = 0; c < chunks; c++) begin
       int chunk_len = (c == chunks - 1) ? b.slices - c * b.chunk_slices : b.chunk_slices;
       for (int ti = 0; ti < b.sub_rows(LANES); ti++) begin
@@ -546,6 +574,10 @@ module tb_acc;
             bit final_ = (c == chunks - 1 && k == chunk_len - 1);
             int entry = ti * SUB + tj;
             if (abort_traffic) return;
+            if (init && overlap) begin
+              while (!pc_written[entry] && !prior_loaded && !abort_traffic) idle_cycle();
+              if (!prior_loaded) early_inits++;
+            end
             while (!init && cycle - last_issue[entry] < MIN_DISTANCE && !abort_traffic)
             idle_cycle();
             // The first final step of a sub-tile row waits for a free row slot
@@ -560,6 +592,7 @@ module tb_acc;
         end
       end
     end
+    while (overlap && !prior_loaded && !abort_traffic) idle_cycle();
   endtask
 
   task automatic drive_steps(int first, int last);
@@ -695,6 +728,7 @@ module tb_acc;
         pc_taken = 1'b1;
         last_progress = cycle;
       end
+      if (pc_done && !flush) pc_written[pc_entry] = 1'b1;
       if (gs_valid || prm_valid) last_progress = cycle;
       active_hist[cycle%16] = '0;
       if (gs_valid) begin
@@ -945,6 +979,10 @@ module tb_acc;
       $display("ERROR: no sub-tile row waited for a full drain buffer");
       pass = 0;
     end
+    if (overlap_blocks > 0 && early_inits == 0) begin
+      $display("ERROR: no first update issued before the last line of its block's C");
+      pass = 0;
+    end
     if (test_name == "narrow" && bypass_cases == 0) begin
       $display("ERROR: no update met a write of the same entry");
       pass = 0;
@@ -957,6 +995,8 @@ module tb_acc;
     $display("%s: steps by mode %0d %0d %0d, two-group %0d %0d %0d, prior lines %0d %0d %0d",
              test_name, mode_steps[0], mode_steps[1], mode_steps[2], two_steps[0], two_steps[1],
              two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
+    $display("%s: %0d prior C blocks beside their steps, %0d first updates ahead of the last line",
+             test_name, overlap_blocks, early_inits);
     $display("%s: forwarding by mode and stage %p, group sums by kind %p, %0d toggle checks",
              test_name, hit_count, gen_count, toggle_checks);
     $display("%s: accumulator situations %p", test_name, seen);
