@@ -214,12 +214,13 @@ rows continue the numbering of the first review.
      - Prior C goes into any entry whose final step has issued or which the
        previous block does not use, on any free write slot. A "C written"
        flag per entry holds the first update, never a final step. The drain
-       and every job start clear the flags. As built, the hold covers the
-       whole block instead of each entry: a block's first updates wait until
-       all of its C is written, and final steps never wait.
+       and the completion of each block's C clear the flags, so they are
+       empty at every job start.
      - ``prior_c_fence_chain``, ``prior_c_ragged`` (both builds, N = 200
        in the shipped one), ``prior_c_slverr_drain``, ``prior_c_abort``,
-       ``prior_c_switch``
+       ``prior_c_switch``, ``prior_c_multiblock``; the accumulator bench
+       with C arriving beside its block's steps; ``a_written_clear`` in the
+       sequencer proof
    * - 14
      - A prior C reservation of 32 beats holds only 4 rows of 32-bit C, but
        the first sub-tile row needs 8, so every prior-C job of two or more

@@ -169,9 +169,9 @@ sends an ``LD_PRIOR`` command (rows of the block, bytes per row,
 block's first chunk, once the other half holds no first chunk and
 ``PRIOR_GAP`` cycles have passed since the last first update. At that point
 every first update of the earlier blocks has reached tmx_acc. It keeps at
-most one such command outstanding and issues no step of the block's first
-chunk before the DMA pulses ``m_ld_cdone``, while the chunk in the other half
-goes on.
+most one such command outstanding. The block's first chunk does not wait for
+all of its C, because each first update waits only for the C of its own
+entry, as described below.
 
 The DMA reads C on the parameter stream, whose beat queue holds two sub-tile
 rows of 32-bit C (128 beats in the shipped build, 8 in the layout build). As
@@ -191,15 +191,48 @@ after the first update arrives. A final of the block before can reach the
 write stage up to two cycles after the next block's first update of the same
 entry has arrived, and its release must not clear the new hold.
 
-``s_pc_ready`` is given with the last beat of a line, so the ``m_ld_cdone``
-pulse after the block's last line means that all of its C is in the banks.
-The first update of each entry then carries ``T_INIT`` with ``T_INITSEL`` =
-``INIT_PRIOR`` and starts from the stored value. Final steps never wait for
-C. A job whose prior C is the D of the job before it, behind a FENCE, cannot
-hang, because that D is stored without any help from the next job. An abort or
-a read error drains the load like any other, and the flush at the end of the
-drain clears the held entries, the beat position and the prior C state of
-tmx_seq.
+C arrives in row order, so the beat of lane row ``LANES`` - 1 completes an
+entry. tmx_acc reports that entry to tmx_seq one cycle after the beat
+(``m_pc_done``, ``m_pc_entry``), and tmx_seq_step sets the entry's "C
+written" flag. There is one flag per entry, ``SUB`` × ``SUB`` flops (256 in
+both builds), and the walker reads the flag of ``{ti, tj}`` in the issue
+cycle. In the first chunk of a prior C block a first update issues only when
+its flag is set or the block's ``m_ld_cdone`` has arrived. ``s_pc_ready`` is
+given with the last beat of a line, so that pulse means that all of the
+block's C is in the banks. The first update carries ``T_INIT`` with
+``T_INITSEL`` = ``INIT_PRIOR`` and starts from the stored value. For example,
+block 1 of a prior C job can start its first sub-tile row as soon as the
+first eight rows of its C are in, while the rest of its C is still being
+written into the entries that block 0's finals free.
+
+No other step looks at the flags, so a final step of an earlier block or job
+never waits for C. A job whose prior C is the D of the job before it, behind
+a FENCE, cannot hang, because that D is stored without any help from the next
+job.
+
+The flags are cleared in the cycle after the block's ``m_ld_cdone`` reaches
+tmx_seq_step, and by the flush of a drain. By then every entry of the block
+has been reported, because a report takes one cycle and the cdone pulse two,
+and no line of the next block's C can have arrived, because its ``LD_PRIOR``
+is sent only after this cdone. First updates that come later issue on the
+cdone. The flags are therefore empty whenever no C load is out, which
+includes the start of every job. Two cases rely on the cdone alone. A ragged
+last sub-tile row has fewer than ``LANES`` rows and is never reported, so its
+first updates wait for the cdone, which follows those rows at once. A
+padding beat of a ragged last line (four entries per line in the layout
+build) reports an entry that the block does not use, and the clear removes
+it.
+
+The last step of the block's first chunk also waits for the cdone. tmx_seq
+clears a half's cdone mark when the chunk releases the half, so a cdone that
+arrived after the release would mark the next chunk in that half as having
+its C. This hold only costs cycles in a chunk of one K slice, where the last
+step follows the last first update within one sweep, and that step then
+belongs to the prior C block itself.
+
+An abort or a read error drains the load like any other, and the flush at the
+end of the drain clears the held entries, the beat position, the flags and
+the prior C state of tmx_seq.
 
 In the shipped build a 256×256×1024 INT8 GEMM with an INT32 prior C takes
 36,732 cycles against 32,768 ideal steps, 89.21% of peak, where the same job

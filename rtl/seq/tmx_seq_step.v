@@ -182,10 +182,10 @@ module tmx_seq_step #(
   wire first_update = first_reg[half_reg] && (k_reg == {SLICE_W{1'b0}}) && !khalf_reg;
   wire last_update = last_reg[half_reg] && slice_end;
 
-  // C written flags, one per entry. They are cleared when the block's last
-  // line of C is in, because by then every flag of the block is set and no
-  // line of the next block's C can have arrived: its load waits for this
-  // cdone. The first updates that are still to come then pass on prior_done.
+  // C written flags, one per entry. We clear them once the block's last line
+  // of C is in. By then every report of the block has arrived, and no line
+  // of the next block's C has, because its load waits for this cdone. First
+  // updates that come later pass on prior_done.
   reg [ENTRIES-1:0] written_reg;
   reg [1:0] prior_seen_reg;
 
