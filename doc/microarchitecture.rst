@@ -235,11 +235,17 @@ end of the drain clears the held entries, the beat position, the flags and
 the prior C state of tmx_seq.
 
 In the shipped build a 256×256×1024 INT8 GEMM with an INT32 prior C takes
-36,732 cycles against 32,768 ideal steps, 89.21% of peak, where the same job
-without prior C takes 34,624 cycles (tests utilization_int8_prior_c_256 and
+37,182 cycles against 32,768 ideal steps, 88.13% of peak, where the same job
+without prior C takes 34,133 cycles (tests utilization_int8_prior_c_256 and
 utilization_256x256x1024 of the shipped simulator built by ``make -f
-dv/tb/top.mk``, ``+MEM=fixed``). The C path carries one 32-byte line a cycle,
-so the 64 KB of C of a block need at least 2,048 cycles, one INT8 chunk.
+dv/tb/top.mk``, ``+MEM=fixed``). The job is bound by the read port, as the
+performance budget expects. Each block's C is complete before the walker
+reaches the block's first chunk, so no first update issues ahead of its
+block's cdone (cover point ``c_prior_init_early`` is not hit), and the flags
+do not change the figure. They pay off where C is late against the operands.
+In prior_c_ragged_ship, for example, 2,983 first updates issue ahead of their
+block's cdone. The C path carries one 32-byte line a cycle, so the 64 KB of C of a block
+need at least 2,048 cycles, one INT8 chunk.
 
 Convolution and attention walks
 -------------------------------
