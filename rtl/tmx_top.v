@@ -222,6 +222,8 @@ module tmx_top #(
 
   // Drain
   wire [                SUB-1:0] drain_free;
+  wire                           pc_done;
+  wire [            ENTRY_W-1:0] pc_entry;
   wire                           drn_valid;
   wire                           drn_ready;
   wire [         2*LANES*32-1:0] drn_data;
@@ -389,6 +391,8 @@ module tmx_top #(
       .s_ld_sdone_valid(ld_sdone_valid),
       .s_ld_sdone_half (ld_sdone_half),
       .s_ld_cdone_valid(ld_cdone_valid),
+      .s_pc_done       (pc_done),
+      .s_pc_entry      (pc_entry),
       .m_st_valid      (st_valid),
       .m_st_ready      (st_ready),
       .m_st_cmd        (st_cmd),
@@ -621,6 +625,8 @@ module tmx_top #(
       .s_pc_line   (pc_line),
       .s_pc_c16    (pc_c16),
       .s_pc_data   (pc_data),
+      .m_pc_done   (pc_done),
+      .m_pc_entry  (pc_entry),
       .m_drain_free(drain_free),
       .m_drn_valid (drn_valid),
       .m_drn_ready (drn_ready),

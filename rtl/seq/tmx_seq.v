@@ -28,6 +28,8 @@ module tmx_seq #(
     s_ld_sdone_valid,
     s_ld_sdone_half,
     s_ld_cdone_valid,
+    s_pc_done,
+    s_pc_entry,
     m_st_valid,
     m_st_ready,
     m_st_cmd,
@@ -82,6 +84,8 @@ module tmx_seq #(
   input wire s_ld_sdone_valid;
   input wire s_ld_sdone_half;
   input wire s_ld_cdone_valid;
+  input wire s_pc_done;
+  input wire [ENTRY_W-1:0] s_pc_entry;
 
   output wire m_st_valid;
   input wire m_st_ready;
@@ -437,6 +441,8 @@ module tmx_seq #(
       .a_groups        (a_groups),
       .prm_done        (prm_done_reg),
       .prior_done      (prior_done_reg),
+      .s_pc_done       (s_pc_done),
+      .s_pc_entry      (s_pc_entry),
       .load_busy       (load_busy),
       .record_hold     (record_hold),
       .record_wait     (record_wait),
