@@ -10,3 +10,21 @@ foreach corner {WC BC} {
   puts "corner $corner hold"
   report_checks -path_delay min -scenes $corner -format slack_only -digits 1
 }
+
+# Signal nets of two or more pins that have no routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+    if { $unrouted <= 10 } {
+      puts "unrouted net [$net getName]"
+    }
+  }
+}
+puts "unrouted nets $unrouted"

@@ -47,6 +47,15 @@ def corner_slacks(path):
     return slacks
 
 
+def unrouted_nets(path):
+    """Signal nets without a routed wire, as syn/pnr_corners.tcl counts them."""
+    for line in path.read_text().splitlines():
+        match = re.match(r"unrouted nets (\d+)$", line.strip())
+        if match:
+            return int(match.group(1))
+    sys.exit(f"no count of unrouted nets in {path}")
+
+
 def need(data, key, path):
     if key not in data:
         sys.exit(f"no {key} in {path}")
@@ -81,9 +90,10 @@ def main():
         "drc": drc,
     }
     corners = corner_slacks(logs / "run.log")
+    row["unrouted"] = unrouted_nets(logs / "run.log")
     for (corner, check), slack in sorted(corners.items()):
         row[f"{check}_{corner}_ps"] = slack
-    passed = drc == 0 and setup >= 0 and hold >= 0 and all(v >= 0 for v in corners.values())
+    passed = drc == 0 and row["unrouted"] == 0 and setup >= 0 and hold >= 0 and all(v >= 0 for v in corners.values())
     print("| " + " | ".join(f"{key}={value}" for key, value in row.items()) + f" | {'PASS' if passed else 'FAIL'} |")
     return 0 if passed else 1
 
