@@ -10,7 +10,7 @@ BUILDS := ship layout
 
 VFLAGS_COMMON := -Wall -Wno-MULTITOP --top-module tmx_top -Irtl/include rtl/lint/waivers.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-toggle-ship coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-model test-unit test-top test-toggle-ship coverage formal mutants synth synth-block synth-acc sta-block synth-lane synth-units sta-unit gate-x test-netlist pnr clean
 
 all: lint elab test
 
@@ -247,25 +247,76 @@ sta-unit:
 	  || { echo "tmx_$(UNIT): timing not met, see $(BUILD)/flow/tmx_$(UNIT)_sta.log"; exit 1; }
 	@echo "tmx_$(UNIT): $$(grep -m1 '^worst slack' $(BUILD)/flow/tmx_$(UNIT)_sta.log)"
 
-# Gate-level check from X of one block of make synth in Icarus. Every
-# register starts at X, the inputs are held at zero through 16 cycles of
-# reset, and for 8 cycles after it every control output must be known and
-# every unknown data output must sit on a bus whose valid is low.
-GATE_BLOCK ?= cmd
+# Gate-level check from X in Icarus of a block of make synth, the whole
+# tmx_top by default, stitched with the netlists of the blocks it holds and
+# the macro models. Every register and macro word starts at X, the inputs are
+# held at zero through 16 cycles of reset, and for 8 cycles after it every
+# control output must be known and every unknown data output must sit on a
+# bus whose valid is low. The stock ASAP7 cell models are used, so dv/macros'
+# own clock-gate model is left out.
+GATE_BLOCK ?= top
 GATE_DIR = $(BUILD)/gate_x/tmx_$(GATE_BLOCK)_$(SYN_BUILD)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GATE_MACROS := $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(addprefix dv/macros/,$(shell cat dv/macros/macros.f)))
+GATE_PARTS_top := lane acc_lane $(SYN_UNITS_TOP)
+GATE_PARTS_array := lane
+GATE_PARTS_acc := acc_lane
+GATE_NETLISTS = $(foreach b,$(GATE_BLOCK) $(GATE_PARTS_$(GATE_BLOCK)),$(call SYN_NETLIST,$(b)))
 
 gate-x:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -f $(call SYN_NETLIST,$(GATE_BLOCK)) || { echo "no netlist of tmx_$(GATE_BLOCK), run make synth-block SYN_BLOCK=$(GATE_BLOCK) first"; exit 1; }
-	$(PYTHON) syn/gate_x.py --netlist $(call SYN_NETLIST,$(GATE_BLOCK)) --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
-	iverilog -g2012 -o $(GATE_DIR)/sim.vvp -s gate_x_tb $(GATE_DIR)/gate_x_tb.v \
-	  $(call SYN_NETLIST,$(GATE_BLOCK)) $(GATE_CELLS) 2> $(GATE_DIR)/iverilog.log \
+	@for n in $(GATE_NETLISTS); do test -f $$n || { echo "no netlist $$n, run make synth first"; exit 1; }; done
+	$(PYTHON) dv/netlist/netlist_top.py --netlists $(GATE_NETLISTS) --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
+	$(PYTHON) syn/gate_x.py --netlist $(GATE_DIR)/netlist.v --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
+	/usr/bin/time -f "iverilog %e s, %M KB" iverilog -g2012 -o $(GATE_DIR)/sim.vvp -s gate_x_tb $(GATE_DIR)/gate_x_tb.v \
+	  $(GATE_DIR)/netlist.v $(GATE_MACROS) $(GATE_CELLS) 2> $(GATE_DIR)/iverilog.log \
 	  || { cat $(GATE_DIR)/iverilog.log; exit 1; }
-	vvp -n $(GATE_DIR)/sim.vvp > $(GATE_DIR)/sim.log
-	@tail -n 2 $(GATE_DIR)/sim.log
+	@tail -n 1 $(GATE_DIR)/iverilog.log
+	/usr/bin/time -f "vvp %e s, %M KB" vvp -n $(GATE_DIR)/sim.vvp > $(GATE_DIR)/sim.log 2> $(GATE_DIR)/vvp.log \
+	  || { cat $(GATE_DIR)/vvp.log; exit 1; }
+	@cat $(GATE_DIR)/vvp.log
+	@tail -n 3 $(GATE_DIR)/sim.log | head -n 2
 	@grep -q "^gate-x PASS" $(GATE_DIR)/sim.log \
 	  || { echo "tmx_$(GATE_BLOCK): gate-level check from X failed, see $(GATE_DIR)/sim.log"; exit 1; }
+
+# Top-level tests on the netlist of the layout build's make synth, outside
+# CI. The top-level testbench drives the stitched netlist with the ASAP7 cell
+# models and the macro models, and checks it against the reference model as
+# in RTL simulation. The RTL checkers of dv/sva and the testbench's own
+# monitors bind to RTL internals, so they are left out. Units named in
+# NETLIST_RTL stay RTL, and NETLIST_NICK=layout takes the unit netlists of
+# make pnr instead (with an RTL tmx_top, since make pnr has none of it).
+NETLIST_TESTS ?= int8_smoke_layout fp_subnormal_groups
+NETLIST_TIMEOUT ?= 14400
+NETLIST_DIR = $(BUILD)/netlist
+NETLIST_NICK ?= l2_s16
+NETLIST_RTL ?=
+NETLIST_BLOCKS ?= $(filter-out $(NETLIST_RTL),top $(GATE_PARTS_top))
+NETLIST_OF = $(BUILD)/flow/results/asap7/tmx_$(1)_$(NETLIST_NICK)/base/1_2_yosys.v
+NETLIST_FILES = $(foreach b,$(NETLIST_BLOCKS),$(call NETLIST_OF,$(b)))
+NETLIST_SHELL = $(if $(filter top,$(NETLIST_BLOCKS)),--shell)
+NETLIST_SOURCES = $(if $(if $(NETLIST_SHELL),$(NETLIST_RTL),rtl),$(shell python3 syn/flist.py rtl/tmx.f))
+NETLIST_DUT = -DTMX_MACROS -Wno-SPECIFYIGN -Wno-MODDUP -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
+	$(if $(NETLIST_SHELL),$(NETLIST_DIR)/tmx_top.sv) -F $(NETLIST_DIR)/rtl.f $(NETLIST_DIR)/netlist.v \
+	$(GATE_MACROS) $(GATE_CELLS)
+NETLIST_TB = dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv \
+	$(NETLIST_DIR)/tmx_energy_mon.sv dv/tb/tmx_tb_top.sv dv/tb/tmx_cov_dpi.cpp
+
+test-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for n in $(NETLIST_FILES); do test -f $$n || { echo "no netlist $$n, run make synth SYN_LANES=2 SYN_SPM_KB=16 first"; exit 1; }; done
+	$(PYTHON) dv/netlist/netlist_top.py --netlists $(NETLIST_FILES) $(NETLIST_SHELL) --lanes 2 --spm-kb 16 \
+	  $(if $(NETLIST_SOURCES),--rtl $(NETLIST_SOURCES)) --monitor dv/tb/tmx_energy_mon.sv --out $(NETLIST_DIR)
+	@sim=$(NETLIST_DIR)/tb/layout/obj/Vtmx_tb_top; \
+	if [ -f $$sim ] && [ -n "$$(find $(NETLIST_DIR) -maxdepth 1 -newer $$sim -name '*.*v' -o -newer $$sim -name '*.f')" ]; then \
+	  rm $$sim; fi
+	rm -f $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
+	/usr/bin/time -f "netlist tests %e s, %M KB" $(MAKE) -f dv/tb/top.mk BUILD=$(NETLIST_DIR) PYTHON=$(PYTHON) \
+	  COVERAGE=none TIMEOUT=$(NETLIST_TIMEOUT) DUT_layout="$(NETLIST_DUT)" SVA_SOURCES= TB_SOURCES="$(NETLIST_TB)" \
+	  $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
+	@failed=0; for t in $(NETLIST_TESTS); do \
+	  cat $(NETLIST_DIR)/tb/runs/$$t.result; grep -q '^PASS' $(NETLIST_DIR)/tb/runs/$$t.result || failed=1; \
+	done; exit $$failed
 
 # Layout of one block of the layout build (PNR_BLOCK, a unit name, lane or
 # acc_lane) through the stock flow, from syn/config.mk and its SDC, followed
@@ -285,7 +336,8 @@ PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(PNR_ARGS) synth
-	@cells=$$(awk '$$3 == "cells" { print $$1; exit }' $(PNR_STAT)); \
+	@cells=$$(awk '/=== design hierarchy ===/ { whole = 1 } $$3 == "cells" { count++; last = $$1; if (whole) { print; exit } } \
+	  END { if (!whole && count == 1) print last }' $(PNR_STAT) | awk '{ print $$1 }'); \
 	test -n "$$cells" || { echo "no cell count in $(PNR_STAT)"; exit 1; }; \
 	test $$cells -le $(PNR_MAX_CELLS) || { echo "tmx_$(PNR_BLOCK) has $$cells cells, above PNR_MAX_CELLS=$(PNR_MAX_CELLS)"; exit 1; }
 	$(MAKE) $(PNR_ARGS)

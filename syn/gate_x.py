@@ -31,8 +31,15 @@ for needed in ("clk", "rst_n"):
 
 
 # A bus field other than its valid or ready is data, and may stay unknown
-# while the bus's own valid is low. Every other output is control.
+# while the bus's own valid is low (the channel's valid on AXI). Every other
+# output is control.
 def valid_of(name):
+    channel = re.match(r"^((?:m_axi|s_axil)_(?:aw|ar|w|r|b))(.+)$", name)
+    if channel:
+        if channel.group(2) in ("valid", "ready"):
+            return None
+        valid = f"{channel.group(1)}valid"
+        return valid if valid in names else ""
     bus = re.match(r"^(m_[a-z0-9]+)_(.+)$", name)
     if not bus or bus.group(2) in ("valid", "ready"):
         return None

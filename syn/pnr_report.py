@@ -15,14 +15,24 @@ def metrics(logs, step):
 
 
 def synth_cells(reports):
+    """The whole design's cells: the design hierarchy total where the netlist
+    keeps submodules, or else the one module's count."""
     path = reports / "synth_stat.txt"
     if not path.exists():
         sys.exit(f"missing {path}")
+    counts = []
+    hierarchy = None
     for line in path.read_text().splitlines():
-        match = re.match(r"\s*(\d+)\s+[\d.]+\s+cells\s*$", line)
+        if line.strip() == "=== design hierarchy ===":
+            hierarchy = len(counts)
+        match = re.match(r"\s*(\d+)\s+[\d.E+]+\s+cells\s*$", line)
         if match:
-            return int(match.group(1))
-    sys.exit(f"no cell count in {path}")
+            counts.append(int(match.group(1)))
+    if hierarchy is not None and hierarchy < len(counts):
+        return counts[hierarchy]
+    if len(counts) == 1:
+        return counts[0]
+    sys.exit(f"no cell count of the whole design in {path}")
 
 
 def corner_slacks(path):
