@@ -129,6 +129,7 @@ ci:
 	  exit $$failed'
 
 # OpenROAD flow: synthesis of the shipped build, layout of the layout build
+, := ,
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(JOBS)
 
@@ -255,21 +256,27 @@ sta-unit:
 # bus whose valid is low. The stock ASAP7 cell models are used, so dv/macros'
 # own clock-gate model is left out.
 GATE_BLOCK ?= top
-GATE_DIR = $(BUILD)/gate_x/tmx_$(GATE_BLOCK)_$(SYN_BUILD)
+GATE_FROM ?= synth
+GATE_DIR = $(BUILD)/gate_x/tmx_$(GATE_BLOCK)_$(if $(filter netlist,$(GATE_FROM)),netlist,$(SYN_BUILD))
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS := $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(addprefix dv/macros/,$(shell cat dv/macros/macros.f)))
 GATE_PARTS_top := lane acc_lane $(SYN_UNITS_TOP)
 GATE_PARTS_array := lane
 GATE_PARTS_acc := acc_lane
-GATE_NETLISTS = $(foreach b,$(GATE_BLOCK) $(GATE_PARTS_$(GATE_BLOCK)),$(call SYN_NETLIST,$(b)))
+GATE_NETLISTS = $(if $(filter netlist,$(GATE_FROM)),$(NETLIST_FILES),\
+	$(foreach b,$(GATE_BLOCK) $(GATE_PARTS_$(GATE_BLOCK)),$(call SYN_NETLIST,$(b))))
+# GATE_FROM=netlist takes the netlists and RTL units of make test-netlist
+GATE_RTL = $(if $(filter netlist,$(GATE_FROM)),$(NETLIST_SOURCES))
 
 gate-x:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for n in $(GATE_NETLISTS); do test -f $$n || { echo "no netlist $$n, run make synth first"; exit 1; }; done
-	$(PYTHON) dv/netlist/netlist_top.py --netlists $(GATE_NETLISTS) --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
-	$(PYTHON) syn/gate_x.py --netlist $(GATE_DIR)/netlist.v --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
-	/usr/bin/time -f "iverilog %e s, %M KB" iverilog -g2012 -o $(GATE_DIR)/sim.vvp -s gate_x_tb $(GATE_DIR)/gate_x_tb.v \
-	  $(GATE_DIR)/netlist.v $(GATE_MACROS) $(GATE_CELLS) 2> $(GATE_DIR)/iverilog.log \
+	$(PYTHON) dv/netlist/netlist_top.py --netlists $(GATE_NETLISTS) --top tmx_$(GATE_BLOCK) --out $(GATE_DIR) \
+	  $(if $(GATE_RTL),--rtl $(GATE_RTL) --lanes 2 --spm-kb 16)
+	$(PYTHON) syn/gate_x.py --netlist $(if $(GATE_RTL),rtl/tmx_top.v --parameters LANES=2$(,)SPM_KB=16,$(GATE_DIR)/netlist.v) \
+	  --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
+	/usr/bin/time -f "iverilog %e s, %M KB" iverilog -g2012 -DTMX_MACROS -Irtl/include -o $(GATE_DIR)/sim.vvp -s gate_x_tb \
+	  $(GATE_DIR)/gate_x_tb.v -c $(GATE_DIR)/rtl.f $(GATE_DIR)/netlist.v $(GATE_MACROS) $(GATE_CELLS) 2> $(GATE_DIR)/iverilog.log \
 	  || { cat $(GATE_DIR)/iverilog.log; exit 1; }
 	@tail -n 1 $(GATE_DIR)/iverilog.log
 	/usr/bin/time -f "vvp %e s, %M KB" vvp -n $(GATE_DIR)/sim.vvp > $(GATE_DIR)/sim.log 2> $(GATE_DIR)/vvp.log \

@@ -10,18 +10,18 @@ parser.add_argument("--top", required=True)
 parser.add_argument("--out", type=pathlib.Path, required=True)
 parser.add_argument("--reset-cycles", type=int, default=16)
 parser.add_argument("--settle-cycles", type=int, default=8)
+parser.add_argument("--parameters", default="", help="for an RTL top level, for example LANES=2,SPM_KB=16")
 args = parser.parse_args()
 
 # Ports of the top module as Yosys writes them
 text = args.netlist.read_text()
-match = re.search(rf"^module {re.escape(args.top)}\(.*?^endmodule", text, re.MULTILINE | re.DOTALL)
+match = re.search(rf"^module\s+{re.escape(args.top)}\b.*?^endmodule", text, re.MULTILINE | re.DOTALL)
 if not match:
     raise SystemExit(f"gate_x: no module {args.top} in {args.netlist}")
 ports = []
-for direction, width, name in re.findall(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\S+);", match.group(0),
-                                         re.MULTILINE):
-    msb = int(re.match(r"\[(\d+):", width).group(1)) if width else 0
-    ports.append((direction, msb, name))
+for direction, msb, name in re.findall(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[\s*(\d+)\s*:\s*\d+\s*\]\s*)?(\w+)\s*[,;]?\s*$",
+                                       match.group(0), re.MULTILINE):
+    ports.append((direction, int(msb) if msb else 0, name))
 inputs = [p for p in ports if p[0] == "input"]
 outputs = [p for p in ports if p[0] == "output"]
 names = {p[2] for p in ports}
@@ -51,7 +51,9 @@ lines = ["`timescale 1ns / 10ps", "module gate_x_tb;", ""]
 for direction, msb, name in ports:
     kind = "reg" if direction == "input" else "wire"
     lines.append(f"  {kind} [{msb}:0] {name};")
-lines += ["", f"  {args.top} dut ("]
+overrides = ", ".join(f".{name}({value})" for name, value in
+                      (item.split("=") for item in args.parameters.split(",") if item))
+lines += ["", f"  {args.top} {'#(' + overrides + ') ' if overrides else ''}dut ("]
 lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
 lines += ["  );", "", "  integer errors;", "  integer unknown_data;", ""]
 
