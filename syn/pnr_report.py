@@ -15,14 +15,24 @@ def metrics(logs, step):
 
 
 def synth_cells(reports):
+    """The whole design's cells: the design hierarchy total where the netlist
+    keeps submodules, or else the one module's count."""
     path = reports / "synth_stat.txt"
     if not path.exists():
         sys.exit(f"missing {path}")
+    counts = []
+    hierarchy = None
     for line in path.read_text().splitlines():
-        match = re.match(r"\s*(\d+)\s+[\d.]+\s+cells\s*$", line)
+        if line.strip() == "=== design hierarchy ===":
+            hierarchy = len(counts)
+        match = re.match(r"\s*(\d+)\s+[\d.E+]+\s+cells\s*$", line)
         if match:
-            return int(match.group(1))
-    sys.exit(f"no cell count in {path}")
+            counts.append(int(match.group(1)))
+    if hierarchy is not None and hierarchy < len(counts):
+        return counts[hierarchy]
+    if len(counts) == 1:
+        return counts[0]
+    sys.exit(f"no cell count of the whole design in {path}")
 
 
 def corner_slacks(path):
@@ -45,6 +55,15 @@ def corner_slacks(path):
             if (corner, check) not in slacks:
                 sys.exit(f"no {check} slack of corner {corner} in {path}")
     return slacks
+
+
+def unrouted_nets(path):
+    """Signal nets without a routed wire, as syn/pnr_corners.tcl counts them."""
+    for line in path.read_text().splitlines():
+        match = re.match(r"unrouted nets (\d+)$", line.strip())
+        if match:
+            return int(match.group(1))
+    sys.exit(f"no count of unrouted nets in {path}")
 
 
 def need(data, key, path):
@@ -81,9 +100,10 @@ def main():
         "drc": drc,
     }
     corners = corner_slacks(logs / "run.log")
+    row["unrouted"] = unrouted_nets(logs / "run.log")
     for (corner, check), slack in sorted(corners.items()):
         row[f"{check}_{corner}_ps"] = slack
-    passed = drc == 0 and setup >= 0 and hold >= 0 and all(v >= 0 for v in corners.values())
+    passed = drc == 0 and row["unrouted"] == 0 and setup >= 0 and hold >= 0 and all(v >= 0 for v in corners.values())
     print("| " + " | ".join(f"{key}={value}" for key, value in row.items()) + f" | {'PASS' if passed else 'FAIL'} |")
     return 0 if passed else 1
 
