@@ -337,8 +337,8 @@ class tmx_tput_tests extends tmx_energy_tests;
 
   // Drain buffer
 
-  // The write path slows to a crawl, so the finals of a one-chunk MXFP4 job
-  // fill the drain buffer. The next job, of another output format and
+  // The write path slows to a crawl, so the finals of a one-chunk job of
+  // four blocks fill the drain buffer. The next job, of another output format and
   // accumulation, starts at once, and the round after that puts a prior-C
   // job at the boundary. CNT_STALL_DRAIN shows that finals did wait for
   // the drain buffer in each round.
@@ -363,7 +363,7 @@ class tmx_tput_tests extends tmx_energy_tests;
           jobs.push_back(fp_job(PAIR_FP16, 0, 0, ACC_FP16, env.blk, env.blk + 1, 24, OUT_BF16));
         end
         1: begin
-          jobs.push_back(fp_job(PAIR_FP8, 0, 0, ACC_FP32, 2 * env.blk, env.blk, env.chunk_bytes, OUT_FP32));
+          jobs.push_back(fp_job(PAIR_FP8, 0, 0, ACC_FP32, 2 * env.blk, 2 * env.blk, env.chunk_bytes, OUT_FP32));
           jobs.push_back(fp_job(PAIR_INT8, 0, 0, ACC_INT32, env.blk + 1, env.blk + 9 * env.lanes, 100,
                                 OUT_INT32, INIT_PRIOR));
           jobs.push_back(fp_job(PAIR_MX8, 0, 0, ACC_FP16, env.blk, env.blk, 64, OUT_MXE5M2));
