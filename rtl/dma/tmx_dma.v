@@ -241,6 +241,11 @@ module tmx_dma #(
   input wire [JOB_W-1:0] oldest_job;
   output wire quiet;
 
+  // A and B line queues. The layout build's array needs a quarter of the
+  // shipped build's operand bytes a cycle, so four entries cover its port
+  // waits.
+  localparam integer LINE_DEPTH = (LANES < 8) ? 4 : 8;
+
   wire rd_err_valid;
   wire [ERR_W-1:0] rd_err_code;
   wire [JOB_W-1:0] rd_err_job;
@@ -313,8 +318,9 @@ module tmx_dma #(
   end
 
   tmx_dma_rd #(
-      .LANES (LANES),
-      .SPM_KB(SPM_KB)
+      .LANES     (LANES),
+      .SPM_KB    (SPM_KB),
+      .LINE_DEPTH(LINE_DEPTH)
   ) u_rd (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -6,8 +6,9 @@
 // lines go to the scratchpad write ports, scale lines to the scale store, and
 // parameter lines become column records or prior C lines for tmx_acc.
 module tmx_dma_rd #(
-    parameter integer LANES  = 8,
-    parameter integer SPM_KB = 128
+    parameter integer LANES      = 8,
+    parameter integer SPM_KB     = 128,
+    parameter integer LINE_DEPTH = 8
 ) (
     clk,
     rst_n,
@@ -876,13 +877,16 @@ module tmx_dma_rd #(
         assign cut_mode     = align_mode;
       end
 
-      // The parameter and scale writers take one line a cycle, and four
-      // entries keep them fed
+      // The parameter and scale writers take one line a cycle. The parameter
+      // stream also has one cutter, so two entries keep it fed, and the scale
+      // queue keeps four because its im2col gather can push two lines.
       tmx_dma_rd_lbuf #(
           .LANES (LANES),
           .SPM_KB(SPM_KB),
           .WIDTH (ENT_W),
-          .DEPTH (((s == SP) || (s == SS)) ? 4 : 8)
+          .DEPTH ((s == SP) ? 2 : ((s == SS) ? 4 : LINE_DEPTH)),
+          .PUSHES((s == SP) ? 1 : 2),
+          .POPS  (((s == SP) || (s == SS)) ? 1 : 2)
       ) u_lines (
           .clk(clk),
           .rst_n(rst_n),

@@ -369,7 +369,8 @@ module tmx_dma_wr #(
 
   tmx_dma_wr_pack #(
       .LANES (LANES),
-      .SPM_KB(SPM_KB)
+      .SPM_KB(SPM_KB),
+      .IN_W  (SOUT_W)
   ) u_scale_pack (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -379,7 +380,7 @@ module tmx_dma_wr #(
       .s_cmd        (scmd_data),
       .s_out_valid  (s_sout_valid),
       .s_out_ready  (sout_ready),
-      .s_out_data   ({{(AXI_DW - SOUT_W) {1'b0}}, s_sout_data}),
+      .s_out_data   (s_sout_data),
       .s_out_bytes  ({{(7 - SOUT_CNT_W) {1'b0}}, s_sout_count}),
       .s_out_last   (1'b1),
       .m_beat_valid (sbeat_in_valid),

@@ -5,7 +5,8 @@
 // burst closes at 16 beats, at a 4 KB boundary, at a gap and at the block end.
 module tmx_dma_wr_pack #(
     parameter integer LANES  = 8,
-    parameter integer SPM_KB = 128
+    parameter integer SPM_KB = 128,
+    parameter integer IN_W   = 512
 ) (
     clk,
     rst_n,
@@ -50,7 +51,7 @@ module tmx_dma_wr_pack #(
 
   input wire s_out_valid;
   output wire s_out_ready;
-  input wire [AXI_DW-1:0] s_out_data;
+  input wire [IN_W-1:0] s_out_data;
   input wire [6:0] s_out_bytes;
   input wire s_out_last;
 
@@ -110,11 +111,17 @@ module tmx_dma_wr_pack #(
   wire beat_take = s_out_valid && s_out_ready && (state_reg == ST_ROW);
   wire drop_take = s_out_valid && s_out_ready && (state_reg == ST_DROP);
 
-  // Byte rotation onto the grid
+  // Byte rotation onto the grid. A narrow row (the scale packer's) is padded
+  // here rather than by the caller, so that synthesis drops the zero bytes
+  // from the first stages.
   wire [511:0] rotate_stage[0:6];
-  assign rotate_stage[0] = s_out_data;
   genvar stage;
   generate
+    if (IN_W < AXI_DW) begin : g_pad
+      assign rotate_stage[0] = {{(AXI_DW - IN_W) {1'b0}}, s_out_data};
+    end else begin : g_full
+      assign rotate_stage[0] = s_out_data;
+    end
     for (stage = 0; stage < 6; stage = stage + 1) begin : g_rotate
       localparam integer SHIFT = 8 << stage;
       assign rotate_stage[stage+1] = pos_reg[stage] ?
