@@ -481,9 +481,10 @@ module tmx_seq_load #(
     end
   end
 
-  // Job registers and loop counters
+  // Job registers and loop counters. The record fields load at every job
+  // start and again when an early job is taken the second time.
   always @(posedge clk) begin
-    if (record_take) begin
+    if (job_start || record_take) begin
       clamp_lo_f_reg <= s_job_data[J_CLAMP_LO_F+:32];
       clamp_hi_f_reg <= s_job_data[J_CLAMP_HI_F+:32];
       leaky_reg <= s_job_data[J_LEAKY+:32];
@@ -504,87 +505,69 @@ module tmx_seq_load #(
       sb_addr_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
       sd_row_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
       sd_addr_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
-    end else if (job_start) begin
-      job_reg <= in_job;
-      fmt_a_reg <= in_fmt_a;
-      fmt_b_reg <= s_job_data[J_FMT_B+:FMT_W];
-      fmt_d_reg <= in_fmt_d;
-      acc_reg <= s_job_data[J_ACC+:ACC_W];
-      init_reg <= in_init;
-      act_reg <= s_job_data[J_ACT+:3];
-      clamp_lo_reg <= s_job_data[J_CLAMP_LO+:8];
-      clamp_hi_reg <= s_job_data[J_CLAMP_HI+:8];
-      clamp_lo_f_reg <= s_job_data[J_CLAMP_LO_F+:32];
-      clamp_hi_f_reg <= s_job_data[J_CLAMP_HI_F+:32];
-      leaky_reg <= s_job_data[J_LEAKY+:32];
-      need_prm_reg <= (in_init == INIT_BIAS) || (in_fmt_d != OUT_INT32);
-      prior_reg <= in_init == INIT_PRIOR;
-      fp4_reg <= in_fp4;
-      wide_reg <= in_wide;
-      mx_reg <= in_mx;
-      mx_out_reg <= in_mx_out;
-      nibble_reg <= in_fp4 && !in_k1[0];
-      conv_reg <= in_conv;
-      trans_reg <= in_trans;
-      case (in_fmt_d)
-        OUT_INT32, OUT_FP32: esize_sh_reg <= 2'd2;
-        OUT_FP16, OUT_BF16: esize_sh_reg <= 2'd1;
-        default: esize_sh_reg <= 2'd0;
-      endcase
-      a_stride_reg <= s_job_data[J_A_STRIDE+:32];
-      b_stride_reg <= s_job_data[J_B_STRIDE+:32];
-      d_stride_reg <= s_job_data[J_D_STRIDE+:32];
-      b_blk_step_reg <= in_b_blk_step;
-      b_chunk_step_reg <= in_b_chunk_step;
-      c_stride_reg <= s_job_data[J_C_STRIDE+:32];
-      sa_stride_reg <= s_job_data[J_SA_STRIDE+:32];
-      sb_stride_reg <= in_sb_stride;
-      sb_blk_step_reg <= in_sb_blk_step;
-      sb_chunk_step_reg <= in_sb_chunk_step;
-      sd_stride_reg <= s_job_data[J_SD_STRIDE+:32];
-      a_bstr_reg <= s_job_data[J_A_BSTR+:32];
-      b_bstr_reg <= s_job_data[J_B_BSTR+:32];
-      d_bstr_reg <= s_job_data[J_D_BSTR+:32];
-      sa_bstr_reg <= s_job_data[J_SA_BSTR+:32];
-      sb_bstr_reg <= s_job_data[J_SB_BSTR+:32];
-      sd_bstr_reg <= s_job_data[J_SD_BSTR+:32];
-      a_base_reg <= s_job_data[J_A_ADDR+:AXI_AW];
-      b_base_reg <= s_job_data[J_B_ADDR+:AXI_AW];
-      d_base_reg <= s_job_data[J_D_ADDR+:AXI_AW];
-      p_base_reg <= s_job_data[J_P_ADDR+:AXI_AW];
-      sa_base_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
-      sb_base_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
-      sd_base_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
 
-      batch_last_reg <= in_attn ? s_job_data[J_BATCH+:BATCH_W] - 1'b1 : {BATCH_W{1'b0}};
-      bi_last_reg <= in_m1[MDIM_W-1:BLK_W];
-      bj_last_reg <= in_n1[DIM_W-1:BLK_W];
-      c_last_reg <= in_kb1[KB_W-1:CHUNK_SH];
-      rows_tail_reg <= in_m1[BLK_W-1:0];
-      cols_tail_reg <= in_n1[BLK_W-1:0];
-      bytes_tail_reg <= in_kb1[CHUNK_SH-1:0];
-      scl_tail_reg <= in_scl_tail;
-      krows_tail_reg <= in_krows_tail;
+      if (job_start) begin
+        job_reg <= in_job;
+        fmt_a_reg <= in_fmt_a;
+        fmt_b_reg <= s_job_data[J_FMT_B+:FMT_W];
+        fmt_d_reg <= in_fmt_d;
+        acc_reg <= s_job_data[J_ACC+:ACC_W];
+        init_reg <= in_init;
+        act_reg <= s_job_data[J_ACT+:3];
+        clamp_lo_reg <= s_job_data[J_CLAMP_LO+:8];
+        clamp_hi_reg <= s_job_data[J_CLAMP_HI+:8];
+        need_prm_reg <= (in_init == INIT_BIAS) || (in_fmt_d != OUT_INT32);
+        prior_reg <= in_init == INIT_PRIOR;
+        fp4_reg <= in_fp4;
+        wide_reg <= in_wide;
+        mx_reg <= in_mx;
+        mx_out_reg <= in_mx_out;
+        nibble_reg <= in_fp4 && !in_k1[0];
+        conv_reg <= in_conv;
+        trans_reg <= in_trans;
+        case (in_fmt_d)
+          OUT_INT32, OUT_FP32: esize_sh_reg <= 2'd2;
+          OUT_FP16, OUT_BF16: esize_sh_reg <= 2'd1;
+          default: esize_sh_reg <= 2'd0;
+        endcase
+        a_stride_reg <= s_job_data[J_A_STRIDE+:32];
+        b_stride_reg <= s_job_data[J_B_STRIDE+:32];
+        d_stride_reg <= s_job_data[J_D_STRIDE+:32];
+        b_blk_step_reg <= in_b_blk_step;
+        b_chunk_step_reg <= in_b_chunk_step;
+        c_stride_reg <= s_job_data[J_C_STRIDE+:32];
+        a_bstr_reg <= s_job_data[J_A_BSTR+:32];
+        b_bstr_reg <= s_job_data[J_B_BSTR+:32];
+        d_bstr_reg <= s_job_data[J_D_BSTR+:32];
+        a_base_reg <= s_job_data[J_A_ADDR+:AXI_AW];
+        b_base_reg <= s_job_data[J_B_ADDR+:AXI_AW];
+        d_base_reg <= s_job_data[J_D_ADDR+:AXI_AW];
+        p_base_reg <= s_job_data[J_P_ADDR+:AXI_AW];
 
-      batch_reg <= {BATCH_W{1'b0}};
-      bi_reg <= {BI_W{1'b0}};
-      bj_reg <= {BJ_W{1'b0}};
-      c_reg <= {CHUNK_W{1'b0}};
-      a_row_reg <= s_job_data[J_A_ADDR+:AXI_AW];
-      a_addr_reg <= s_job_data[J_A_ADDR+:AXI_AW];
-      b_blk_reg <= s_job_data[J_B_ADDR+:AXI_AW];
-      b_addr_reg <= s_job_data[J_B_ADDR+:AXI_AW];
-      d_row_reg <= s_job_data[J_D_ADDR+:AXI_AW];
-      d_addr_reg <= s_job_data[J_D_ADDR+:AXI_AW];
-      p_addr_reg <= s_job_data[J_P_ADDR+:AXI_AW];
-      c_row_reg <= s_job_data[J_C_ADDR+:AXI_AW];
-      c_addr_reg <= s_job_data[J_C_ADDR+:AXI_AW];
-      sa_row_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
-      sa_addr_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
-      sb_blk_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
-      sb_addr_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
-      sd_row_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
-      sd_addr_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
+        batch_last_reg <= in_attn ? s_job_data[J_BATCH+:BATCH_W] - 1'b1 : {BATCH_W{1'b0}};
+        bi_last_reg <= in_m1[MDIM_W-1:BLK_W];
+        bj_last_reg <= in_n1[DIM_W-1:BLK_W];
+        c_last_reg <= in_kb1[KB_W-1:CHUNK_SH];
+        rows_tail_reg <= in_m1[BLK_W-1:0];
+        cols_tail_reg <= in_n1[BLK_W-1:0];
+        bytes_tail_reg <= in_kb1[CHUNK_SH-1:0];
+        scl_tail_reg <= in_scl_tail;
+        krows_tail_reg <= in_krows_tail;
+
+        batch_reg <= {BATCH_W{1'b0}};
+        bi_reg <= {BI_W{1'b0}};
+        bj_reg <= {BJ_W{1'b0}};
+        c_reg <= {CHUNK_W{1'b0}};
+        a_row_reg <= s_job_data[J_A_ADDR+:AXI_AW];
+        a_addr_reg <= s_job_data[J_A_ADDR+:AXI_AW];
+        b_blk_reg <= s_job_data[J_B_ADDR+:AXI_AW];
+        b_addr_reg <= s_job_data[J_B_ADDR+:AXI_AW];
+        d_row_reg <= s_job_data[J_D_ADDR+:AXI_AW];
+        d_addr_reg <= s_job_data[J_D_ADDR+:AXI_AW];
+        p_addr_reg <= s_job_data[J_P_ADDR+:AXI_AW];
+        c_row_reg <= s_job_data[J_C_ADDR+:AXI_AW];
+        c_addr_reg <= s_job_data[J_C_ADDR+:AXI_AW];
+      end
     end else if (chunk_done) begin
       if (!c_is_last) begin
         c_reg <= c_reg + 1'b1;
