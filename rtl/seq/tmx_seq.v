@@ -375,6 +375,7 @@ module tmx_seq #(
       .m_blk_par       (m_blk_par),
       .m_blk_info      (m_blk_info),
       .half_free       (half_free_reg),
+      .half_loaded     (b_side),
       .prm_busy        (prm_busy_reg),
       .prior_ok        (prior_ok),
       .half_acquire    (half_acquire),

@@ -35,6 +35,7 @@ module tmx_seq_load #(
     m_blk_par,
     m_blk_info,
     half_free,
+    half_loaded,
     prm_busy,
     prior_ok,
     half_acquire,
@@ -130,6 +131,7 @@ module tmx_seq_load #(
   output wire [PJOB_W-1:0] m_blk_info;
 
   input wire [1:0] half_free;
+  input wire [1:0] half_loaded;
   input wire [1:0] prm_busy;
   input wire prior_ok;
   output wire half_acquire;
@@ -352,7 +354,13 @@ module tmx_seq_load #(
   wire block_go = (state_reg == LS_BLOCK) && !prm_busy[par_reg] && store_ready && !announce_due_reg;
   wire param_go = (state_reg == LS_PARAM) && ld_free;
   wire conv_ready;
-  wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg] && conv_ready;
+  // The next chunk's loads wait until the B side of the other half is in.
+  // Otherwise its scale loads, which win the read port, would overtake the
+  // current chunk's B tile at a job start. In steady state the other half is
+  // always complete by the time this half is free.
+  wire other_ready = half_free[!half_reg] || half_loaded[!half_reg];
+  wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg] && other_ready &&
+      conv_ready;
   wire load_b_go = (state_reg == LS_LOAD_B) && ld_free;
   wire scale_a_go = (state_reg == LS_SCALE_A) && ld_free && record_in;
   wire scale_b_go = (state_reg == LS_SCALE_B) && ld_free;
