@@ -60,7 +60,8 @@ module tmx_seq_sva #(
     prm_acquire,
     chunk_par,
     record_half_reg,
-    job_update
+    job_update,
+    ti_last
 );
 
   `include "tmx_defs.vh"
@@ -125,6 +126,7 @@ module tmx_seq_sva #(
   input logic chunk_par;
   input logic [1:0] record_half_reg;
   input logic job_update;
+  input logic [2*SUB_W-1:0] ti_last;
 
   wire live = rst_n && !flush;
 
@@ -332,6 +334,26 @@ module tmx_seq_sva #(
   a_groups_after_a :
   assert property (@(posedge clk) !live || (a_sent_sh[0] || (a_groups_sh[0] == '0)) &&
                    (a_sent_sh[1] || (a_groups_sh[1] == '0)));
+
+  // A new chunk's A load waits until the other half is free, or holds its B
+  // side and at least half of its A row groups
+  wire other_half = !ld_half;
+  wire [SUB_W-1:0] other_ti_last = other_half ? u_step.ti_last_reg[1] : u_step.ti_last_reg[0];
+  wire other_b_side = b_done_sh[other_half] &&
+      (!mx_half_reg[other_half] || (s_count_sh[other_half] == 2'd2));
+
+  a_load_a_after_other :
+  assert property (@(posedge clk) !live || !ld_tile_a || half_free_reg[other_half] ||
+                   (other_b_side &&
+                    (a_groups_sh[other_half] > {2'b00, other_ti_last[SUB_W-1:1]})));
+
+  wire [SUB_W-1:0] step_ti_last_0 = u_step.ti_last_reg[0];
+  wire [SUB_W-1:0] step_ti_last_1 = u_step.ti_last_reg[1];
+
+  a_ti_last_matches :
+  assert property (@(posedge clk) !live ||
+                   ((half_free_reg[0] || (ti_last[SUB_W-1:0] == step_ti_last_0)) &&
+                    (half_free_reg[1] || (ti_last[2*SUB_W-1:SUB_W] == step_ti_last_1))));
 
   // While the load walker waits to send B, its A is sent or on the bus
   wire load_b_next = u_load.state_reg == u_load.LS_LOAD_B;

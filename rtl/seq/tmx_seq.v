@@ -159,6 +159,17 @@ module tmx_seq #(
   assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2));
   assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2));
 
+  // The load walker sends the next chunk once the other half has its B side
+  // and at least half of its A row groups. At a job start that keeps the next
+  // chunk's loads, whose scale reads win the port, from overtaking the B tile
+  // and from starving the A rows that compute still needs.
+  reg [SUB_W-1:0] ti_last_reg[0:1];
+  wire [2*SUB_W-1:0] ti_last = {ti_last_reg[1], ti_last_reg[0]};
+  wire [1:0] half_loaded;
+
+  assign half_loaded[0] = b_side[0] && (a_groups_reg[0] > {2'b00, ti_last[SUB_W-1:1]});
+  assign half_loaded[1] = b_side[1] && (a_groups_reg[1] > {2'b00, ti_last[2*SUB_W-1:SUB_W+1]});
+
   // A half claimed while its job waits for the extension record is not
   // computed until the load walker has left the chunk, which it does only
   // once the record is in and the block is announced. That keeps the walker
@@ -183,6 +194,7 @@ module tmx_seq #(
       for (h = 0; h < 2; h = h + 1) begin
         s_count_reg[h]  <= 2'd0;
         a_groups_reg[h] <= {GROUP_W{1'b0}};
+        ti_last_reg[h]  <= {SUB_W{1'b0}};
       end
     end else begin
       for (h = 0; h < 2; h = h + 1) begin
@@ -195,6 +207,7 @@ module tmx_seq #(
           if (half_acquire && (chunk_half == h[0])) begin
             half_free_reg[h] <= 1'b0;
             mx_half_reg[h]   <= chunk_mx;
+            ti_last_reg[h]   <= chunk_ti_last;
           end
           if (s_ld_bdone_valid && (s_ld_bdone_half == h[0])) begin
             b_done_reg[h] <= 1'b1;
@@ -375,7 +388,7 @@ module tmx_seq #(
       .m_blk_par       (m_blk_par),
       .m_blk_info      (m_blk_info),
       .half_free       (half_free_reg),
-      .half_loaded     (b_side),
+      .half_loaded     (half_loaded),
       .prm_busy        (prm_busy_reg),
       .prior_ok        (prior_ok),
       .half_acquire    (half_acquire),

@@ -354,10 +354,8 @@ module tmx_seq_load #(
   wire block_go = (state_reg == LS_BLOCK) && !prm_busy[par_reg] && store_ready && !announce_due_reg;
   wire param_go = (state_reg == LS_PARAM) && ld_free;
   wire conv_ready;
-  // The next chunk's loads wait until the B side of the other half is in.
-  // Otherwise its scale loads, which win the read port, would overtake the
-  // current chunk's B tile at a job start. In steady state the other half is
-  // always complete by the time this half is free.
+  // The next chunk waits for the other half to be far enough along, which
+  // tmx_seq judges (half_loaded). A free half needs nothing.
   wire other_ready = half_free[!half_reg] || half_loaded[!half_reg];
   wire chunk_go = (state_reg == LS_CHUNK) && ld_free && half_free[half_reg] && other_ready &&
       conv_ready;
