@@ -127,6 +127,18 @@ once tmx_post has released it (``m_prm_free``), and compute may start a block
 once its parameters are in. Parameters are loaded only when the job needs
 them (bias start value, or an output format other than INT32).
 
+The load walker sends the next chunk only once the other half is free, or
+holds its B side and at least half of its A row groups. In steady state this
+costs nothing, because a half is claimed only after compute has released it,
+and by then the other half was loaded long ago. It matters at the start of a
+job, when both halves are free. There the second chunk's scale loads, which
+win the read port, would otherwise overtake the first chunk's B tile, and its
+A and B loads would take the port from the first chunk's A rows, which compute
+needs one group every 128 steps. In the MXFP4 utilization job this moves the
+first step from 1,388 to about 1,300 cycles after the doorbell and removes a
+stall of about 100 cycles in the first chunk that some placements showed
+(``make test``, ``utilization_mxfp4_256``, shipped build).
+
 MX scales
 ---------
 
@@ -722,6 +734,14 @@ Until then the walker holds everything that reads a record field:
   (a prior C job's ``LD_PRIOR`` included),
 * every step of the claimed half, so that no final step can reach tmx_post
   before its block announcement.
+
+Only the first job after an idle period waits for its record like this.
+tmx_cmd fetches the next descriptor and its record as soon as tmx_seq has
+taken the current job (both takes of an early job) and fewer than four jobs
+are in flight. The record of a job is therefore in by the time the load
+walker has sent the last load of the job before it, unless those loads took
+less than about two read latencies, and both takes then happen in two
+consecutive cycles.
 
 Both sides tell an early job by the same rule, an MX operand, a float output
 or leaky ReLU on any job but a convolution. A convolution needs
