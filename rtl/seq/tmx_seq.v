@@ -167,8 +167,8 @@ module tmx_seq #(
   wire [2*SUB_W-1:0] ti_last = {ti_last_reg[1], ti_last_reg[0]};
   wire [1:0] half_loaded;
 
-  assign half_loaded[0] = b_side[0] && (a_groups_reg[0] > {2'b00, ti_last[SUB_W-1:1]});
-  assign half_loaded[1] = b_side[1] && (a_groups_reg[1] > {2'b00, ti_last[2*SUB_W-1:SUB_W+1]});
+  assign half_loaded[0] = b_side[0] && (a_groups_reg[0] > ({1'b0, ti_last[SUB_W-1:0]} >> 1));
+  assign half_loaded[1] = b_side[1] && (a_groups_reg[1] > ({1'b0, ti_last[2*SUB_W-1:SUB_W]} >> 1));
 
   // A half claimed while its job waits for the extension record is not
   // computed until the load walker has left the chunk, which it does only
