@@ -382,12 +382,29 @@ like the scale stream's, up to the depth of the A beat queue. The row walk
 and the im2col walk of a stream take turns: a command of the other kind waits
 until the stream is empty.
 
-Every piece is read as part of its own row's run, so a burst carries at most
-the adjacent taps of one output pixel (three 64-byte taps of a 3×3 kernel
-with 64 INT8 channels, for example). With a 16-beat A queue the reservation
-bounds the load, and the rates below were measured in the shipped build at a
-120-cycle read latency and three beats in four (3×3 kernel, padding 1,
-32×32 output, ``make -f dv/unit/dma/run.mk``).
+When every tap of a chunk is a whole number of lines (``CBYTES = TBYTES``,
+both a multiple of 32, and the chunk's start and length too) and the taps of
+neighbouring output pixels lie less than 64 bytes apart (``SX·PIX < TBYTES +
+64``), the A walk goes tap-major. It cuts the tile into runs of output pixels
+that end at the end of an output row or of the tile, and for each tap segment
+of the chunk it walks every pixel of the run, one piece per pixel, so each
+piece is whole lines of one row from its own first slice on. Pieces less than
+64 bytes apart join one read of at most 15 pieces and 2 KB, so every beat of
+a read holds a byte of the load. A piece that starts in the beat where the
+previous one ends carries a keep mark, so that the packer does not drop that
+beat. The packer writes each tap-major piece's lines by themselves, so no
+line waits for bytes of a later burst. Rows still finish in order, because
+the last tap segment of a run goes over its pixels in order, so the A
+row-group reports keep their meaning. The A piece queue holds 64 pieces,
+about as many as the A beat queue holds beats.
+
+A tap of part of a line (16 or 48 INT8 channels, 32 FP4 channels), a layer
+whose pixels lie 64 bytes or more apart, and every scale walk go row by row:
+each piece is read as part of its own row's run, so a burst carries at most
+the adjacent taps of one output pixel. The rates below were measured in the
+shipped build at a 120-cycle read latency and three beats in four (3×3
+kernel, padding 1, 32×32 output, ``make -f dv/unit/dma/run.mk``). The
+stride-2 layer goes row by row.
 
 .. list-table::
    :header-rows: 1
@@ -397,13 +414,13 @@ bounds the load, and the rates below were measured in the shipped build at a
      - Bytes a cycle
    * - ``un_conv_rate``
      - 64 channels, stride 1
-     - 8.40
+     - 27.36
    * - ``un_conv_rate_c16``
      - 16 channels, stride 1
-     - 2.10
+     - 4.08
    * - ``xf_conv_rate_s2``
      - 64 channels, stride 2
-     - 8.28
+     - 14.56
 
 Plane stride
 ------------
@@ -714,7 +731,7 @@ read streams still issue a burst only when the queue has room for it, and
      - Width
      - Macros
    * - A and B read beats
-     - 16 each
+     - 64 each
      - 512
      - 8 each
    * - Scale read beats
@@ -740,8 +757,11 @@ The line queues behind the realigners, the realigner windows and the
 transposer stay in flops. A line queue takes and gives two lines a cycle,
 which one macro port cannot do, and each one holds at most 2,296 bits. The
 parameter and scale writers take one line a cycle, so their realigners have
-one line cutter and their line queues four entries, against two cutters and
-eight entries for A and B.
+one line cutter and their line queues one read port. The parameter queue has
+two entries. The scale queue keeps four, because the im2col gather of the
+scale stream can push two lines a cycle. A and B have two cutters and eight
+entries in the shipped build, and four entries in the layout build, whose
+array needs a quarter of the operand bytes a cycle.
 
 Descriptor fetch
 ----------------

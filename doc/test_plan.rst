@@ -483,7 +483,11 @@ Accumulator
 
 The accumulator testbench (``dv/unit/acc``) drives tmx_acc and tmx_post
 with the step walk of tmx_seq and checks every drained value, write beat and
-entry free against the model's accumulation functions.
+entry free against the model's accumulation functions. Half of its prior C
+blocks send their C beside the block's own steps, each first update waiting
+for tmx_acc's report that its entry's C is written, and a case fails if no
+first update went out ahead of the block's last line of C. The bench also
+binds the prior C checker.
 
 .. list-table::
    :header-rows: 1
@@ -664,6 +668,12 @@ below, and every error against the interface specification's drain rules.
    * - ``xf_conv_s2_d2``
      - unit, layout
      - A 48-channel layer with stride 2 and dilation 2 and MXFP8 scales
+   * - ``xf_conv_tap``
+     - unit, layout
+     - Tap-major im2col layers with whole-line taps, strides and dilations 1
+       to 3, padding, unaligned starts and tiles that start inside an output
+       row, at a read latency of 20 to 200 cycles, read data on 80% of the
+       cycles and scratchpad ports refused on 20%
    * - ``un_conv_rate``, ``un_conv_rate_c16``, ``xf_conv_rate_s2``,
        ``un_trans_rate``, ``un_scale_trans_rate``
      - unit
@@ -744,10 +754,14 @@ compute has released, and that a half the load walker has left holds every
 tile and scale load of its chunk, each sent exactly once. It also proves the
 accumulator's 8-step update spacing and the drain-slot and parameter-parity
 rules. Every one of these properties is also a concurrent assertion that
-runs in every simulation. The lane proofs show a two-multiplier lane equal
-to a combinational specification for every FP4 and FP8 operand value,
-format pair and scale, by k-induction, and check the lane control on FP4
-steps to a depth of 8 cycles. The cmd proof runs tmx_cmd with a small
+runs in every simulation. The lane proofs feed a two-multiplier lane
+from raw operand bytes through tmx_unpack and show it equal to a
+combinational specification of those bytes for every INT8, FP8 and FP4
+operand value, format pair and scale, by k-induction, and check the lane
+control on INT8 and FP4 steps to a depth of 9 cycles. The INT8 proof takes
+the multiplier outputs as free values tied to the specification's products,
+and a separate proof shows each multiplier equal to that product of its
+operand registers. The cmd proof runs tmx_cmd with a small
 environment to a depth of 16 cycles from reset and shows that each launch
 reads the ring slot just past the jobs in flight, that jobs retire in ring
 order with the head at the oldest, that a failing job never retires and
