@@ -66,10 +66,12 @@ $(BUILDS:%=elab-%-macros): elab-%-macros:
 test:
 	$(MAKE) -j3 test-model test-unit test-top
 
-# Reference model alone, cross-checked in Python, and the software header
-# checked against the model's register map and encodings
+# Reference model alone, cross-checked in Python, the software header
+# checked against the model's register map and encodings, and the test plan
+# against the test lists
 test-model:
 	$(PYTHON) dv/py/check_regs.py
+	$(PYTHON) dv/py/check_plan.py
 	$(MAKE) -f dv/model/model.mk BUILD=$(BUILD) PYTHON=$(PYTHON) run
 
 UNIT_JOBS ?= $(shell n=$$(nproc); [ $$n -ge 4 ] && echo 4 || echo $$n)
