@@ -131,6 +131,8 @@ module tmx_energy_seq_mon #(
     s_ld_sdone_valid,
     s_ld_sdone_half,
     s_ld_cdone_valid,
+    s_pc_done,
+    s_pc_entry,
     m_step_valid,
     m_step_half,
     m_step_k,
@@ -159,6 +161,8 @@ module tmx_energy_seq_mon #(
   input wire s_ld_sdone_valid;
   input wire s_ld_sdone_half;
   input wire s_ld_cdone_valid;
+  input wire s_pc_done;
+  input wire [2*SUB_W-1:0] s_pc_entry;
   input wire m_step_valid;
   input wire m_step_half;
   input wire [SLICE_W-1:0] m_step_k;
@@ -184,6 +188,13 @@ module tmx_energy_seq_mon #(
   int last_job;
   int last_par;
   longint last_order;
+  // The last step of a prior C block's first chunk also waits for the whole
+  // block's C, which shows only when the next chunk starts
+  bit last_first_prior;
+  tmx_block_load last_prior;
+  longint last_start;
+  longint last_ready;
+  bit first_chunk;
 
   function automatic tmx_chunk_load chunk_for(bit half, int job, bit tile_b);
     tmx_chunk_load load;
@@ -267,13 +278,24 @@ module tmx_energy_seq_mon #(
     tmx_energy_probe::note("parameter report with no load waiting for it");
   endfunction
 
+  // One C load is out at a time, and the block that waits for it may
+  // already have taken its record
+  function automatic tmx_block_load prior_waiting();
+    if (block_prior != null && block_prior.done < 0) return block_prior;
+    foreach (priors[i]) if (priors[i].done < 0) return priors[i];
+    return null;
+  endfunction
+
   function automatic void report_prior(longint now);
-    foreach (priors[i])
-    if (priors[i].done < 0) begin
-      priors[i].done = now;
-      return;
-    end
-    tmx_energy_probe::note("prior C report with no load waiting for it");
+    tmx_block_load record = prior_waiting();
+    if (record == null) tmx_energy_probe::note("prior C report with no load waiting for it");
+    else record.done = now;
+  endfunction
+
+  function automatic void report_entry(int entry, longint now);
+    tmx_block_load record = prior_waiting();
+    if (record == null) tmx_energy_probe::note("prior C entry report with no load waiting for it");
+    else if (!record.entries.exists(entry)) record.entries[entry] = now;
   endfunction
 
   // A step is waited for from the cycle after the previous step, or after its
@@ -289,6 +311,16 @@ module tmx_energy_seq_mon #(
     bit new_block = !have_step || job != last_job || par != last_par;
     longint ready = 0;
     longint start = have_step ? last_step + 1 : 0;
+
+    if (new_chunk && have_step && last_first_prior) begin
+      longint from = (last_ready > last_start) ? last_ready : last_start;
+      if (last_prior.done < 0)
+        tmx_energy_probe::note($sformatf("first chunk of job %0d left before its C", last_job));
+      else if (last_prior.done >= from && last_prior.done < last_step)
+        tmx_energy_probe::add_load(from, last_prior.done);
+    end
+    if (new_block) first_chunk = 1'b1;
+    else if (new_chunk) first_chunk = 1'b0;
 
     if (new_chunk) begin
       while (chunks[half].size() > 0 && chunks[half][0].started) void'(chunks[half].pop_front());
@@ -318,7 +350,17 @@ module tmx_energy_seq_mon #(
       if (ti < chunk.agrp.size() && chunk.agrp[ti] + 1 > ready) ready = chunk.agrp[ti] + 1;
     end
     if (block_param != null && block_param.done + 1 > ready) ready = block_param.done + 1;
-    if (block_prior != null && block_prior.done + 1 > ready) ready = block_prior.done + 1;
+    // A first update of a prior C block waits for its entry's C or for the
+    // whole block's C, whichever comes first
+    if (block_prior != null && m_step_tag[T_INIT]) begin
+      int entry = (ti << SUB_W) | int'(m_step_tag[T_TJ+:SUB_W]);
+      longint written = block_prior.done;
+      if (block_prior.entries.exists(entry) && (written < 0 || block_prior.entries[entry] < written))
+        written = block_prior.entries[entry];
+      if (written < 0)
+        tmx_energy_probe::note($sformatf("first update of job %0d entry %0d before its C", job, entry));
+      else if (written + 1 > ready) ready = written + 1;
+    end
 
     if (accepted.exists(job) && accepted[job] + 1 > start) start = accepted[job] + 1;
     if (ready > now) ready = now;
@@ -330,6 +372,10 @@ module tmx_energy_seq_mon #(
     if (new_chunk && chunk != null && chunk.issued > start)
       tmx_energy_probe::unclaimed_stalls += ((chunk.issued < ready) ? chunk.issued : ready) - start;
 
+    last_first_prior = first_chunk && (block_prior != null);
+    last_prior = block_prior;
+    last_start = start;
+    last_ready = ready;
     have_step = 1'b1;
     last_step = now;
     last_half = half;
@@ -351,6 +397,9 @@ module tmx_energy_seq_mon #(
       chunk = null;
       block_param = null;
       block_prior = null;
+      last_prior = null;
+      last_first_prior = 1'b0;
+      first_chunk = 1'b0;
       have_step = 1'b0;
       actual_run = -1;
     end else begin
@@ -360,6 +409,7 @@ module tmx_energy_seq_mon #(
       if (s_ld_bdone_valid) report_bdone(s_ld_bdone_half, now);
       if (s_ld_sdone_valid) report_sdone(s_ld_sdone_half, now);
       if (s_ld_pdone_valid) report_param(s_ld_pdone_par, now);
+      if (s_pc_done) report_entry(int'(s_pc_entry), now);
       if (s_ld_cdone_valid) report_prior(now);
       if (m_step_valid) step(now);
       if (stall_load) tmx_energy_probe::actual_load.push_back(now);
@@ -535,6 +585,8 @@ bind tmx_seq tmx_energy_seq_mon #(
     .s_ld_sdone_valid(s_ld_sdone_valid),
     .s_ld_sdone_half (s_ld_sdone_half),
     .s_ld_cdone_valid(s_ld_cdone_valid),
+    .s_pc_done       (s_pc_done),
+    .s_pc_entry      (s_pc_entry),
     .m_step_valid    (m_step_valid),
     .m_step_half     (m_step_half),
     .m_step_k        (m_step_k),

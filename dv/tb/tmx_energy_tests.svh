@@ -24,6 +24,8 @@ endclass
 class tmx_block_load;
   int job;
   longint done;
+  // Prior C entries reported written, by {ti, tj}
+  longint entries[int];
 
   function new(int job_value);
     job = job_value;
@@ -439,11 +441,14 @@ class tmx_energy_tests extends tmx_load_tests;
     longint accessed;
     env.axi.set_mode_fast();
     start(4);
-    env.axil.write(REG_IDLE_DELAY, 32);
+    // Register accesses leave the SRAMs asleep, so the delay stays long until
+    // the checks of the first job are done and the window is open
+    env.axil.write(REG_IDLE_DELAY, 16'hFFFF);
     tmx_energy_probe::ram_watch = 1'b1;
     toggle_open();
     run_one(zero_skip_job(33), "before sleep");
     toggle_mark();
+    env.axil.write(REG_IDLE_DELAY, 32);
     env.cycles(400);
     asleep = toggle_save("fall_asleep");
 
