@@ -139,6 +139,29 @@ first step from 1,388 to about 1,300 cycles after the doorbell and removes a
 stall of about 100 cycles in the first chunk that some placements showed
 (``make test``, ``utilization_mxfp4_256``, shipped build).
 
+Read bursts from the four streams and the descriptor reads share one AR
+register, and one of the 16 read slots is always left for descriptors.
+Descriptor reads go first, then scale and parameter bursts, which have few
+bursts in flight and would otherwise wait behind every operand beat already
+queued in memory. B comes next while it holds fewer than 12 slots and the A
+stream loads the same half, or fewer than 6 while A still loads the other
+half. Any other slot goes to the stream with the fewest beats in flight, so
+4-beat A bursts and 16-beat B bursts share the port evenly. Each stream's
+half is taken from the load command that its burst generator is working on.
+
+The two B limits follow from what compute waits for. A chunk starts once its
+whole B tile and its first A row group are in, so at the start of a job, when
+both streams fill half 0, every A row read beyond group 0 only delays the
+first step. With 12 slots of 16 beats for B and 3 slots of 4 beats for A, A
+holds about 6% of the beats in flight while the first B tile of the MXFP4
+utilization job loads, where 6 slots left it about 27%. There the first step
+comes 1,253 to 1,297 cycles after the doorbell over the five seeds of the
+test list, against 1,301 at seed 77 with a single limit of 6 slots (``make
+test``, ``utilization_mxfp4_256``, shipped build). Later in a job, the next
+chunk's B tile loads while A still fills the half that compute is working
+through. Six slots of 16 beats then cover the port at a 120-cycle latency,
+and the other nine keep A's rows ahead of compute.
+
 MX scales
 ---------
 

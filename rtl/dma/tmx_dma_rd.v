@@ -188,6 +188,7 @@ module tmx_dma_rd #(
   localparam integer A_BEATS = 64;  // reserved at issue during im2col
   localparam integer B_BEATS = 64;  // reserved at issue while the transposer drains
   localparam [4:0] B_FIRST = 5'd6;  // read slots B may take ahead of A
+  localparam [4:0] B_FIRST_SAME = 5'd12;  // the same, while A loads the same half
 
   // Routed command fields
   localparam integer X_JOB = 0;
@@ -451,6 +452,9 @@ module tmx_dma_rd #(
   wire [B_CNT_W-1:0] b_queued;
   wire b_cmd_take;
   wire b_cmd_trans;
+  wire b_cmd_half;
+  wire a_cmd_take;
+  wire a_cmd_half;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -675,6 +679,7 @@ module tmx_dma_rd #(
         assign b_queued    = beat_count;
         assign b_cmd_take  = cmd_valid && cmd_ready;
         assign b_cmd_trans = cmd_data[X_MODE];
+        assign b_cmd_half  = cmd_data[X_HALF];
       end else begin : g_level
         wire unused_level = ^beat_count;
       end
@@ -838,6 +843,12 @@ module tmx_dma_rd #(
         wire [ 5:0] run_offset = run_data[RUN_ADDR+:6];
         wire [12:0] run_span = {7'd0, run_offset} + {1'b0, run_data[RUN_BYTES+:LBYTES_W]};
 
+        if (s == SA) begin : g_a_half
+          wire cv_take = cv_cmd_valid && cv_cmd_ready;
+          assign a_cmd_take = (cmd_valid && cmd_ready) || cv_take;
+          assign a_cmd_half = cv_take ? cv_cmd_data[L_HALF] : cmd_data[X_HALF];
+        end
+
         assign conv_mode[s] = mode_reg;
         assign conv_room[s] = cv_room && (mode_reg || normal_idle);
         assign agen_valid = mode_reg ? run_valid : cmd_valid;
@@ -933,11 +944,15 @@ module tmx_dma_rd #(
   // AR arbitration. Descriptors go first, then scales and parameters. Those
   // two streams have few bursts in flight and each burst waits behind every
   // beat already queued in memory, so they lose most at start-up if they
-  // queue behind B as well. B comes next while it holds fewer than 6 read
-  // slots, which is enough for the port at 120 cycles, and the slots left keep
-  // the first A row groups coming. Otherwise the stream with the fewest beats
-  // in flight wins, so that short A bursts and long B bursts share the read
-  // bandwidth evenly. Ties go to the lower stream number.
+  // queue behind B as well. B comes next while it holds fewer than 12 read
+  // slots and A fills the same scratchpad half, or fewer than 6 while A
+  // still fills the other half. A chunk starts once its whole B tile and its
+  // first A row group are in, so in a job's first chunk every further A row
+  // read ahead of B delays the first step. Six slots are enough for the port
+  // at 120 cycles, and the slots left keep the older half's A rows coming.
+  // Otherwise the stream with the fewest beats in flight wins, so that short
+  // A bursts and long B bursts share the read bandwidth evenly. Ties go to
+  // the lower stream number.
   reg ar_valid_reg;
   reg [3:0] ar_id_reg;
   reg [AXI_AW-1:0] ar_addr_reg;
@@ -950,8 +965,27 @@ module tmx_dma_rd #(
   wire grant_cmd = rst_n && !flush && ar_free && s_dsc_valid && cmd_slot;
   wire data_open = rst_n && !flush && ar_free && !grant_cmd && data_slot;
 
+  // Halves of the running A and B loads
+  reg a_half_reg;
+  reg b_half_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      a_half_reg <= 1'b0;
+      b_half_reg <= 1'b0;
+    end else begin
+      if (a_cmd_take) begin
+        a_half_reg <= a_cmd_half;
+      end
+      if (b_cmd_take) begin
+        b_half_reg <= b_cmd_half;
+      end
+    end
+  end
+
+  wire [4:0] b_first_slots = (a_half_reg == b_half_reg) ? B_FIRST_SAME : B_FIRST;
   wire [STREAMS-1:0] ready_stream = burst_valid & info_room;
-  wire b_first = ready_stream[SB] && (info_count[SB] < B_FIRST);
+  wire b_first = ready_stream[SB] && (info_count[SB] < b_first_slots);
 
   reg [STREAMS-1:0] fewest;
   integer x;
