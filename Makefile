@@ -267,13 +267,14 @@ GATE_NETLISTS = $(if $(filter netlist,$(GATE_FROM)),$(NETLIST_FILES),\
 	$(foreach b,$(GATE_BLOCK) $(GATE_PARTS_$(GATE_BLOCK)),$(call SYN_NETLIST,$(b))))
 # GATE_FROM=netlist takes the netlists and RTL units of make test-netlist
 GATE_RTL = $(if $(filter netlist,$(GATE_FROM)),$(NETLIST_SOURCES))
+GATE_TOP_RTL = $(and $(filter netlist,$(GATE_FROM)),$(if $(filter top,$(NETLIST_BLOCKS)),,rtl))
 
 gate-x:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for n in $(GATE_NETLISTS); do test -f $$n || { echo "no netlist $$n, run make synth first"; exit 1; }; done
 	$(PYTHON) dv/netlist/netlist_top.py --netlists $(GATE_NETLISTS) --top tmx_$(GATE_BLOCK) --out $(GATE_DIR) \
 	  $(if $(GATE_RTL),--rtl $(GATE_RTL) --lanes 2 --spm-kb 16)
-	$(PYTHON) syn/gate_x.py --netlist $(if $(GATE_RTL),rtl/tmx_top.v --parameters LANES=2$(,)SPM_KB=16,$(GATE_DIR)/netlist.v) \
+	$(PYTHON) syn/gate_x.py --netlist $(if $(GATE_TOP_RTL),rtl/tmx_top.v --parameters LANES=2$(,)SPM_KB=16,$(GATE_DIR)/netlist.v) \
 	  --top tmx_$(GATE_BLOCK) --out $(GATE_DIR)
 	/usr/bin/time -f "iverilog %e s, %M KB" iverilog -g2012 -DTMX_MACROS -Irtl/include -o $(GATE_DIR)/sim.vvp -s gate_x_tb \
 	  $(GATE_DIR)/gate_x_tb.v -c $(GATE_DIR)/rtl.f $(GATE_DIR)/netlist.v $(GATE_MACROS) $(GATE_CELLS) 2> $(GATE_DIR)/iverilog.log \
@@ -290,10 +291,15 @@ gate-x:
 # CI. The top-level testbench drives the stitched netlist with the ASAP7 cell
 # models and the macro models, and checks it against the reference model as
 # in RTL simulation. The RTL checkers of dv/sva and the testbench's own
-# monitors bind to RTL internals, so they are left out. Units named in
+# monitors bind to RTL internals, so they are left out. The flip-flops are
+# the nonblocking models of dv/netlist/asap7_flops.v, because Verilator runs
+# the stock UDP flops ahead of RTL registers. Units named in
 # NETLIST_RTL stay RTL, and NETLIST_NICK=layout takes the unit netlists of
 # make pnr instead (with an RTL tmx_top, since make pnr has none of it).
 NETLIST_TESTS ?= int8_smoke_layout fp_subnormal_groups
+# The netlist's C++ is several times the RTL's, and -O0 compiles it in
+# about half the time of -O1 for a slower run of these short tests
+NETLIST_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 NETLIST_TIMEOUT ?= 14400
 NETLIST_DIR = $(BUILD)/netlist
 NETLIST_NICK ?= l2_s16
@@ -305,7 +311,7 @@ NETLIST_SHELL = $(if $(filter top,$(NETLIST_BLOCKS)),--shell)
 NETLIST_SOURCES = $(if $(if $(NETLIST_SHELL),$(NETLIST_RTL),rtl),$(shell python3 syn/flist.py rtl/tmx.f))
 NETLIST_DUT = -DTMX_MACROS -Wno-SPECIFYIGN -Wno-MODDUP -Wno-UNOPTFLAT -Wno-MULTIDRIVEN \
 	$(if $(NETLIST_SHELL),$(NETLIST_DIR)/tmx_top.sv) -F $(NETLIST_DIR)/rtl.f $(NETLIST_DIR)/netlist.v \
-	$(GATE_MACROS) $(GATE_CELLS)
+	$(GATE_MACROS) dv/netlist/asap7_flops.v $(GATE_CELLS:%=-v %)
 NETLIST_TB = dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv \
 	$(NETLIST_DIR)/tmx_energy_mon.sv dv/tb/tmx_tb_top.sv dv/tb/tmx_cov_dpi.cpp
 
@@ -313,13 +319,15 @@ test-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for n in $(NETLIST_FILES); do test -f $$n || { echo "no netlist $$n, run make synth SYN_LANES=2 SYN_SPM_KB=16 first"; exit 1; }; done
 	$(PYTHON) dv/netlist/netlist_top.py --netlists $(NETLIST_FILES) $(NETLIST_SHELL) --lanes 2 --spm-kb 16 \
-	  $(if $(NETLIST_SOURCES),--rtl $(NETLIST_SOURCES)) --monitor dv/tb/tmx_energy_mon.sv --out $(NETLIST_DIR)
+	  $(if $(NETLIST_SOURCES),--rtl $(NETLIST_SOURCES)) --monitor dv/tb/tmx_energy_mon.sv \
+	  --flops dv/netlist/asap7_flops.v --out $(NETLIST_DIR)
 	@sim=$(NETLIST_DIR)/tb/layout/obj/Vtmx_tb_top; \
 	if [ -f $$sim ] && [ -n "$$(find $(NETLIST_DIR) -maxdepth 1 -newer $$sim -name '*.*v' -o -newer $$sim -name '*.f')" ]; then \
 	  rm $$sim; fi
 	rm -f $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
 	/usr/bin/time -f "netlist tests %e s, %M KB" $(MAKE) -f dv/tb/top.mk BUILD=$(NETLIST_DIR) PYTHON=$(PYTHON) \
 	  COVERAGE=none TIMEOUT=$(NETLIST_TIMEOUT) DUT_layout="$(NETLIST_DUT)" SVA_SOURCES= TB_SOURCES="$(NETLIST_TB)" \
+	  CXX_OPT="$(NETLIST_CXX_OPT)" \
 	  $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
 	@failed=0; for t in $(NETLIST_TESTS); do \
 	  cat $(NETLIST_DIR)/tb/runs/$$t.result; grep -q '^PASS' $(NETLIST_DIR)/tb/runs/$$t.result || failed=1; \

@@ -14,6 +14,7 @@ parser.add_argument("--rtl", type=pathlib.Path, nargs="*", default=[],
 parser.add_argument("--lanes", type=int)
 parser.add_argument("--spm-kb", type=int)
 parser.add_argument("--monitor", type=pathlib.Path, help="dv/tb/tmx_energy_mon.sv")
+parser.add_argument("--flops", type=pathlib.Path, help="flip-flop models that replace the stock UDP cells")
 parser.add_argument("--out", type=pathlib.Path, required=True)
 args = parser.parse_args()
 
@@ -46,6 +47,16 @@ for path in args.netlists:
         origin[name] = path
     if found == 0:
         sys.exit(f"netlist_top: no module in {path}")
+
+# Every flip-flop or latch cell of the netlists needs its own model, because
+# the stock one is a UDP (see dv/netlist/asap7_flops.v)
+if args.flops:
+    modelled = set(re.findall(r"^module\s+(\w+)", args.flops.read_text(), re.MULTILINE))
+    used = set()
+    for text in modules.values():
+        used.update(re.findall(r"^\s*((?:DFF|SDF|DHL|DLL)\w*_ASAP7_75t_R)\s", text, re.MULTILINE))
+    if used - modelled:
+        sys.exit(f"netlist_top: no model in {args.flops} of {' '.join(sorted(used - modelled))}")
 
 # RTL units that stay RTL. The house rule of one module per file names each
 # file's module, so the RTL of a unit that comes as a netlist is left out.
