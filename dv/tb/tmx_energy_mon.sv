@@ -162,7 +162,7 @@ module tmx_energy_seq_mon #(
   input wire s_ld_sdone_half;
   input wire s_ld_cdone_valid;
   input wire s_pc_done;
-  input wire [2*SUB_W-1:0] s_pc_entry;
+  input wire [ENTRY_W-1:0] s_pc_entry;
   input wire m_step_valid;
   input wire m_step_half;
   input wire [SLICE_W-1:0] m_step_k;
