@@ -49,14 +49,14 @@ smtbmc bitwuzla
 [script]
 int8_mult: read_slang -D FORMAL -G MULTS=2 --top tmx_lane_mult tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_spec.sv tmx_lane_mult.sv
 int8_mult_quad: read_slang -D FORMAL -G MULTS=4 --top tmx_lane_mult tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_spec.sv tmx_lane_mult.sv
-int8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-fp8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-fp4: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-full_int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-full_fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
-full_fp8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_env.sv
+int8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+fp8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+fp4: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+full_int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+full_fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+full_fp8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
 mult: prep -top tmx_lane_mult
 ~mult: prep -top tmx_lane_env
 flatten
@@ -74,4 +74,5 @@ rtl/unpack/tmx_unpack.v
 rtl/unpack/tmx_unpack_line.v
 dv/formal/tmx_lane_spec.sv
 dv/formal/tmx_lane_mult.sv
+dv/formal/tmx_lane_sum_check.sv
 dv/formal/tmx_lane_env.sv

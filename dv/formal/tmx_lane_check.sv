@@ -130,7 +130,6 @@ module tmx_lane_check (
   // Lane, with the stage enables of tmx_array
   reg [ARRAY_LAT-1:0] valid_reg;
   reg [1:0] live_reg[0:ARRAY_LAT-1];
-  reg [GS_LANE_W-1:0] expect_reg[0:ARRAY_LAT-1];
   wire [GS_LANE_W-1:0] expected;
   wire [GS_LANE_W-1:0] lane_gs;
 
@@ -178,56 +177,33 @@ module tmx_lane_check (
   end
 
   always @(posedge clk) begin
-    live_reg[0]   <= live;
-    expect_reg[0] <= expected;
-    for (int k = 1; k < ARRAY_LAT; k++) begin
-      live_reg[k]   <= live_reg[k-1];
-      expect_reg[k] <= expect_reg[k-1];
-    end
+    live_reg[0] <= live;
+    for (int k = 1; k < ARRAY_LAT; k++) live_reg[k] <= live_reg[k-1];
   end
 
-  wire [GS_W-1:0] lane_group0 = lane_gs[0+:GS_W];
-  wire [GS_W-1:0] lane_group1 = lane_gs[GS_W+:GS_W];
-  wire [GS_W-1:0] spec_group0 = expect_reg[ARRAY_LAT-1][0+:GS_W];
-  wire [GS_W-1:0] spec_group1 = expect_reg[ARRAY_LAT-1][GS_W+:GS_W];
-  wire out_valid = rst_n && valid_reg[ARRAY_LAT-1];
-  wire [1:0] out_live = live_reg[ARRAY_LAT-1];
+  // Group sums and legal steps
+  wire pair_legal;
 
-  a_group0_spec :
-  assert property (@(posedge clk) !(out_valid && out_live[0]) || (lane_group0 == spec_group0));
+  tmx_lane_sum_check #(
+      .LANES  (LANES),
+      .SPM_KB (SPM_KB),
+      .DELAY  (ARRAY_LAT),
+      .FORMATS(FORMATS)
+  ) u_sums (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fmt_a     (fmt_a),
+      .fmt_b     (fmt_b),
+      .expected  (expected),
+      .lane_gs   (lane_gs),
+      .out_valid (rst_n && valid_reg[ARRAY_LAT-1]),
+      .out_live  (live_reg[ARRAY_LAT-1]),
+      .pair_legal(pair_legal)
+  );
 
-  a_group1_spec :
-  assert property (@(posedge clk) !(out_valid && out_live[1]) || (lane_group1 == spec_group1));
-
-  // Operand pairs of the interface specification, within FORMATS
-  function automatic logic pair_ok(input logic [FMT_W-1:0] a, input logic [FMT_W-1:0] b);
-    logic plain_fp8_a = (a == FMT_E4M3) || (a == FMT_E5M2);
-    logic plain_fp8_b = (b == FMT_E4M3) || (b == FMT_E5M2);
-    logic mx_fp8_a = (a == FMT_MXE4M3) || (a == FMT_MXE5M2);
-    logic mx_fp8_b = (b == FMT_MXE4M3) || (b == FMT_MXE5M2);
-    return (FORMATS[0] && a == FMT_INT8 && b == FMT_INT8) ||
-        (FORMATS[1] && ((plain_fp8_a && plain_fp8_b) || (mx_fp8_a && mx_fp8_b))) ||
-        (FORMATS[2] && ((a == FMT_FP4 && b == FMT_FP4) || (a == FMT_MXFP4 && b == FMT_MXFP4))) ||
-        (FORMATS[3] && ((a == FMT_FP16 && b == FMT_FP16) || (a == FMT_BF16 && b == FMT_BF16)));
-  endfunction
-
-  wire step_ok = !step_valid || ((step_aload || have_a_reg) && pair_ok(fmt_a, fmt_b));
+  wire step_ok = !step_valid || ((step_aload || have_a_reg) && pair_legal);
 
   a_step_legal :
   assume property (@(posedge clk) !rst_n || step_ok);
-
-`ifdef FORMAL
-  logic formal_started = 1'b0;
-  always @(posedge clk) formal_started <= 1'b1;
-
-  m_reset_first :
-  assume property (@(posedge clk) formal_started || !rst_n);
-
-  c_group0_checked :
-  cover property (@(posedge clk) out_valid && out_live[0] && spec_group0[GS_MANT+:GS_MANT_W] != '0);
-
-  c_group1_checked :
-  cover property (@(posedge clk) out_valid && out_live[1] && spec_group1[GS_MANT+:GS_MANT_W] != '0);
-`endif
 
 endmodule

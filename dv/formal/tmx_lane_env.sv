@@ -208,7 +208,6 @@ module tmx_lane_env (
 
   // Specification of the raw bytes, one cycle ahead of the lane
   wire [GS_LANE_W-1:0] expected;
-  reg  [GS_LANE_W-1:0] expect_reg[0:LAT-1];
 
   tmx_lane_spec #(
       .LANES (LANES),
@@ -224,37 +223,27 @@ module tmx_lane_env (
       .gs      (expected)
   );
 
-  always @(posedge clk) begin
-    expect_reg[0] <= expected;
-    for (int k = 1; k < LAT; k++) expect_reg[k] <= expect_reg[k-1];
-  end
+  wire pair_legal;
 
-  wire [GS_W-1:0] lane_group0 = lane_gs[0+:GS_W];
-  wire [GS_W-1:0] lane_group1 = lane_gs[GS_W+:GS_W];
-  wire [GS_W-1:0] spec_group0 = expect_reg[LAT-1][0+:GS_W];
-  wire [GS_W-1:0] spec_group1 = expect_reg[LAT-1][GS_W+:GS_W];
-  wire out_valid = rst_n && valid_reg[ARRAY_LAT-1];
-  wire [1:0] out_live = live_reg[ARRAY_LAT-1];
-
-  a_group0_spec :
-  assert property (@(posedge clk) !(out_valid && out_live[0]) || (lane_group0 == spec_group0));
-
-  a_group1_spec :
-  assert property (@(posedge clk) !(out_valid && out_live[1]) || (lane_group1 == spec_group1));
-
-  // Operand pairs of the interface specification, within FORMATS
-  function automatic logic pair_ok(input logic [FMT_W-1:0] a, input logic [FMT_W-1:0] b);
-    logic plain_fp8_a = (a == FMT_E4M3) || (a == FMT_E5M2);
-    logic plain_fp8_b = (b == FMT_E4M3) || (b == FMT_E5M2);
-    logic mx_fp8_a = (a == FMT_MXE4M3) || (a == FMT_MXE5M2);
-    logic mx_fp8_b = (b == FMT_MXE4M3) || (b == FMT_MXE5M2);
-    return (FORMATS[0] && a == FMT_INT8 && b == FMT_INT8) ||
-        (FORMATS[1] && ((plain_fp8_a && plain_fp8_b) || (mx_fp8_a && mx_fp8_b))) ||
-        (FORMATS[2] && ((a == FMT_FP4 && b == FMT_FP4) || (a == FMT_MXFP4 && b == FMT_MXFP4)));
-  endfunction
+  tmx_lane_sum_check #(
+      .LANES  (LANES),
+      .SPM_KB (SPM_KB),
+      .DELAY  (LAT),
+      .FORMATS(FORMATS)
+  ) u_sums (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fmt_a     (fmt_a),
+      .fmt_b     (fmt_b),
+      .expected  (expected),
+      .lane_gs   (lane_gs),
+      .out_valid (rst_n && valid_reg[ARRAY_LAT-1]),
+      .out_live  (live_reg[ARRAY_LAT-1]),
+      .pair_legal(pair_legal)
+  );
 
   // A sweep keeps its lane row mask, so a live row has its A row
-  wire step_ok = !step_valid || (pair_ok(fmt_a, fmt_b) && (new_sweep || step_row == have_a_reg));
+  wire step_ok = !step_valid || (pair_legal && (new_sweep || step_row == have_a_reg));
 
   a_step_legal :
   assume property (@(posedge clk) !rst_n || step_ok);
@@ -308,19 +297,5 @@ module tmx_lane_env (
       end
     end
   endgenerate
-
-`ifdef FORMAL
-  logic formal_started = 1'b0;
-  always @(posedge clk) formal_started <= 1'b1;
-
-  m_reset_first :
-  assume property (@(posedge clk) formal_started || !rst_n);
-
-  c_group0_checked :
-  cover property (@(posedge clk) out_valid && out_live[0] && spec_group0[GS_MANT+:GS_MANT_W] != '0);
-
-  c_group1_checked :
-  cover property (@(posedge clk) out_valid && out_live[1] && spec_group1[GS_MANT+:GS_MANT_W] != '0);
-`endif
 
 endmodule

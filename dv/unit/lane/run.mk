@@ -13,7 +13,7 @@ RTL := rtl/lib/tmx_cg.v \
 	$(addprefix rtl/array/,$(shell cat rtl/array/tmx_array.f))
 SVA := dv/sva/tmx_unpack_sva.sv dv/sva/tmx_array_sva.sv
 MODEL ?= dv/model/tmx_model_pkg.sv
-CHECK := dv/formal/tmx_lane_decode.sv dv/formal/tmx_lane_spec.sv dv/formal/tmx_lane_check.sv
+CHECK := dv/formal/tmx_lane_decode.sv dv/formal/tmx_lane_spec.sv dv/formal/tmx_lane_sum_check.sv dv/formal/tmx_lane_check.sv
 TB := $(MODEL) $(CHECK) dv/unit/lane/tb_solo_lane.sv dv/unit/lane/tb_lane.sv
 TB_INC := dv/unit/lane/tb_lane_formats.svh
 
