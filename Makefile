@@ -307,19 +307,33 @@ gate-x:
 	  || { echo "tmx_$(GATE_BLOCK): gate-level check from X failed, see $(GATE_DIR)/sim.log"; exit 1; }
 
 # Top-level tests on the netlist of the layout build's make synth, outside
-# CI. The top-level testbench drives the stitched netlist with the ASAP7 cell
-# models and the macro models, and checks it against the reference model as
-# in RTL simulation. The RTL checkers of dv/sva and the testbench's own
-# monitors bind to RTL internals, so they are left out. The flip-flops are
-# the nonblocking models of dv/netlist/asap7_flops.v, because Verilator runs
-# the stock UDP flops ahead of RTL registers. Units named in
-# NETLIST_RTL stay RTL, and NETLIST_NICK=layout takes the unit netlists of
-# make pnr instead (with an RTL tmx_top, since make pnr has none of it).
+# CI. The top-level testbench drives the stitched netlist with the macro
+# models and checks it against the reference model as in RTL simulation. The
+# RTL checkers of dv/sva and the testbench's own monitors bind to RTL
+# internals, so they are left out. Units named in NETLIST_RTL stay RTL, and
+# NETLIST_NICK=layout takes the unit netlists of make pnr instead (with an
+# RTL tmx_top, since make pnr has none of it).
+#
+# Verilator spends nearly all of its time inlining cell instances (6 of the
+# 9 minutes of tmx_post alone), so by default every combinational cell is
+# written as an assign of its stock model's gates and every flip-flop as a
+# register bit (NETLIST_CELLS=stock keeps the instances). The flip-flops
+# follow dv/netlist/asap7_flops.v, because Verilator updates the stock UDP
+# flops before the RTL registers that sample them on the same edge. Before
+# the build, cell_check.v compares every replaced cell with its stock model
+# in Icarus over all of its input patterns.
+#
+# The simulator's build is held to NETLIST_VMEM_KB per process and
+# NETLIST_BUILD_LIMIT seconds, and Verilator's own time and memory are
+# written to verilator.time in the netlist folder.
 NETLIST_TESTS ?= int8_smoke_layout fp_subnormal_groups
 # The netlist's C++ is several times the RTL's, and -O0 compiles it in
 # about half the time of -O1 for a slower run of these short tests
 NETLIST_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 NETLIST_TIMEOUT ?= 14400
+NETLIST_VMEM_KB ?= 8388608
+NETLIST_BUILD_LIMIT ?= 2700
+NETLIST_CELLS ?= assign
 NETLIST_DIR = $(BUILD)/netlist
 NETLIST_NICK ?= l2_s16
 NETLIST_RTL ?=
@@ -333,21 +347,29 @@ NETLIST_DUT = -DTMX_MACROS -Wno-SPECIFYIGN -Wno-MODDUP -Wno-UNOPTFLAT -Wno-MULTI
 	$(GATE_MACROS) dv/netlist/asap7_flops.v $(GATE_CELLS:%=-v %)
 NETLIST_TB = dv/model/tmx_model_pkg.sv dv/tb/tmx_tb_if.sv dv/tb/tmx_tb_pkg.sv \
 	$(NETLIST_DIR)/tmx_energy_mon.sv dv/tb/tmx_tb_top.sv dv/tb/tmx_cov_dpi.cpp
+NETLIST_SIM = $(NETLIST_DIR)/tb/layout/obj/Vtmx_tb_top
+NETLIST_MAKE = $(MAKE) -f dv/tb/top.mk BUILD=$(NETLIST_DIR) PYTHON=$(PYTHON) \
+	COVERAGE=none TIMEOUT=$(NETLIST_TIMEOUT) DUT_layout="$(NETLIST_DUT)" SVA_SOURCES= TB_SOURCES="$(NETLIST_TB)" \
+	CXX_OPT="$(NETLIST_CXX_OPT)"
 
 test-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for n in $(NETLIST_FILES); do test -f $$n || { echo "no netlist $$n, run make synth SYN_LANES=2 SYN_SPM_KB=16 first"; exit 1; }; done
 	$(PYTHON) dv/netlist/netlist_top.py --netlists $(NETLIST_FILES) $(NETLIST_SHELL) --lanes 2 --spm-kb 16 \
 	  $(if $(NETLIST_SOURCES),--rtl $(NETLIST_SOURCES)) --monitor dv/tb/tmx_energy_mon.sv \
-	  --flops dv/netlist/asap7_flops.v --out $(NETLIST_DIR)
-	@sim=$(NETLIST_DIR)/tb/layout/obj/Vtmx_tb_top; \
-	if [ -f $$sim ] && [ -n "$$(find $(NETLIST_DIR) -maxdepth 1 -newer $$sim -name '*.*v' -o -newer $$sim -name '*.f')" ]; then \
-	  rm $$sim; fi
+	  --flops dv/netlist/asap7_flops.v $(if $(filter assign,$(NETLIST_CELLS)),--cells $(GATE_CELLS)) --out $(NETLIST_DIR)
+	$(if $(filter assign,$(NETLIST_CELLS)),iverilog -g2012 -s cell_check -o $(NETLIST_DIR)/cell_check.vvp $(NETLIST_DIR)/cell_check.v $(GATE_CELLS) \
+	  && vvp -n $(NETLIST_DIR)/cell_check.vvp | tee $(NETLIST_DIR)/cell_check.log \
+	  && grep -q "^cell-check PASS" $(NETLIST_DIR)/cell_check.log)
+	@if [ -f $(NETLIST_SIM) ] && [ -n "$$(find $(NETLIST_DIR) -maxdepth 1 -newer $(NETLIST_SIM) -name '*.*v' -o -newer $(NETLIST_SIM) -name '*.f')" ]; then \
+	  rm $(NETLIST_SIM); fi
+	ulimit -v $(NETLIST_VMEM_KB) && /usr/bin/time -f "netlist simulator build %e s, largest process %M KB" \
+	  timeout $(NETLIST_BUILD_LIMIT) $(NETLIST_MAKE) \
+	  VERILATOR="/usr/bin/time -f 'verilator %e s, %U s user, %M KB' -o $(CURDIR)/$(NETLIST_DIR)/verilator.time verilator" \
+	  $(NETLIST_SIM) || { echo "netlist simulator build failed or passed $(NETLIST_BUILD_LIMIT) s or $(NETLIST_VMEM_KB) KB"; exit 1; }
+	@cat $(NETLIST_DIR)/verilator.time
 	rm -f $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
-	/usr/bin/time -f "netlist tests %e s, %M KB" $(MAKE) -f dv/tb/top.mk BUILD=$(NETLIST_DIR) PYTHON=$(PYTHON) \
-	  COVERAGE=none TIMEOUT=$(NETLIST_TIMEOUT) DUT_layout="$(NETLIST_DUT)" SVA_SOURCES= TB_SOURCES="$(NETLIST_TB)" \
-	  CXX_OPT="$(NETLIST_CXX_OPT)" \
-	  $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
+	/usr/bin/time -f "netlist tests %e s, %M KB" $(NETLIST_MAKE) $(NETLIST_TESTS:%=$(NETLIST_DIR)/tb/runs/%.result)
 	@failed=0; for t in $(NETLIST_TESTS); do \
 	  cat $(NETLIST_DIR)/tb/runs/$$t.result; grep -q '^PASS' $(NETLIST_DIR)/tb/runs/$$t.result || failed=1; \
 	done; exit $$failed

@@ -5,6 +5,8 @@ import pathlib
 import re
 import sys
 
+import cell_assigns
+
 parser = argparse.ArgumentParser()
 parser.add_argument("--netlists", type=pathlib.Path, nargs="+", required=True)
 parser.add_argument("--top", default="tmx_top")
@@ -15,6 +17,8 @@ parser.add_argument("--lanes", type=int)
 parser.add_argument("--spm-kb", type=int)
 parser.add_argument("--monitor", type=pathlib.Path, help="dv/tb/tmx_energy_mon.sv")
 parser.add_argument("--flops", type=pathlib.Path, help="flip-flop models that replace the stock UDP cells")
+parser.add_argument("--cells", type=pathlib.Path, nargs="*", default=[],
+                    help="stock cell models, whose logic replaces the cell instances (needs --flops)")
 parser.add_argument("--out", type=pathlib.Path, required=True)
 args = parser.parse_args()
 
@@ -57,6 +61,28 @@ if args.flops:
         used.update(re.findall(r"^\s*((?:DFF|SDF|DHL|DLL)\w*_ASAP7_75t_R)\s", text, re.MULTILINE))
     if used - modelled:
         sys.exit(f"netlist_top: no model in {args.flops} of {' '.join(sorted(used - modelled))}")
+
+# Verilator takes about an hour to inline half a million cell instances, so
+# with --cells every combinational cell becomes an assign of its stock model's
+# gates and every flip-flop a bit of one register per clock. cell_check.v
+# compares each replaced cell with its stock model in Icarus.
+if args.cells:
+    if not args.flops:
+        sys.exit("netlist_top: --cells needs --flops")
+    library = cell_assigns.combinational_cells(args.cells)
+    flops = cell_assigns.flop_cells(args.flops)
+    used = {}
+    for name in modules:
+        modules[name], counts = cell_assigns.rewrite(modules[name], library, flops)
+        for cell, count in counts.items():
+            used[cell] = used.get(cell, 0) + count
+    args.out.mkdir(parents=True, exist_ok=True)
+    write(args.out / "cell_check.v", cell_assigns.check_bench(used, library, flops))
+    kept = set()
+    for text in modules.values():
+        kept.update(re.findall(r"^\s*(\w+_ASAP7_75t_R)\s", text, re.MULTILINE))
+    print(f"netlist_top: {sum(used.values())} cells of {len(used)} kinds replaced, "
+          f"kept as cells: {' '.join(sorted(kept)) or 'none'}")
 
 # RTL units that stay RTL. The house rule of one module per file names each
 # file's module, so the RTL of a unit that comes as a netlist is left out.
