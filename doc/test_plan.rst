@@ -189,6 +189,16 @@ Top-level tests
        operand and scale tensor, and GEMMs with B stored K×N (ragged K, odd
        FP4 widths). ``nn_pv_mx_random`` and ``nn_bkn_mx_random`` hold the MX
        cases, whose B scales are transposed on load
+   * - ``nn_trans_random`` (and ``_ship``, three seeds)
+     - both
+     - ATTN_PV jobs of two batch entries and ``b_kn`` GEMMs in every operand
+       pair in turn (INT8, FP8, MX8, FP4, MXFP4, FP16, BF16), with K and N
+       drawn by transposer set. Each element width takes turns through the
+       last-set row counts (a whole set, one row, all but one, another odd or
+       even count) and the group counts of a block column, so the shipped
+       runs reach the 3 to 8 groups of 8- and 16-bit tiles that the layout
+       build cannot hold. Every B row stride, B-scale row stride and batch
+       stride is padded off a multiple of its row
    * - ``nn_mix_random``, ``nn_mix_kn_random``
      - layout
      - Convolution, attention, K×N and plain GEMM jobs mixed in one ring
@@ -736,7 +746,14 @@ reaches, or that matches no point, fails the check. The testbench's
 covergroups are the cover points of this plan: job shapes and layouts, the
 value classes of operands, MX scales and outputs per format, MX output scale
 bytes (zero, middle, the top that a finite block maximum reaches, and the
-MXFP4 NaN scale) and job modes with their crosses. Every bin must be hit by a
+MXFP4 NaN scale) and job modes with their crosses. The transposer shapes of
+every load with B along K are counted from the jobs as tmx_seq tiles them:
+element width times the groups of a block column, width times the rows of
+the last set, the last group of the columns (whole, part, odd FP4), and for
+transposed B scales, read in column order, their groups and K blocks. Bins
+that need a block column of more than 32 elements are reached only by the
+shipped-build tests, so a summary of the layout tests alone reports them as
+holes. Every bin must be hit by a
 passing test of either build, unless ``dv/cov/known_holes.tsv`` lists it with
 its reason. The rare bins are reached by directed jobs in ``prior_c_modes``
 (BF16 with prior C, BF16 subnormal output, INT32 zeros) and

@@ -358,6 +358,7 @@ class tmx_env;
   tmx_model model;
   tmx_cov cov;
   tmx_fp_cov fp_cov;
+  tmx_trans_cov trans_cov;
   tmx_fp_job fp_jobs[int unsigned];
 
   // Ring as software sees it
@@ -389,6 +390,7 @@ class tmx_env;
     axil = new(axil_vif, ctl_vif);
     cov = new();
     fp_cov = new();
+    trans_cov = new();
     next_free = 40'h12_3400_0000 + addr_t'($urandom_range(1023) * 64);
     ring_size = 0;
     tail = 0;
@@ -1259,6 +1261,7 @@ class tmx_env;
     for (int unsigned index = head; index != result.head; index = advance(index)) begin
       tmx_desc desc = model.decode(ring_base + addr_t'(DESC_BYTES * index), index);
       cov.sample(desc, blk, chunk_bytes);
+      trans_cov.sample(desc, blk, model.chunk_elements(desc.fmt_b));
       if (fp_jobs.exists(index)) begin
         fp_cov.sample_job(fp_jobs[index]);
         fp_cov.sample_outputs(fp_jobs[index], model.image);

@@ -1,6 +1,10 @@
 // Top-level tests of convolution, attention, K x N GEMM, fences and semaphores
 
 class tmx_nn_tests extends tmx_fp_tests;
+  int unsigned pair_turn = 0;
+  int unsigned trans_turn[3] = '{0, 0, 0};
+  int unsigned trans_group_offset = 0;
+
   function new(tmx_env environment);
     super.new(environment);
   endfunction
@@ -48,6 +52,14 @@ class tmx_nn_tests extends tmx_fp_tests;
       4: return PAIR_FP16;
       default: return PAIR_BF16;
     endcase
+  endfunction
+
+  // The next pair of the rotation, or a random one
+  function tmx_pair_e next_pair(int int8_percent, string formats);
+    tmx_pair_e every_pair[7] = '{PAIR_INT8, PAIR_FP8, PAIR_MX8, PAIR_FP4, PAIR_MXFP4, PAIR_FP16, PAIR_BF16};
+    if (formats != "each") return random_pair(int8_percent, formats);
+    pair_turn++;
+    return every_pair[pair_turn % 7];
   endfunction
 
   // Modes, profiles and pads from the floating-point generator, then the opcode
@@ -177,6 +189,68 @@ class tmx_nn_tests extends tmx_fp_tests;
     return job;
   endfunction
 
+  // K x N B drawn by transposer set. Each element width takes its own turns
+  // through the last-set row counts (a whole set, one row, all but one,
+  // another odd or even count) and through the group counts of a block
+  // column (one, even, odd, all), and the values inside a class are random.
+  // N is now and then behind a whole block column and K behind a whole chunk.
+  // A batch of 0 draws 1 to 3 ATTN_PV entries.
+  function tmx_nn_job random_trans(tmx_pair_e pair, int unsigned max_m, int unsigned batch);
+    int opcode = ($urandom_range(1) == 0) ? OP_ATTN_PV : OP_GEMM;
+    tmx_nn_job job = nn_job(opcode, pair);
+    int bits = tmx_fp::operand_bits(job.fmt_b);
+    int width = (bits == 4) ? 0 : (bits == 8) ? 1 : 2;
+    int unsigned turn = trans_turn[width];
+    int unsigned set_rows = 256 / bits;
+    int unsigned chunk_k = env.chunk_bytes * 8 / bits;
+    int max_groups = (env.blk * bits + 255) / 256;
+    int groups;
+    int unsigned last;
+    int unsigned columns;
+    int unsigned k;
+    int unsigned n;
+    trans_turn[width]++;
+
+    case (turn % 5)
+      0: last = set_rows;
+      1: last = 1;
+      2: last = set_rows - 1;
+      3: last = 2 * $urandom_range(set_rows / 2 - 2, 1) + 1;
+      default: last = 2 * $urandom_range(set_rows / 2 - 1, 1);
+    endcase
+    k = last;
+    if ($urandom_range(1) != 0) k += set_rows * $urandom_range(chunk_k / set_rows - 1, 1);
+    if ($urandom_range(2) == 0) k += chunk_k;
+
+    // Even and odd counts below the maximum (2, 4, 6 and 3, 5, 7 for 16-bit elements)
+    case ((turn + trans_group_offset) % 4)
+      0: groups = 1;
+      1: groups = (max_groups >= 3) ? 2 * $urandom_range((max_groups - 1) / 2, 1) : max_groups;
+      2: groups = (max_groups >= 4) ? 2 * $urandom_range((max_groups - 2) / 2, 1) + 1 : 1;
+      default: groups = max_groups;
+    endcase
+    columns = set_rows * (groups - 1);
+    columns += ($urandom_range(3) == 0) ? set_rows : $urandom_range(set_rows - 1, 1);
+    // A 4-bit set is 64 columns wide, wider than a layout-build block
+    if (columns > env.blk) columns = $urandom_range(env.blk, 1);
+    n = ($urandom_range(2) == 0) ? env.blk + columns : columns;
+
+    if (batch == 0) batch = $urandom_range(3, 1);
+    set_matrix(job, (opcode == OP_ATTN_PV) ? batch : 1, $urandom_range(max_m, 1), n, k);
+    return job;
+  endfunction
+
+  // Pads that keep the K x N row stride, the scale row stride and the batch
+  // stride off a multiple of their rows
+  function void odd_strides(tmx_nn_job job);
+    longint unsigned row = tmx_fp::row_bytes(tmx_fp::operand_bits(job.fmt_b), job.n);
+    job.b_pad = $urandom_range(200, 1);
+    if (row > 1 && (row + job.b_pad) % row == 0) job.b_pad++;
+    job.sb_pad = $urandom_range(70, 1);
+    if (job.n > 1 && (job.n + job.sb_pad) % job.n == 0) job.sb_pad++;
+    job.batch_pad = $urandom_range(200, 1);
+  endfunction
+
   // The new job kinds need the whole specification, whatever the release list says
   function void full_semantics();
     env.model.full_acceptance = 1'b1;
@@ -190,14 +264,32 @@ class tmx_nn_tests extends tmx_fp_tests;
 
   // Random convolution, attention and K x N GEMM jobs. +KIND picks one kind,
   // or mix (no K x N B) and mixkn (K x N B only) with plain GEMMs between.
-  // +FORMATS (any, plain or mx) limits the operands of CONV, ATTN_PV and b_kn.
+  // trans draws ATTN_PV and b_kn jobs shaped by transposer set.
+  // +FORMATS (any, plain or mx) limits the operands of CONV, ATTN_PV and b_kn,
+  // and each takes every operand pair in turn from a random first one.
+  // +STRIDE=odd pads every K x N B off a multiple of its row, +PV_BATCH fixes
+  // the ATTN_PV entries of trans jobs and +ROWS caps their M.
   task automatic test_nn_random();
     int batches;
     string kind;
     string formats;
+    string stride;
+    int unsigned pv_batch;
+    int unsigned rows;
     if (!$value$plusargs("BATCHES=%d", batches)) batches = 4;
     if (!$value$plusargs("KIND=%s", kind)) kind = "mix";
     if (!$value$plusargs("FORMATS=%s", formats)) formats = "any";
+    if (!$value$plusargs("STRIDE=%s", stride)) stride = "any";
+    if (!$value$plusargs("PV_BATCH=%d", pv_batch)) pv_batch = 0;
+    if (!$value$plusargs("ROWS=%d", rows)) rows = (env.blk > 32) ? 2 * env.blk + 10 : 40;
+    if (formats != "any" && formats != "plain" && formats != "mx" && formats != "each")
+      tmx_report::error($sformatf("unknown operand set %s", formats));
+    if (stride != "any" && stride != "odd") tmx_report::error($sformatf("unknown stride kind %s", stride));
+    if (formats == "each") pair_turn = $urandom_range(6);
+    if (kind == "trans") begin
+      foreach (trans_turn[w]) trans_turn[w] = $urandom_range(4);
+      trans_group_offset = $urandom_range(3);
+    end
     memory_mode_from_plusargs();
     full_semantics();
     start(6);
@@ -220,14 +312,22 @@ class tmx_nn_tests extends tmx_fp_tests;
             default: this_kind = "gemm";
           endcase
         end
-        case (this_kind)
-          "conv": jobs.push_back(random_conv(random_pair(35, formats)));
-          "qk": jobs.push_back(random_attention(OP_ATTN_QK, random_pair(30)));
-          "pv": jobs.push_back(random_attention(OP_ATTN_PV, random_pair(30, formats)));
-          "bkn": jobs.push_back(random_bkn(random_pair(30, formats)));
-          "gemm": jobs.push_back(env.random_fp_job());
-          default: tmx_report::error($sformatf("unknown job kind %s", this_kind));
-        endcase
+        begin
+          tmx_nn_job job = null;
+          case (this_kind)
+            "conv": jobs.push_back(random_conv(next_pair(35, formats)));
+            "qk": jobs.push_back(random_attention(OP_ATTN_QK, random_pair(30)));
+            "pv": job = random_attention(OP_ATTN_PV, next_pair(30, formats));
+            "bkn": job = random_bkn(next_pair(30, formats));
+            "trans": job = random_trans(next_pair(30, formats), rows, pv_batch);
+            "gemm": jobs.push_back(env.random_fp_job());
+            default: tmx_report::error($sformatf("unknown job kind %s", this_kind));
+          endcase
+          if (job != null) begin
+            if (stride == "odd") odd_strides(job);
+            jobs.push_back(job);
+          end
+        end
       end
       nn_batch($sformatf("%s batch %0d", kind, b), jobs);
       if ($urandom_range(2) == 0) env.axi.set_mode_random($urandom_range(5));

@@ -15,6 +15,7 @@ package tmx_tb_pkg;
   `include "tmx_axi_mem.svh"
   `include "tmx_axil_drv.svh"
   `include "tmx_job.svh"
+  `include "tmx_trans_cov.svh"
   `include "tmx_env.svh"
   `include "tmx_tests.svh"
   `include "tmx_fp_tests.svh"
