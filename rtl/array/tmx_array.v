@@ -25,6 +25,10 @@ module tmx_array (
 
   parameter integer LANES = 8;
   parameter integer SPM_KB = 128;
+  // Below 32 every lane takes only the first MULTS slots and 2*MULTS terms of
+  // its row and column. This makes a smaller array for layout, whose group
+  // sums cover only those terms.
+  parameter integer MULTS = 32;
 
   `include "tmx_defs.vh"
 
@@ -118,7 +122,7 @@ module tmx_array (
         tmx_lane #(
             .LANES (LANES),
             .SPM_KB(SPM_KB),
-            .MULTS (DEC_SLOTS)
+            .MULTS (MULTS)
         ) u_lane (
             .clk       (lane_clk),
             .a_load    (a_load[2*LANE+:2]),
@@ -127,10 +131,10 @@ module tmx_array (
             .align_load({2{valid_reg[1]}} & live_reg[1][2*LANE+:2]),
             .sum_load  ({2{valid_reg[2]}} & live_reg[2][2*LANE+:2]),
             .s_fmt_a   (fmt_a),
-            .s_a       (s_dec_rows[DROW_W*i+DR_SLOT+:DEC_SLOTS*DEC_SLOT_W]),
-            .s_b       (s_dec_cols[DROW_W*j+DR_SLOT+:DEC_SLOTS*DEC_SLOT_W]),
-            .s_a_terms (s_dec_rows[DROW_W*i+DR_TERM+:DEC_TERMS*DEC_TERM_W]),
-            .s_b_terms (s_dec_cols[DROW_W*j+DR_TERM+:DEC_TERMS*DEC_TERM_W]),
+            .s_a       (s_dec_rows[DROW_W*i+DR_SLOT+:MULTS*DEC_SLOT_W]),
+            .s_b       (s_dec_cols[DROW_W*j+DR_SLOT+:MULTS*DEC_SLOT_W]),
+            .s_a_terms (s_dec_rows[DROW_W*i+DR_TERM+:2*MULTS*DEC_TERM_W]),
+            .s_b_terms (s_dec_cols[DROW_W*j+DR_TERM+:2*MULTS*DEC_TERM_W]),
             .s_a_scales(a_scales),
             .s_b_scales(b_scales),
             .m_gs      (lane_gs)
