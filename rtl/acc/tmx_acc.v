@@ -44,6 +44,10 @@ module tmx_acc (
   localparam integer STAGES = 10;
   localparam integer BANK_DEPTH = SUB * SUB / 2;
   localparam integer BANK_AW = ENTRY_W - 1;
+  // Lanes per bank word, two apart from the single-lane build
+  localparam integer BANK_LANES = (NLANE > 1) ? 2 : 1;
+  localparam integer BANK_PAIRS = NLANE / BANK_LANES;
+  localparam integer BANK_W = 32 * BANK_LANES;
   localparam integer COUNT_W = $clog2(2 * LANES + 1);
   localparam integer DRAIN_ROWS = 4;
 
@@ -204,8 +208,15 @@ module tmx_acc (
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_bias_col
       localparam [LANE_W-1:0] J = j;
-      wire [BIAS_SHIFT-1:0] bias_bank = {s_gs_tag[T_TJ], J};
+      wire [BIAS_SHIFT-1:0] bias_bank;
       wire [15:0] bias_half;
+
+      if (LANES > 1) begin : g_bank_lanes
+        assign bias_bank = {s_gs_tag[T_TJ], J};
+      end else begin : g_bank_tj
+        assign bias_bank = s_gs_tag[T_TJ];
+      end
+
       always @(posedge clk) begin
         if (arrive && init_in && bias_in && s_gs_tag[T_COLM+j]) begin
           bias_1_col[j] <= bias_words[bias_bank];
@@ -221,9 +232,9 @@ module tmx_acc (
 
   // Prior C
   wire pc_busy;
-  wire [NLANE-1:0] pc_wen;
+  wire [2*BANK_PAIRS-1:0] pc_wen;
   wire [BANK_AW-1:0] pc_waddr;
-  wire [NLANE*64-1:0] pc_wdata;
+  wire [2*BANK_PAIRS*BANK_W-1:0] pc_wdata;
 
   tmx_acc_prior #(
       .LANES (LANES),
@@ -260,29 +271,31 @@ module tmx_acc (
 
   genvar pair, half;
   generate
-    for (pair = 0; pair < NLANE / 2; pair = pair + 1) begin : g_pair
-      wire [127:0] rdata;
+    for (pair = 0; pair < BANK_PAIRS; pair = pair + 1) begin : g_pair
+      wire [2*BANK_W-1:0] rdata;
       for (half = 0; half < 2; half = half + 1) begin : g_half
         wire read = arrive && read_in && !hit_in && entry_in[0] == half &&
-            (active_in[2*pair] || active_in[2*pair+1]);
+            (|active_in[BANK_LANES*pair+:BANK_LANES]);
         wire step_write = write_ram && write_entry[0] == half &&
-            (active_write[2*pair] || active_write[2*pair+1]);
+            (|active_write[BANK_LANES*pair+:BANK_LANES]);
         wire prior_write = pc_wen[2*pair+half];
         tmx_ram_1r1w #(
             .DEPTH(BANK_DEPTH),
-            .WIDTH(64)
+            .WIDTH(BANK_W)
         ) u_bank (
-            .clk  (clk),
+            .clk(clk),
             .sleep(sleep),
-            .ren  (read),
+            .ren(read),
             .raddr(entry_in[ENTRY_W-1:1]),
-            .rdata(rdata[half*64+:64]),
-            .wen  (step_write || prior_write),
+            .rdata(rdata[half*BANK_W+:BANK_W]),
+            .wen(step_write || prior_write),
             .waddr(step_write ? write_entry[ENTRY_W-1:1] : pc_waddr),
-            .wdata(step_write ? write_values[pair*64+:64] : pc_wdata[(2*pair+half)*64+:64])
+            .wdata(step_write ? write_values[pair*BANK_W+:BANK_W] :
+                pc_wdata[(2*pair+half)*BANK_W+:BANK_W])
         );
       end
-      assign read_values[pair*64+:64] = ctl_reg[1][C_ENTRY] ? rdata[127:64] : rdata[63:0];
+      assign read_values[pair*BANK_W+:BANK_W] = ctl_reg[1][C_ENTRY] ?
+          rdata[BANK_W+:BANK_W] : rdata[0+:BANK_W];
     end
   endgenerate
 

@@ -50,7 +50,7 @@ module tmx_acc_drain (
   localparam integer SEG_IDX_W = (SEGS > 1) ? $clog2(SEGS) : 1;
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer HALF = LANES / 2;
-  localparam integer WORD_W = 32 * HALF;
+  localparam integer WORD_W = (LANES > 1) ? 32 * HALF : 32;
   localparam integer DEPTH = ROWS * SUB;
 
   // Row descriptor fields
@@ -193,14 +193,21 @@ module tmx_acc_drain (
     end
   end
 
-  // Banks
+  // Banks. A single-lane build has no lane rows to rotate over and banks by
+  // sub-tile parity instead (g_single), so the lane-row loops run empty there.
+  localparam integer BANK_ROWS = (LANES > 1) ? LANES : 0;
+  localparam integer READS = (LANES > 1) ? 2 : 0;
+
   wire [LANE_W-1:0] row_next = row_reg + 1'b1;
   wire odd_needed = !seg_last || last_col[0];
   wire [WORD_W-1:0] bank_rdata[0:2*LANES-1];
+  wire [SEG*32-1:0] segment;
+  wire [COUNT_W-1:0] count_last;
+  reg [LANE_W-1:0] read_row_reg;
 
-  genvar bank_row, part;
+  genvar bank_row, part, odd;
   generate
-    for (bank_row = 0; bank_row < LANES; bank_row = bank_row + 1) begin : g_bank_row
+    for (bank_row = 0; bank_row < BANK_ROWS; bank_row = bank_row + 1) begin : g_bank_row
       localparam integer ROW_EVEN = bank_row;
       localparam integer ROW_ODD = (bank_row + LANES - 1) % LANES;
       localparam [LANE_W-1:0] BANK_ROW = bank_row;
@@ -227,15 +234,9 @@ module tmx_acc_drain (
         );
       end
     end
-  endgenerate
 
-  // Segment from the words of the read
-  reg  [LANE_W-1:0] read_row_reg;
-  wire [SEG*32-1:0] segment;
-
-  genvar odd;
-  generate
-    for (odd = 0; odd < 2; odd = odd + 1) begin : g_odd
+    // Segment from the words of the read
+    for (odd = 0; odd < READS; odd = odd + 1) begin : g_odd
       localparam [LANE_W-1:0] ODD = odd;
       wire [LANE_W-1:0] source_row = read_row_reg + ODD;
       for (part = 0; part < 2; part = part + 1) begin : g_part
@@ -243,11 +244,32 @@ module tmx_acc_drain (
         assign segment[(odd*LANES+part*HALF)*32+:WORD_W] = bank_rdata[{source_row, PART}];
       end
     end
+
+    // The last segment of a row covers the even sub-tile of its pair in full
+    // when the last sub-tile is odd, plus the valid columns of the last one.
+    if (LANES > 1) begin : g_count
+      assign count_last = {1'b0, last_col[0], {LANE_W{1'b0}}} + {1'b0, last_cols};
+    end else begin : g_single
+      for (odd = 0; odd < 2; odd = odd + 1) begin : g_parity
+        tmx_ram_1r1w #(
+            .DEPTH(DEPTH / 2),
+            .WIDTH(32)
+        ) u_bank (
+            .clk  (clk),
+            .sleep(sleep),
+            .ren  (take && (odd == 0 || odd_needed)),
+            .raddr({read_slot_reg, seg_reg}),
+            .rdata(segment[odd*32+:32]),
+            .wen  (wr_valid && wr_lanes[0] && wr_col[0] == odd),
+            .waddr({write_slot_reg, wr_col[SUB_W-1:1]}),
+            .wdata(wr_data)
+        );
+      end
+
+      assign count_last = {1'b0, last_col[0]} + last_cols;
+    end
   endgenerate
 
-  // The last segment of a row covers the even sub-tile of its pair in full
-  // when the last sub-tile is odd, plus the valid columns of the last one.
-  wire [COUNT_W-1:0] count_last = {1'b0, last_col[0], {LANE_W{1'b0}}} + {1'b0, last_cols};
   wire [COUNT_W-1:0] count = seg_last ? count_last : SEG[COUNT_W-1:0];
 
   // Output stage

@@ -35,8 +35,10 @@ module tmx_acc_prior (
 
   `include "tmx_defs.vh"
 
-  localparam integer PAIRS = NLANE / 2;
+  localparam integer BANK_LANES = (NLANE > 1) ? 2 : 1;
+  localparam integer PAIRS = NLANE / BANK_LANES;
   localparam integer BANKS = 2 * PAIRS;
+  localparam integer BANK_W = 32 * BANK_LANES;
   localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer ENTRIES = SUB * SUB;
   localparam integer BEATS32 = 8 / LANES;
@@ -79,7 +81,7 @@ module tmx_acc_prior (
   output wire [ENTRY_W-1:0] m_pc_entry;
   output wire [BANKS-1:0] m_wen;
   output wire [BANK_AW-1:0] m_waddr;
-  output wire [BANKS*64-1:0] m_wdata;
+  output wire [BANKS*BANK_W-1:0] m_wdata;
 
   // Entries held by a block
   reg [ENTRIES-1:0] held_reg;
@@ -116,10 +118,20 @@ module tmx_acc_prior (
   wire [SUB_W-1:0] beat_wide = {{(SUB_W - BEAT_W) {1'b0}}, beat_reg};
   wire [SUB_W-1:0] tj = s_pc_c16 ? (line_wide << SHIFT16) + beat_wide :
       (line_wide << SHIFT32) + beat_wide;
-  wire [SUB_W-1:0] ti = s_pc_row[BLK_W-1:LANE_W];
+  wire [SUB_W-1:0] ti;
   wire [ENTRY_W-1:0] entry = {ti, tj};
   wire half = tj[0];
-  wire [LANE_W-1:0] lane_row = s_pc_row[LANE_W-1:0];
+  wire [LANE_W-1:0] lane_row;
+
+  generate
+    if (LANES > 1) begin : g_lane_rows
+      assign ti = s_pc_row[BLK_W-1:LANE_W];
+      assign lane_row = s_pc_row[LANE_W-1:0];
+    end else begin : g_one_row
+      assign ti = s_pc_row;
+      assign lane_row = {LANE_W{1'b0}};
+    end
+  endgenerate
 
   // Entry and write slot checks
   reg opening;
@@ -194,13 +206,20 @@ module tmx_acc_prior (
       localparam integer COL = (2 * p) % LANES;
       localparam [LANE_W-1:0] ROW_SEL = ROW[LANE_W-1:0];
       wire [15:0] low16 = values16[16*COL+:16];
-      wire [15:0] high16 = values16[16*(COL+1)+:16];
       wire [31:0] low32 = values32[32*COL+:32];
-      wire [31:0] high32 = values32[32*(COL+1)+:32];
-      wire [63:0] word = s_pc_c16 ? {16'd0, high16, 16'd0, low16} : {high32, low32};
+      wire [BANK_W-1:0] word;
+
+      if (BANK_LANES > 1) begin : g_two
+        wire [15:0] high16 = values16[16*(COL+1)+:16];
+        wire [31:0] high32 = values32[32*(COL+1)+:32];
+        assign word = s_pc_c16 ? {16'd0, high16, 16'd0, low16} : {high32, low32};
+      end else begin : g_one
+        assign word = s_pc_c16 ? {16'd0, low16} : low32;
+      end
+
       for (h = 0; h < 2; h = h + 1) begin : g_half
         assign m_wen[2*p+h] = go && (lane_row == ROW_SEL) && (half == h);
-        assign m_wdata[(2*p+h)*64+:64] = word;
+        assign m_wdata[(2*p+h)*BANK_W+:BANK_W] = word;
       end
     end
   endgenerate

@@ -46,6 +46,7 @@ module tmx_spm #(
   localparam integer GROUPS = 4;
   localparam integer PORTS = 4;
   localparam integer ROW_HI_W = BLK_W - LANE_W;
+  localparam integer ROTATE_STAGES = $clog2(LANES);
   localparam integer SCL_RAMS = 4;
 
   input wire clk;
@@ -112,11 +113,18 @@ module tmx_spm #(
       wire [BLK_W-1:0] row = s_spw_row[p*BLK_W+:BLK_W];
       wire [SLICE_W-1:0] slice = s_spw_slice[p*SLICE_W+:SLICE_W];
       wire [1:0] group = {s_spw_half[p], p >= 2};
-      wire [ROW_HI_W-1:0] row_high = row[BLK_W-1:LANE_W];
-      wire [LANE_W-1:0] bank_local = row[LANE_W-1:0] + slice[LANE_W-1:0];
 
-      assign write_bank[p*SPM_BANK_W+:SPM_BANK_W] = {group, bank_local};
-      assign write_addr[p*SPM_AW+:SPM_AW] = {row_high, slice};
+      if (LANES > 1) begin : g_rotated
+        wire [ROW_HI_W-1:0] row_high = row[BLK_W-1:LANE_W];
+        wire [  LANE_W-1:0] bank_local = row[LANE_W-1:0] + slice[LANE_W-1:0];
+
+        assign write_bank[p*SPM_BANK_W+:SPM_BANK_W] = {group, bank_local};
+        assign write_addr[p*SPM_AW+:SPM_AW] = {row_high, slice};
+      end else begin : g_single
+        // A single-lane build has one bank per group, which holds every row
+        assign write_bank[p*SPM_BANK_W+:SPM_BANK_W] = group;
+        assign write_addr[p*SPM_AW+:SPM_AW] = {row, slice};
+      end
       assign write_blocked[p] = group_read[group];
     end
   endgenerate
@@ -220,7 +228,7 @@ module tmx_spm #(
       assign rotate_b[0][i*LINE_W+:LINE_W] = half_b_reg ? bank_rdata[3*LANES+i] : bank_rdata[LANES+i];
     end
 
-    for (s = 0; s < LANE_W; s = s + 1) begin : g_shift
+    for (s = 0; s < ROTATE_STAGES; s = s + 1) begin : g_shift
       localparam integer SHIFT = (1 << s) * LINE_W;
       localparam integer TOTAL = LANES * LINE_W;
 
@@ -231,8 +239,8 @@ module tmx_spm #(
     end
   endgenerate
 
-  assign m_line_a = rotate_a[LANE_W];
-  assign m_line_b = rotate_b[LANE_W];
+  assign m_line_a = rotate_a[ROTATE_STAGES];
+  assign m_line_b = rotate_b[ROTATE_STAGES];
 
   assign m_line_valid = line_valid_reg;
   assign m_line_aload = line_aload_reg;
