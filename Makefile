@@ -366,6 +366,7 @@ PNR_NICK = tmx_$(PNR_BLOCK)_layout
 PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
 	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))"
 PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
+PNR_COMMIT ?= $(shell git describe --always --dirty --abbrev=7 2>/dev/null)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -377,7 +378,7 @@ pnr:
 	$(MAKE) $(PNR_ARGS)
 	$(MAKE) $(PNR_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl
 	$(PYTHON) syn/pnr_report.py --work $(BUILD)/flow --nickname $(PNR_NICK) --block $(PNR_BLOCK) \
-	  --params "$(PNR_PARAMS_$(PNR_BLOCK))"
+	  --params "$(PNR_PARAMS_$(PNR_BLOCK))" --commit "$(PNR_COMMIT)"
 
 clean:
 	rm -rf $(BUILD)

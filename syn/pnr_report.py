@@ -72,12 +72,39 @@ def need(data, key, path):
     return data[key]
 
 
+def picoseconds(value):
+    return f"{value:+,.1f} ps"
+
+
+def readme_row(row, commit):
+    """The same row as an entry of the README's list-table."""
+    block = f"tmx_{row['block']} (``{row['block']}``)"
+    if row["params"]:
+        words = row["params"].split()
+        pairs = [f"{name}={value}" for name, value in zip(words[0::2], words[1::2])]
+        block += " with ``" + " ".join(pairs) + "``"
+    cells = f"{row['synth_cells']:,}, {row['final_cells']:,}"
+    if row["macros"]:
+        cells += f" and {row['macros']} macros"
+    entries = [
+        block,
+        cells,
+        f"{row['area_um2']:,.0f} µm², {100 * row['utilization']:.1f}%",
+        f"{picoseconds(row['setup_WC_ps'])}, {picoseconds(row['setup_BC_ps'])}",
+        f"{picoseconds(row['hold_WC_ps'])}, {picoseconds(row['hold_BC_ps'])}",
+        f"{row['unrouted']}, {row['drc']}",
+        commit,
+    ]
+    return "\n".join(("   * - " if index == 0 else "     - ") + entry for index, entry in enumerate(entries))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", required=True, help="WORK_HOME of the flow run")
     parser.add_argument("--nickname", required=True)
     parser.add_argument("--block", required=True)
     parser.add_argument("--params", default="")
+    parser.add_argument("--commit", required=True, help="commit of the RTL that was laid out")
     args = parser.parse_args()
     base = pathlib.Path(args.work)
     logs = base / "logs" / "asap7" / args.nickname / "base"
@@ -105,6 +132,7 @@ def main():
         row[f"{check}_{corner}_ps"] = slack
     passed = drc == 0 and row["unrouted"] == 0 and setup >= 0 and hold >= 0 and all(v >= 0 for v in corners.values())
     print("| " + " | ".join(f"{key}={value}" for key, value in row.items()) + f" | {'PASS' if passed else 'FAIL'} |")
+    print(readme_row(row, args.commit))
     return 0 if passed else 1
 
 
