@@ -363,8 +363,11 @@ PNR_BLOCK ?= csr
 PNR_MAX_CELLS ?= 40000
 PNR_PARAMS_lane := MULTS 8
 PNR_NICK = tmx_$(PNR_BLOCK)_layout
+# tmx_unpack has 5,595 ports, more than the 4,888 pin slots around its
+# floorplan at the default pitch of two tracks, so its pins go one track apart
+PNR_FLOW_unpack := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
-	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))"
+	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))" $(PNR_FLOW_$(PNR_BLOCK))
 PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
 PNR_COMMIT ?= $(shell git describe --always --dirty --abbrev=7 2>/dev/null)
 
