@@ -362,6 +362,7 @@ test-netlist:
 PNR_BLOCK ?= csr
 PNR_MAX_CELLS ?= 40000
 PNR_PARAMS_lane := MULTS 8
+PNR_PARAMS_array := LANES 1 MULTS 8
 PNR_NICK = tmx_$(PNR_BLOCK)_layout
 # tmx_unpack has 5,595 ports, more than the 4,888 pin slots around its
 # floorplan at the default pitch of two tracks, so its pins go one track apart
