@@ -374,22 +374,28 @@ test-netlist:
 	  cat $(NETLIST_DIR)/tb/runs/$$t.result; grep -q '^PASS' $(NETLIST_DIR)/tb/runs/$$t.result || failed=1; \
 	done; exit $$failed
 
-# Layout of one block of the layout build (PNR_BLOCK, a unit name, lane or
-# acc_lane) through the stock flow, from syn/config.mk and its SDC, followed
+# Layout of one block of the layout build (PNR_BLOCK, a module name without
+# its tmx_ prefix, such as csr, lane or post_elem) through the stock flow,
+# from syn/config.mk and its SDC, followed
 # by the worst slack of each corner (syn/pnr_corners.tcl) and its row of the
 # README table (syn/pnr_report.py). The flow takes about
 # 18 GB per 60,000 cells, so a block is laid out whole only where its
 # synthesized size is at most PNR_MAX_CELLS, and is refused after synthesis
-# otherwise. The lane is laid out with 8 of its 32 multipliers.
+# otherwise. Larger units are laid out at the reduced size of their
+# PNR_PARAMS_<block>, and PNR_COMMIT names the RTL in the report's row.
 PNR_BLOCK ?= csr
 PNR_MAX_CELLS ?= 40000
 PNR_PARAMS_lane := MULTS 8
 PNR_PARAMS_array := LANES 1 MULTS 8
 PNR_PARAMS_spm := SPM_KB 8
 PNR_NICK = tmx_$(PNR_BLOCK)_layout
+# tmx_unpack has 5,595 ports, more than the 4,888 pin slots around its
+# floorplan at the default pitch of two tracks, so its pins go one track apart
+PNR_FLOW_unpack := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
-	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))"
+	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))" $(PNR_FLOW_$(PNR_BLOCK))
 PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
+PNR_COMMIT ?= $(shell git describe --always --dirty --abbrev=7 2>/dev/null)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -401,7 +407,7 @@ pnr:
 	$(MAKE) $(PNR_ARGS)
 	$(MAKE) $(PNR_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl
 	$(PYTHON) syn/pnr_report.py --work $(BUILD)/flow --nickname $(PNR_NICK) --block $(PNR_BLOCK) \
-	  --params "$(PNR_PARAMS_$(PNR_BLOCK))"
+	  --params "$(PNR_PARAMS_$(PNR_BLOCK))" --commit "$(PNR_COMMIT)"
 
 clean:
 	rm -rf $(BUILD)
