@@ -186,7 +186,7 @@ module tmx_dma_rd #(
   // take no more macros than 16 and cover 64-byte beats at 32 bytes a cycle
   // over a 125-cycle round trip.
   localparam integer A_BEATS = 64;  // reserved at issue during im2col
-  localparam integer B_BEATS = 64;  // reserved at issue while the transposer drains
+  localparam integer B_BEATS = 64;  // reserved at issue for transposed loads and behind them
   localparam [4:0] B_FIRST = 5'd6;  // read slots B may take ahead of A
   localparam [4:0] B_FIRST_SAME = 5'd12;  // the same, while A loads the same half
 
@@ -444,9 +444,10 @@ module tmx_dma_rd #(
   wire [4:0] s_grant_beats = burst_grant[SS] ? {1'b0, burst_len[SS]} + 5'd1 : 5'd0;
   wire [A_RES_W-1:0] a_room = A_BEATS[A_RES_W-1:0] - a_reserved_reg;
   assign credit[SA] = (!conv_mode[SA] || (a_room >= 16)) ? 5'd16 : a_room[4:0];
-  // Plain B beats are reserved while the transposer drains, because plain B
-  // lines wait behind it. The reservation counts every B beat in flight or
-  // queued. The transposer itself takes a beat a cycle.
+  // B beats are reserved while a transposed load is issued or the
+  // transposer drains, because the transposer takes half a beat a cycle and
+  // plain B lines wait behind it. The reservation counts every B beat in
+  // flight or queued.
   reg b_trans_reg;
   localparam integer B_CNT_W = $clog2(B_BEATS) + 1;
   wire [B_CNT_W-1:0] b_queued;
@@ -465,8 +466,8 @@ module tmx_dma_rd #(
   end
   wire [9:0] b_held = {1'b0, inflight_reg[SB]} + {{(10 - B_CNT_W) {1'b0}}, b_queued};
   wire [9:0] b_room = (b_held >= B_BEATS[9:0]) ? 10'd0 : B_BEATS[9:0] - b_held;
-  assign credit[SB] = (b_trans_reg || !(tr_busy || tr_desc_valid) || (b_room >= 10'd16)) ? 5'd16 :
-      b_room[4:0];
+  assign credit[SB] = ((!b_trans_reg && !(tr_busy || tr_desc_valid)) || (b_room >= 10'd16)) ?
+      5'd16 : b_room[4:0];
   wire [7:0] p_room = P_BEATS[7:0] - p_reserved_reg;
   assign credit[SP] = (p_room > 8'd16) ? 5'd16 : p_room[4:0];
   wire [5:0] s_room = S_BEATS[5:0] - s_reserved_reg;
@@ -1133,9 +1134,9 @@ module tmx_dma_rd #(
   wire tr_desc_ready;
   wire [TR_W-1:0] tr_desc_data;
   wire [1:0] tr_desc_count_unused;
-  wire [1:0] tr_line_pop;
-  wire [1:0] tr_valid;
-  wire [2*ENT_W-1:0] tr_data;
+  wire tr_line_pop;
+  wire tr_valid;
+  wire [ENT_W-1:0] tr_data;
   wire [1:0] spw_b_valid;
   wire [2*ENT_W-1:0] spw_b_data;
   wire [1:0] spw_b_pop;
@@ -1175,20 +1176,22 @@ module tmx_dma_rd #(
       .s_desc_valid(tr_desc_valid),
       .s_desc_ready(tr_desc_ready),
       .s_desc_data (tr_desc_data),
-      .s_line_valid({line_valid[SB][1] && b_next_trans, line_valid[SB][0] && b_head_trans}),
-      .s_line_data (line_data[SB]),
+      .s_line_valid(line_valid[SB][0] && b_head_trans),
+      .s_line_data (line_data[SB][ENT_W-1:0]),
       .s_line_pop  (tr_line_pop),
       .m_valid     (tr_valid),
       .m_data      (tr_data),
-      .m_pop       (tr_scale ? {1'b0, tr_scale_pop} : (b_plain ? 2'b00 : spw_b_pop)),
+      .m_pop       (tr_scale ? tr_scale_pop : (!b_plain && spw_b_pop[0])),
       .m_scale     (tr_scale),
       .busy        (tr_busy)
   );
 
   assign spw_b_valid = b_plain ? {line_valid[SB][1] && !b_next_trans, line_valid[SB][0]} :
-      (tr_scale ? 2'b00 : tr_valid);
-  assign spw_b_data = b_plain ? line_data[SB] : tr_data;
-  assign line_pop[SB] = b_plain ? spw_b_pop : tr_line_pop;
+      {1'b0, tr_valid && !tr_scale};
+  assign spw_b_data = {
+    line_data[SB][2*ENT_W-1:ENT_W], b_plain ? line_data[SB][ENT_W-1:0] : tr_data
+  };
+  assign line_pop[SB] = b_plain ? spw_b_pop : {1'b0, tr_line_pop};
 
   // Scratchpad ports for A and B
   tmx_dma_rd_spw #(
@@ -1285,11 +1288,11 @@ module tmx_dma_rd #(
   wire scale_tag_tr;
   wire [3:0] scale_tag_count_unused;
   wire scl_from_tr = scale_tag_valid && scale_tag_tr;
-  wire tr_scale_valid = tr_valid[0] && tr_scale;
+  wire tr_scale_valid = tr_valid && tr_scale;
   wire [JOB_W-1:0] tr_scale_age = tr_data[ENT_JOB+:JOB_W] - oldest_job;
   wire tr_scale_drop = tr_scale_valid && !scl_from_tr && stop_valid && (tr_scale_age >= stop_age);
   wire scl_valid = scl_from_tr ? tr_scale_valid : (scale_tag_valid && line_valid[SS][0]);
-  wire [ENT_W-1:0] scl_data = scl_from_tr ? tr_data[ENT_W-1:0] : line_data[SS][ENT_W-1:0];
+  wire [ENT_W-1:0] scl_data = scl_from_tr ? tr_data : line_data[SS][ENT_W-1:0];
   assign line_pop[SS] = {1'b0, scl_pop && !scl_from_tr};
   assign tr_scale_pop = (scl_pop && scl_from_tr) || tr_scale_drop;
 

@@ -1,5 +1,5 @@
 // Transposed B lines for LF_TRANS loads. Each K row of a part arrives as G
-// lines, and we feed them to the transposer in sets of E rows, two lines a
+// lines, and we feed them to the transposer in sets of E rows, one line a
 // cycle. Every output line is one column's K slice for the B port, or, for a
 // B-scale tile, one column's scale row for the scale writer.
 module tmx_dma_rd_tr #(
@@ -46,13 +46,13 @@ module tmx_dma_rd_tr #(
   output wire s_desc_ready;
   input wire [PART_W-1:0] s_desc_data;
 
-  input wire [1:0] s_line_valid;
-  input wire [2*ENT_W-1:0] s_line_data;
-  output wire [1:0] s_line_pop;
+  input wire s_line_valid;
+  input wire [ENT_W-1:0] s_line_data;
+  output wire s_line_pop;
 
-  output wire [1:0] m_valid;
-  output wire [2*ENT_W-1:0] m_data;
-  input wire [1:0] m_pop;
+  output wire m_valid;
+  output wire [ENT_W-1:0] m_data;
+  input wire m_pop;
   output wire m_scale;
 
   output wire busy;
@@ -116,37 +116,16 @@ module tmx_dma_rd_tr #(
   wire [6:0] set_rows = last_set ? rows_left[6:0] : set_rows_full;
   wire [6:0] set_rows_m1 = set_rows - 7'd1;
 
-  // Two lines a cycle, never across the end of a part
+  // Lines of the part
   wire record_ready;
-  wire [1:0] xp_s_ready;
+  wire xp_s_ready;
   wire first_line = (row_reg == 7'd0) && (group_reg == 3'd0);
   wire open = s_desc_valid && (record_ready || !first_line);
-  wire [1:0] xp_s_valid = {
-    open && s_line_valid[0] && s_line_valid[1] && !s_line_data[E_LAST], open && s_line_valid[0]
-  };
-  wire [1:0] taken = xp_s_ready & xp_s_valid;
-  wire part_done = (taken[0] && !taken[1] && s_line_data[E_LAST]) ||
-      (taken[1] && s_line_data[ENT_W+E_LAST]);
-
-  // Position after this cycle's lines, to find the set's end
-  wire [3:0] group_next_0 = {1'b0, group_reg} + 4'd1;
-  wire row_end_0 = (group_next_0 == groups);
-  wire [3:0] group_next_1 = row_end_0 ? 4'd1 : group_next_0 + 4'd1;
-  wire row_end_1 = (group_next_1 == groups);
-  reg [6:0] row_after;
-  reg [2:0] group_after;
-  always @* begin
-    row_after   = row_reg;
-    group_after = group_reg;
-    if (taken[1]) begin
-      row_after   = row_reg + {6'd0, row_end_0} + {6'd0, row_end_1};
-      group_after = row_end_1 ? 3'd0 : group_next_1[2:0];
-    end else if (taken[0]) begin
-      row_after   = row_reg + {6'd0, row_end_0};
-      group_after = row_end_0 ? 3'd0 : group_next_0[2:0];
-    end
-  end
-  wire set_done = (taken != 2'b00) && (row_after == set_rows);
+  wire xp_s_valid = open && s_line_valid;
+  wire taken = xp_s_ready && xp_s_valid;
+  wire part_done = taken && s_line_data[E_LAST];
+  wire row_end = ({1'b0, group_reg} + 4'd1 == groups);
+  wire set_done = taken && row_end && (row_reg + 7'd1 == set_rows);
 
   assign s_line_pop   = taken;
   assign s_desc_ready = part_done;
@@ -164,18 +143,16 @@ module tmx_dma_rd_tr #(
       set_reg   <= set_reg + 3'd1;
       row_reg   <= 7'd0;
       group_reg <= 3'd0;
-    end else begin
-      row_reg   <= row_after;
-      group_reg <= group_after;
+    end else if (taken) begin
+      row_reg   <= row_end ? row_reg + 7'd1 : row_reg;
+      group_reg <= row_end ? 3'd0 : group_reg + 3'd1;
     end
   end
 
   // Transposer
   wire xp_m_valid;
-  wire xp_m_ready;
-  wire [2*LINE_W-1:0] xp_m_data;
-  wire [2*COL_W-1:0] xp_m_column;
-  wire [1:0] xp_m_keep;
+  wire [LINE_W-1:0] xp_m_data;
+  wire [COL_W-1:0] xp_m_column;
   wire xp_m_last;
 
   tmx_dma_rd_xpose #(
@@ -187,17 +164,16 @@ module tmx_dma_rd_tr #(
       .flush    (flush),
       .s_valid  (xp_s_valid),
       .s_ready  (xp_s_ready),
-      .s_data   ({s_line_data[ENT_W+E_DATA+:LINE_W], s_line_data[E_DATA+:LINE_W]}),
+      .s_data   (s_line_data[E_DATA+:LINE_W]),
       .s_width  (width),
       .s_groups (groups),
       .s_rows_m1(set_rows_m1[5:0]),
       .s_columns(columns),
       .s_natural(s_desc_data[D_SCALE]),
       .m_valid  (xp_m_valid),
-      .m_ready  (xp_m_ready),
+      .m_ready  (m_pop),
       .m_data   (xp_m_data),
       .m_column (xp_m_column),
-      .m_keep   (xp_m_keep),
       .m_last   (xp_m_last)
   );
 
@@ -214,7 +190,6 @@ module tmx_dma_rd_tr #(
     s_desc_data[D_LAST] && last_set,
     set_slice
   };
-  wire pair_done;
 
   tmx_fifo #(
       .WIDTH(RECORD_W),
@@ -223,37 +198,14 @@ module tmx_dma_rd_tr #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(taken[0] && first_line),
+      .s_valid(taken && first_line),
       .s_ready(record_ready),
       .s_data (record),
       .m_valid(record_valid),
-      .m_ready(pair_done && xp_m_last),
+      .m_ready(xp_m_valid && m_pop && xp_m_last),
       .m_data (head),
       .count  (record_count)
   );
-
-  // Output pairs. When the port takes only the first line of a pair, the
-  // second moves to the front and goes out alone.
-  reg second_reg;
-  wire [1:0] keep = second_reg ? {1'b0, xp_m_keep[1]} : xp_m_keep;
-  wire [LINE_W-1:0] line_0 = second_reg ? xp_m_data[LINE_W+:LINE_W] : xp_m_data[LINE_W-1:0];
-  wire [COL_W-1:0] column_0 = second_reg ? xp_m_column[COL_W+:COL_W] : xp_m_column[COL_W-1:0];
-  wire [COL_W-1:0] column_1 = xp_m_column[COL_W+:COL_W];
-  wire last_0 = head[R_LAST] && xp_m_last && !keep[1];
-  wire last_1 = head[R_LAST] && xp_m_last;
-
-  assign pair_done  = xp_m_valid && m_pop[0] && (m_pop[1] || !keep[1]);
-  assign xp_m_ready = pair_done;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      second_reg <= 1'b0;
-    end else if (pair_done) begin
-      second_reg <= 1'b0;
-    end else if (xp_m_valid && m_pop[0]) begin
-      second_reg <= 1'b1;
-    end
-  end
 
   function [ENT_W-1:0] spm_line;
     input [LINE_W-1:0] data;
@@ -285,11 +237,9 @@ module tmx_dma_rd_tr #(
     end
   endfunction
 
-  assign m_valid = xp_m_valid ? keep : 2'b00;
+  assign m_valid = xp_m_valid;
   assign m_scale = head[R_SCALE];
-  assign m_data = {
-    spm_line(xp_m_data[LINE_W+:LINE_W], column_1, last_1), spm_line(line_0, column_0, last_0)
-  };
+  assign m_data = spm_line(xp_m_data, xp_m_column, head[R_LAST] && xp_m_last);
 
   // Lines of a part are on their way through. A queued part whose lines
   // have not arrived does not count, because plain B lines ahead of them
@@ -297,6 +247,6 @@ module tmx_dma_rd_tr #(
   assign busy = record_valid || !first_line;
 
   wire unused_tr = ^{set_rows_m1[6], record_count, s_line_data[E_ROWEND:E_ROW],
-                     s_line_data[ENT_W-1:E_HALF+1], s_line_data[2*ENT_W-1:ENT_W+E_ROW]};
+                     s_line_data[ENT_W-1:E_HALF+1]};
 
 endmodule

@@ -1,6 +1,6 @@
 // Line transposer for loads whose contiguous dimension is not K. A set is up
 // to E rows of G line groups (E = 64, 32 or 16 for 4-, 8- and 16-bit
-// elements), and we take two lines and give two columns a cycle. Consecutive
+// elements), and we take one line and give one column a cycle. Consecutive
 // sets alternate between storing a block by rows and by columns, so the next
 // set fills the entries that the current one has just read. A set read in
 // column order, as the scale writer needs, overlaps no other set.
@@ -23,7 +23,6 @@ module tmx_dma_rd_xpose #(
     m_ready,
     m_data,
     m_column,
-    m_keep,
     m_last
 );
 
@@ -34,7 +33,7 @@ module tmx_dma_rd_xpose #(
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer NIBBLES = LINE_W / 4;
   localparam integer COL_W = SLOT_W;
-  localparam integer OUT_W = 2 * LINE_W + 2 * COL_W + 3;
+  localparam integer OUT_W = LINE_W + COL_W + 1;
 
   // Element width codes are log2 of the nibbles per element, and every code
   // above WIDTH_8 is taken as 16-bit
@@ -49,9 +48,9 @@ module tmx_dma_rd_xpose #(
   input wire clk;
   input wire rst_n;
   input wire flush;
-  input wire [1:0] s_valid;
-  output wire [1:0] s_ready;
-  input wire [2*LINE_W-1:0] s_data;
+  input wire s_valid;
+  output wire s_ready;
+  input wire [LINE_W-1:0] s_data;
   input wire [1:0] s_width;
   input wire [3:0] s_groups;
   input wire [5:0] s_rows_m1;
@@ -59,9 +58,8 @@ module tmx_dma_rd_xpose #(
   input wire s_natural;
   output wire m_valid;
   input wire m_ready;
-  output wire [2*LINE_W-1:0] m_data;
-  output wire [2*COL_W-1:0] m_column;
-  output wire [1:0] m_keep;
+  output wire [LINE_W-1:0] m_data;
+  output wire [COL_W-1:0] m_column;
   output wire m_last;
 
   // Set being written
@@ -75,9 +73,9 @@ module tmx_dma_rd_xpose #(
   reg wr_dir_reg;
   reg wr_full_reg;
 
-  // Set being read, two columns of one group a cycle
+  // Set being read, one column of one group a cycle
   reg rd_busy_reg;
-  reg [4:0] rd_pair_reg;
+  reg [5:0] rd_column_reg;
   reg [2:0] rd_group_reg;
   reg [1:0] rd_width_reg;
   reg [3:0] rd_groups_reg;
@@ -94,10 +92,10 @@ module tmx_dma_rd_xpose #(
   // Read side
   wire out_room;
   wire read_fire = rd_busy_reg && out_room;
-  wire [4:0] rd_last_pair = 5'd31 >> rd_width_reg;
+  wire [5:0] rd_last_column = 6'd63 >> rd_width_reg;
   wire rd_group_end = ({1'b0, rd_group_reg} + 4'd1 == rd_groups_reg);
-  wire rd_pair_end = (rd_pair_reg == rd_last_pair);
-  wire rd_done = read_fire && rd_group_end && rd_pair_end;
+  wire rd_column_end = (rd_column_reg == rd_last_column);
+  wire rd_done = read_fire && rd_group_end && rd_column_end;
 
   // Write side, shape taken with a set's first line
   wire wr_first = (wr_row_reg == 6'd0) && (wr_group_reg == 3'd0) && !wr_full_reg;
@@ -106,94 +104,51 @@ module tmx_dma_rd_xpose #(
   wire [5:0] wr_last_row = wr_first ? s_rows_m1 : wr_last_reg;
   wire [7:0] wr_columns = wr_first ? s_columns : wr_columns_reg;
   wire wr_natural = wr_first ? s_natural : wr_natural_reg;
-
-  // Row and group of the two offered lines
   wire wr_row_end = ({1'b0, wr_group_reg} + 4'd1 == wr_groups);
-  wire [5:0] next_row = wr_row_end ? wr_row_reg + 6'd1 : wr_row_reg;
-  wire [2:0] next_group = wr_row_end ? 3'd0 : wr_group_reg + 3'd1;
-  wire first_is_last = wr_row_end && (wr_row_reg == wr_last_row);
 
   // A line of row r in group g reuses the entries that column r of group g
   // of the set being read gives back, so it waits for that column. A set of
   // another shape waits until the read side is empty.
   wire same_shape = (rd_width_reg == wr_width) && (rd_groups_reg == wr_groups) &&
       !rd_natural_reg && !wr_natural;
+  wire column_read = (rd_column_reg > wr_row_reg) || ((rd_column_reg == wr_row_reg) &&
+      ((rd_group_reg > wr_group_reg) || ((rd_group_reg == wr_group_reg) && read_fire)));
+  wire room = !rd_busy_reg || (same_shape && column_read);
 
-  function room_for;
-    input [4:0] row_pair;
-    input [2:0] group;
-    input busy;
-    input same;
-    input [4:0] pair;
-    input [2:0] rd_group;
-    input fire;
-    begin
-      if (!busy) room_for = 1'b1;
-      else if (!same) room_for = 1'b0;
-      else if (pair != row_pair) room_for = (pair > row_pair);
-      else room_for = (rd_group > group) || ((rd_group == group) && fire);
-    end
-  endfunction
-
-  wire room_0 = room_for(
-      wr_row_reg[5:1], wr_group_reg, rd_busy_reg, same_shape, rd_pair_reg, rd_group_reg, read_fire
-  );
-  wire room_1 = room_for(
-      next_row[5:1], next_group, rd_busy_reg, same_shape, rd_pair_reg, rd_group_reg, read_fire
-  );
-
-  wire open = rst_n && !flush && !wr_full_reg;
-  wire take_0 = open && s_valid[0] && room_0;
-  wire take_1 = take_0 && s_valid[1] && !first_is_last && room_1;
-  assign s_ready = {take_1, take_0};
-
-  // Position after this cycle's lines
-  wire second_row_end = ({1'b0, next_group} + 4'd1 == wr_groups);
-  wire wr_done = take_0 && (first_is_last || (take_1 && second_row_end && (next_row == wr_last_row)));
-  reg [5:0] after_row;
-  reg [2:0] after_group;
-  always @* begin
-    after_row   = wr_row_reg;
-    after_group = wr_group_reg;
-    if (take_1) begin
-      after_row   = second_row_end ? next_row + 6'd1 : next_row;
-      after_group = second_row_end ? 3'd0 : next_group + 3'd1;
-    end else if (take_0) begin
-      after_row   = next_row;
-      after_group = next_group;
-    end
-  end
+  wire take = rst_n && !flush && !wr_full_reg && s_valid && room;
+  wire wr_done = take && wr_row_end && (wr_row_reg == wr_last_row);
+  assign s_ready = take;
 
   // A written set moves to the read side once the previous one is out. A
-  // one-line set can move in the cycle of its first line, so the read side
-  // takes the shape from the write side's inputs rather than its registers.
+  // one-line set can move in the cycle of its line, so the read side takes
+  // the shape from the write side's inputs rather than its registers.
   wire move = (wr_full_reg || wr_done) && (!rd_busy_reg || rd_done);
 
   // Control state
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      wr_row_reg    <= 6'd0;
-      wr_group_reg  <= 3'd0;
-      wr_width_reg  <= WIDTH_4;
-      wr_groups_reg <= 4'd1;
-      wr_last_reg   <= 6'd0;
+      wr_row_reg     <= 6'd0;
+      wr_group_reg   <= 3'd0;
+      wr_width_reg   <= WIDTH_4;
+      wr_groups_reg  <= 4'd1;
+      wr_last_reg    <= 6'd0;
       wr_columns_reg <= 8'd0;
       wr_natural_reg <= 1'b0;
-      wr_dir_reg    <= DIR_ROWS;
-      wr_full_reg   <= 1'b0;
-      rd_busy_reg   <= 1'b0;
-      rd_pair_reg   <= 5'd0;
-      rd_group_reg  <= 3'd0;
+      wr_dir_reg     <= DIR_ROWS;
+      wr_full_reg    <= 1'b0;
+      rd_busy_reg    <= 1'b0;
+      rd_column_reg  <= 6'd0;
+      rd_group_reg   <= 3'd0;
       rd_natural_reg <= 1'b0;
-      rd_width_reg  <= WIDTH_4;
-      rd_groups_reg <= 4'd1;
-      rd_last_reg   <= 6'd0;
+      rd_width_reg   <= WIDTH_4;
+      rd_groups_reg  <= 4'd1;
+      rd_last_reg    <= 6'd0;
       rd_columns_reg <= 8'd0;
-      rd_dir_reg    <= DIR_ROWS;
+      rd_dir_reg     <= DIR_ROWS;
     end else begin
-      if (take_0) begin
-        wr_row_reg   <= wr_done ? 6'd0 : after_row;
-        wr_group_reg <= wr_done ? 3'd0 : after_group;
+      if (take) begin
+        wr_row_reg   <= wr_done ? 6'd0 : (wr_row_end ? wr_row_reg + 6'd1 : wr_row_reg);
+        wr_group_reg <= wr_row_end ? 3'd0 : wr_group_reg + 3'd1;
         if (wr_first) begin
           wr_width_reg   <= wr_width;
           wr_groups_reg  <= wr_groups;
@@ -211,25 +166,25 @@ module tmx_dma_rd_xpose #(
 
       if (read_fire) begin
         if (rd_natural_reg) begin
-          rd_pair_reg <= rd_pair_end ? 5'd0 : rd_pair_reg + 5'd1;
-          if (rd_pair_end) begin
+          rd_column_reg <= rd_column_end ? 6'd0 : rd_column_reg + 6'd1;
+          if (rd_column_end) begin
             rd_group_reg <= rd_group_end ? 3'd0 : rd_group_reg + 3'd1;
           end
         end else begin
           rd_group_reg <= rd_group_end ? 3'd0 : rd_group_reg + 3'd1;
           if (rd_group_end) begin
-            rd_pair_reg <= rd_pair_end ? 5'd0 : rd_pair_reg + 5'd1;
+            rd_column_reg <= rd_column_end ? 6'd0 : rd_column_reg + 6'd1;
           end
         end
       end
       if (move) begin
-        rd_busy_reg   <= 1'b1;
-        rd_width_reg  <= wr_width;
-        rd_groups_reg <= wr_groups;
-        rd_last_reg   <= wr_last_row;
+        rd_busy_reg    <= 1'b1;
+        rd_width_reg   <= wr_width;
+        rd_groups_reg  <= wr_groups;
+        rd_last_reg    <= wr_last_row;
         rd_columns_reg <= wr_columns;
         rd_natural_reg <= wr_natural;
-        rd_dir_reg    <= wr_dir_reg;
+        rd_dir_reg     <= wr_dir_reg;
       end else if (rd_done) begin
         rd_busy_reg <= 1'b0;
       end
@@ -282,10 +237,7 @@ module tmx_dma_rd_xpose #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [LINE_W-1:0] in_line_0 = rotate_up(s_data[LINE_W-1:0], wr_row_reg, wr_width);
-  wire [LINE_W-1:0] in_line_1 = rotate_up(s_data[LINE_W+:LINE_W], next_row, wr_width);
-  wire [5:0] rd_column_0 = {rd_pair_reg, 1'b0};
-  wire [5:0] rd_column_1 = {rd_pair_reg, 1'b1};
+  wire [LINE_W-1:0] in_line = rotate_up(s_data, wr_row_reg, wr_width);
   wire [5:0] element_mask = 6'd63 >> wr_width;
   wire [5:0] rd_element_mask = 6'd63 >> rd_width_reg;
 
@@ -293,8 +245,7 @@ module tmx_dma_rd_xpose #(
   // flops (512 bits a bank in the shipped build) because every output line
   // takes one element of every stored row, so each bank is read at its own
   // address in the same cycle, which one SRAM macro cannot do.
-  wire [LINE_W-1:0] out_raw_0;
-  wire [LINE_W-1:0] out_raw_1;
+  wire [LINE_W-1:0] out_raw;
 
   genvar bank;
   generate
@@ -310,41 +261,24 @@ module tmx_dma_rd_xpose #(
       wire [5:0] rd_position = (rd_width_reg == WIDTH_4) ? POSITION_4 :
           ((rd_width_reg == WIDTH_8) ? POSITION_8 : POSITION_16);
 
-      // Write entries of the two lines
-      wire [SLOT_W-1:0] wr_entry_0 = (wr_dir_reg == DIR_ROWS) ? entry(
+      wire [SLOT_W-1:0] wr_entry = (wr_dir_reg == DIR_ROWS) ? entry(
           wr_group_reg, wr_row_reg, wr_width
       ) : entry(
           wr_group_reg, (position - wr_row_reg) & element_mask, wr_width
       );
-      wire [SLOT_W-1:0] wr_entry_1 = (wr_dir_reg == DIR_ROWS) ? entry(
-          next_group, next_row, wr_width
+      wire [SLOT_W-1:0] rd_entry = (rd_dir_reg == DIR_COLS) ? entry(
+          rd_group_reg, rd_column_reg, rd_width_reg
       ) : entry(
-          next_group, (position - next_row) & element_mask, wr_width
-      );
-
-      // Read entries of the two columns
-      wire [SLOT_W-1:0] rd_entry_0 = (rd_dir_reg == DIR_COLS) ? entry(
-          rd_group_reg, rd_column_0, rd_width_reg
-      ) : entry(
-          rd_group_reg, (rd_position - rd_column_0) & rd_element_mask, rd_width_reg
-      );
-      wire [SLOT_W-1:0] rd_entry_1 = (rd_dir_reg == DIR_COLS) ? entry(
-          rd_group_reg, rd_column_1, rd_width_reg
-      ) : entry(
-          rd_group_reg, (rd_position - rd_column_1) & rd_element_mask, rd_width_reg
+          rd_group_reg, (rd_position - rd_column_reg) & rd_element_mask, rd_width_reg
       );
 
       always @(posedge clk) begin
-        if (take_0) begin
-          cell_reg[wr_entry_0] <= in_line_0[4*bank+:4];
-        end
-        if (take_1) begin
-          cell_reg[wr_entry_1] <= in_line_1[4*bank+:4];
+        if (take) begin
+          cell_reg[wr_entry] <= in_line[4*bank+:4];
         end
       end
 
-      assign out_raw_0[4*bank+:4] = cell_reg[rd_entry_0];
-      assign out_raw_1[4*bank+:4] = cell_reg[rd_entry_1];
+      assign out_raw[4*bank+:4] = cell_reg[rd_entry];
     end
   endgenerate
 
@@ -357,25 +291,24 @@ module tmx_dma_rd_xpose #(
     end
   end
 
-  wire [LINE_W-1:0] out_line_0 = rotate_down(out_raw_0, rd_column_0, rd_width_reg) & row_mask;
-  wire [LINE_W-1:0] out_line_1 = rotate_down(out_raw_1, rd_column_1, rd_width_reg) & row_mask;
+  wire [LINE_W-1:0] out_line = rotate_down(out_raw, rd_column_reg, rd_width_reg) & row_mask;
 
-  // Output columns within the tile. Only pairs that hold a column of the
-  // tile go out, and the last of them in read order carries m_last. Groups
-  // below the last one are always full.
-  wire [COL_W-1:0] out_column_0 = entry(rd_group_reg, rd_column_0, rd_width_reg);
-  wire [COL_W-1:0] out_column_1 = entry(rd_group_reg, rd_column_1, rd_width_reg);
-  wire [COL_W-1:0] last_group_column = entry(rd_groups_reg[2:0] - 3'd1, rd_column_0, rd_width_reg);
+  // Output column within the tile. Only columns of the tile go out, and the
+  // last of them in read order carries m_last. Groups below the last one are
+  // always full.
+  wire [COL_W-1:0] out_column = entry(rd_group_reg, rd_column_reg, rd_width_reg);
+  wire [COL_W-1:0] last_group_column = entry(
+      rd_groups_reg[2:0] - 3'd1, rd_column_reg, rd_width_reg
+  );
   wire [8:0] tile_columns = {1'b0, rd_columns_reg};
-  wire keep_0 = ({{(9 - COL_W) {1'b0}}, out_column_0} < tile_columns);
-  wire keep_1 = ({{(9 - COL_W) {1'b0}}, out_column_1} < tile_columns);
+  wire keep = ({{(9 - COL_W) {1'b0}}, out_column} < tile_columns);
   wire later_group = ({1'b0, rd_group_reg} + 4'd2 < rd_groups_reg) ||
       (({1'b0, rd_group_reg} + 4'd2 == rd_groups_reg) &&
        ({{(9 - COL_W) {1'b0}}, last_group_column} < tile_columns));
-  wire later_pair = (rd_pair_reg != rd_last_pair) &&
-      ((rd_groups_reg != 4'd1) || ({2'b00, rd_column_0} + 8'd2 < rd_columns_reg));
-  wire later_natural = ({{(9 - COL_W) {1'b0}}, out_column_0} + 9'd2 < tile_columns);
-  wire out_last = keep_0 && (rd_natural_reg ? !later_natural : (!later_group && !later_pair));
+  wire later_column = !rd_column_end &&
+      ((rd_groups_reg != 4'd1) || ({2'b00, rd_column_reg} + 8'd1 < rd_columns_reg));
+  wire later_natural = ({{(9 - COL_W) {1'b0}}, out_column} + 9'd1 < tile_columns);
+  wire out_last = keep && (rd_natural_reg ? !later_natural : (!later_group && !later_column));
 
   // Output queue. Two entries let the read side judge its room from
   // registers alone, so m_ready never reaches s_ready.
@@ -390,9 +323,9 @@ module tmx_dma_rd_xpose #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(read_fire && keep_0),
+      .s_valid(read_fire && keep),
       .s_ready(out_room),
-      .s_data ({out_last, keep_1, keep_0, out_column_1, out_column_0, out_line_1, out_line_0}),
+      .s_data ({out_last, out_column, out_line}),
       .m_valid(out_valid),
       .m_ready(m_ready && !flush),
       .m_data (out_head),
@@ -400,9 +333,8 @@ module tmx_dma_rd_xpose #(
   );
 
   assign m_valid  = rst_n && out_valid && !flush;
-  assign m_data   = out_head[2*LINE_W-1:0];
-  assign m_column = out_head[2*LINE_W+:2*COL_W];
-  assign m_keep   = out_head[2*LINE_W+2*COL_W+:2];
+  assign m_data   = out_head[LINE_W-1:0];
+  assign m_column = out_head[LINE_W+:COL_W];
   assign m_last   = out_head[OUT_W-1];
 
 endmodule

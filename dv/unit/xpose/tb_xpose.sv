@@ -28,9 +28,9 @@ module tb_xpose #(
 
   logic rst_n;
   logic flush;
-  logic [1:0] s_valid;
-  logic [1:0] s_ready;
-  logic [2*LINE_W-1:0] s_data;
+  logic s_valid;
+  logic s_ready;
+  logic [LINE_W-1:0] s_data;
   logic [1:0] s_width;
   logic [3:0] s_groups;
   logic [5:0] s_rows_m1;
@@ -38,9 +38,8 @@ module tb_xpose #(
   logic s_natural;
   logic m_valid;
   logic m_ready;
-  logic [2*LINE_W-1:0] m_data;
-  logic [2*COL_W-1:0] m_column;
-  logic [1:0] m_keep;
+  logic [LINE_W-1:0] m_data;
+  logic [COL_W-1:0] m_column;
   logic m_last;
 
   tmx_dma_rd_xpose #(
@@ -62,14 +61,12 @@ module tb_xpose #(
       .m_ready  (m_ready),
       .m_data   (m_data),
       .m_column (m_column),
-      .m_keep   (m_keep),
       .m_last   (m_last)
   );
 
   // Test knobs
   string test_name;
-  int in_rate;  // percent of cycles with lines offered
-  int pair_rate;  // percent of offers with a second line
+  int in_rate;  // percent of cycles with a line offered
   int out_rate;  // percent of cycles with m_ready
   int sets;
   int fixed_width;  // -1 for a random width per set
@@ -170,40 +167,29 @@ module tb_xpose #(
     line_pos = 0;
   endfunction
 
-  // Input driver, up to two lines a cycle
+  // Input driver, one line a cycle
   bit driving;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      s_valid <= 2'b00;
+      s_valid <= 1'b0;
     end else if (driving) begin
-      automatic int taken = int'(s_valid[0] && s_ready[0]) + int'(s_valid[1] && s_ready[1]);
-      if (s_ready[1] && !s_ready[0]) begin
-        $display("ERROR second line taken without the first");
-        errors++;
-      end
-      if (taken != 0) begin
+      automatic bit taken = s_valid && s_ready;
+      if (taken) begin
         if (sets_sent == 0 && line_pos == 0) first_in_cycle = cycle;
-        line_pos += taken;
-        if (line_pos > sending.lines.size()) begin
-          $display("ERROR a line taken past the end of its set");
-          errors++;
-        end
+        line_pos++;
         if (line_pos >= sending.lines.size()) begin
           expected.push_back(sending);
           sets_sent++;
           if (sets_sent < sets) new_set();
         end
       end
-      if (sets_sent < sets && s_valid[0] && !s_ready[0]) stalls++;
-      if (sets_sent < sets && ((s_valid[0] && taken == 0) || ($urandom_range(1, 100) <= in_rate)))
-      begin
-        automatic bit second = (line_pos + 1 < sending.lines.size()) && ($urandom_range(1, 100) <= pair_rate);
-        s_valid <= {second, 1'b1};
-        s_data[LINE_W-1:0] <= sending.lines[line_pos];
-        s_data[LINE_W+:LINE_W] <= second ? sending.lines[line_pos+1] : {(LINE_W / 32) {$urandom}};
+      if (sets_sent < sets && s_valid && !s_ready) stalls++;
+      if (sets_sent < sets && ((s_valid && !taken) || ($urandom_range(1, 100) <= in_rate))) begin
+        s_valid <= 1'b1;
+        s_data  <= sending.lines[line_pos];
       end else begin
-        s_valid <= 2'b00;
-        s_data  <= {(2 * LINE_W / 32) {$urandom}};
+        s_valid <= 1'b0;
+        s_data  <= {(LINE_W / 32) {$urandom}};
       end
     end
   end
@@ -226,23 +212,11 @@ module tb_xpose #(
       idle = 0;
       last_out_cycle = cycle;
       if (expected.size() == 0) begin
-        $display("ERROR output pair with no set sent");
+        $display("ERROR output line with no set sent");
         errors++;
       end else begin
-        if (!m_keep[0]) begin
-          $display("ERROR output pair with no column kept");
-          errors++;
-        end
-        for (int lane = 0; lane < 2; lane++) begin
-          automatic int column = int'(m_column[COL_W*lane+:COL_W]);
-          automatic logic [LINE_W-1:0] data = m_data[LINE_W*lane+:LINE_W];
-          if (!m_keep[lane]) begin
-            if (column < expected[0].columns) begin
-              $display("ERROR column %0d of %0d dropped", column, expected[0].columns);
-              errors++;
-            end
-            continue;
-          end
+        begin
+          automatic int column = int'(m_column);
           if (!expected[0].want.exists(column)) begin
             $display("ERROR column %0d is no column of the set (%0d columns)", column,
                      expected[0].columns);
@@ -258,10 +232,10 @@ module tb_xpose #(
             last_column = column;
             seen[column] = 1;
             checked++;
-            if (data !== expected[0].want[column]) begin
+            if (m_data !== expected[0].want[column]) begin
               if (errors < 5)
                 $display("ERROR width %0d set of %0d rows, column %0d: got %h, model %h",
-                         expected[0].width, expected[0].rows, column, data,
+                         expected[0].width, expected[0].rows, column, m_data,
                          expected[0].want[column]);
               errors++;
             end
@@ -284,27 +258,27 @@ module tb_xpose #(
 
   // Protocol checks on the outputs
   always @(posedge clk) begin
-    if (!rst_n && (s_ready != 2'b00 || m_valid)) begin
+    if (!rst_n && (s_ready || m_valid)) begin
       $display("ERROR port open in reset");
       errors++;
     end
-    if (rst_n && flush && (s_ready != 2'b00 || m_valid)) begin
+    if (rst_n && flush && (s_ready || m_valid)) begin
       $display("ERROR port open during flush");
       errors++;
     end
   end
   logic m_valid_q;
   logic m_ready_q;
-  logic [2*LINE_W+2*COL_W+2:0] m_payload_q;
+  logic [LINE_W+COL_W:0] m_payload_q;
   always @(posedge clk) begin
     if (rst_n && !flush && m_valid_q && !m_ready_q &&
-        (!m_valid || {m_last, m_keep, m_column, m_data} !== m_payload_q)) begin
+        (!m_valid || {m_last, m_column, m_data} !== m_payload_q)) begin
       $display("ERROR output changed while waiting");
       errors++;
     end
     m_valid_q   <= m_valid && rst_n && !flush;
     m_ready_q   <= m_ready;
-    m_payload_q <= {m_last, m_keep, m_column, m_data};
+    m_payload_q <= {m_last, m_column, m_data};
   end
 
   task automatic restart_traffic();
@@ -362,7 +336,6 @@ module tb_xpose #(
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     in_rate = 100;
-    pair_rate = 100;
     out_rate = 100;
     sets = 40;
     fixed_width = -1;
@@ -399,7 +372,6 @@ module tb_xpose #(
       "ragged16": fixed_width = 2;
       "random": begin
         in_rate   = 70;
-        pair_rate = 60;
         out_rate  = 60;
         sets      = 80;
         natural_pct = 20;
@@ -410,7 +382,6 @@ module tb_xpose #(
       end
       "slow_in": begin
         in_rate   = 20;
-        pair_rate = 30;
         sets      = 30;
       end
       "flush": begin
@@ -436,16 +407,16 @@ module tb_xpose #(
 
     run();
 
-    // Streaming of full sets of one width: two lines a cycle each way. An
-    // even row's lines wait for the read of their column, which comes one
-    // group a cycle, so a set ends G/2 cycles after its predecessor's read,
-    // and the move takes one more. The last line leaves one set time and a
-    // few cycles after the last set went in.
+    // Streaming of full sets of one width: one line a cycle each way. A
+    // row's line can go in with the read of its column, so a set ends with
+    // its predecessor's read and moves in the same cycle. We allow one spare
+    // cycle a set. The last line leaves one set time and a few cycles after
+    // the last set went in.
     if (test_name.substr(0, 5) == "stream") begin
       automatic int groups = (row_bytes(fixed_width, BLK) + 31) / 32;
       automatic int lines = elements(fixed_width) * groups;
       automatic longint span = last_out_cycle - first_in_cycle;
-      automatic longint bound = (sets + 1) * (lines / 2 + groups / 2 + 1) + 4;
+      automatic longint bound = (sets + 1) * (lines + 1) + 4;
       $display("stream: %0d sets of %0d lines in %0d cycles, %0d input stalls", sets, lines, span,
                stalls);
       if (span > bound || stalls != 0) begin
