@@ -445,8 +445,8 @@ module tmx_dma_rd #(
   wire [A_RES_W-1:0] a_room = A_BEATS[A_RES_W-1:0] - a_reserved_reg;
   assign credit[SA] = (!conv_mode[SA] || (a_room >= 16)) ? 5'd16 : a_room[4:0];
   // B beats are reserved while a transposed load is issued or the
-  // transposer drains, because the transposer takes half a beat a cycle and
-  // plain B lines wait behind it. The reservation counts every B beat in
+  // transposer drains, because the transposer takes one line (half a beat)
+  // a cycle and plain B lines wait behind it. The reservation counts every B beat in
   // flight or queued.
   reg b_trans_reg;
   localparam integer B_CNT_W = $clog2(B_BEATS) + 1;
@@ -1135,8 +1135,8 @@ module tmx_dma_rd #(
   wire [TR_W-1:0] tr_desc_data;
   wire [1:0] tr_desc_count_unused;
   wire tr_line_pop;
-  wire tr_valid;
-  wire [ENT_W-1:0] tr_data;
+  wire [1:0] tr_valid;
+  wire [2*ENT_W-1:0] tr_data;
   wire [1:0] spw_b_valid;
   wire [2*ENT_W-1:0] spw_b_data;
   wire [1:0] spw_b_pop;
@@ -1181,16 +1181,14 @@ module tmx_dma_rd #(
       .s_line_pop  (tr_line_pop),
       .m_valid     (tr_valid),
       .m_data      (tr_data),
-      .m_pop       (tr_scale ? tr_scale_pop : (!b_plain && spw_b_pop[0])),
+      .m_pop       (tr_scale ? {1'b0, tr_scale_pop} : (b_plain ? 2'b00 : spw_b_pop)),
       .m_scale     (tr_scale),
       .busy        (tr_busy)
   );
 
   assign spw_b_valid = b_plain ? {line_valid[SB][1] && !b_next_trans, line_valid[SB][0]} :
-      {1'b0, tr_valid && !tr_scale};
-  assign spw_b_data = {
-    line_data[SB][2*ENT_W-1:ENT_W], b_plain ? line_data[SB][ENT_W-1:0] : tr_data
-  };
+      (tr_scale ? 2'b00 : tr_valid);
+  assign spw_b_data = b_plain ? line_data[SB] : tr_data;
   assign line_pop[SB] = b_plain ? spw_b_pop : {1'b0, tr_line_pop};
 
   // Scratchpad ports for A and B
@@ -1288,11 +1286,11 @@ module tmx_dma_rd #(
   wire scale_tag_tr;
   wire [3:0] scale_tag_count_unused;
   wire scl_from_tr = scale_tag_valid && scale_tag_tr;
-  wire tr_scale_valid = tr_valid && tr_scale;
+  wire tr_scale_valid = tr_valid[0] && tr_scale;
   wire [JOB_W-1:0] tr_scale_age = tr_data[ENT_JOB+:JOB_W] - oldest_job;
   wire tr_scale_drop = tr_scale_valid && !scl_from_tr && stop_valid && (tr_scale_age >= stop_age);
   wire scl_valid = scl_from_tr ? tr_scale_valid : (scale_tag_valid && line_valid[SS][0]);
-  wire [ENT_W-1:0] scl_data = scl_from_tr ? tr_data : line_data[SS][ENT_W-1:0];
+  wire [ENT_W-1:0] scl_data = scl_from_tr ? tr_data[ENT_W-1:0] : line_data[SS][ENT_W-1:0];
   assign line_pop[SS] = {1'b0, scl_pop && !scl_from_tr};
   assign tr_scale_pop = (scl_pop && scl_from_tr) || tr_scale_drop;
 

@@ -1,7 +1,8 @@
 // Transposed B lines for LF_TRANS loads. Each K row of a part arrives as G
 // lines, and we feed them to the transposer in sets of E rows, one line a
-// cycle. Every output line is one column's K slice for the B port, or, for a
-// B-scale tile, one column's scale row for the scale writer.
+// cycle, and take up to two columns a cycle out. Every output line is one
+// column's K slice for the B port, or, for a B-scale tile, one column's scale
+// row for the scale writer.
 module tmx_dma_rd_tr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -50,9 +51,9 @@ module tmx_dma_rd_tr #(
   input wire [ENT_W-1:0] s_line_data;
   output wire s_line_pop;
 
-  output wire m_valid;
-  output wire [ENT_W-1:0] m_data;
-  input wire m_pop;
+  output wire [1:0] m_valid;
+  output wire [2*ENT_W-1:0] m_data;
+  input wire [1:0] m_pop;
   output wire m_scale;
 
   output wire busy;
@@ -151,8 +152,10 @@ module tmx_dma_rd_tr #(
 
   // Transposer
   wire xp_m_valid;
-  wire [LINE_W-1:0] xp_m_data;
-  wire [COL_W-1:0] xp_m_column;
+  wire xp_m_ready;
+  wire [2*LINE_W-1:0] xp_m_data;
+  wire [2*COL_W-1:0] xp_m_column;
+  wire [1:0] xp_m_keep;
   wire xp_m_last;
 
   tmx_dma_rd_xpose #(
@@ -171,9 +174,10 @@ module tmx_dma_rd_tr #(
       .s_columns(columns),
       .s_natural(s_desc_data[D_SCALE]),
       .m_valid  (xp_m_valid),
-      .m_ready  (m_pop),
+      .m_ready  (xp_m_ready),
       .m_data   (xp_m_data),
       .m_column (xp_m_column),
+      .m_keep   (xp_m_keep),
       .m_last   (xp_m_last)
   );
 
@@ -191,6 +195,8 @@ module tmx_dma_rd_tr #(
     set_slice
   };
 
+  wire pair_done;
+
   tmx_fifo #(
       .WIDTH(RECORD_W),
       .DEPTH(4)
@@ -202,10 +208,33 @@ module tmx_dma_rd_tr #(
       .s_ready(record_ready),
       .s_data (record),
       .m_valid(record_valid),
-      .m_ready(xp_m_valid && m_pop && xp_m_last),
+      .m_ready(pair_done && xp_m_last),
       .m_data (head),
       .count  (record_count)
   );
+
+  // Output pairs. When the port takes only the first line of a pair, the
+  // second moves to the front and goes out alone.
+  reg second_reg;
+  wire [1:0] keep = second_reg ? {1'b0, xp_m_keep[1]} : xp_m_keep;
+  wire [LINE_W-1:0] line_0 = second_reg ? xp_m_data[LINE_W+:LINE_W] : xp_m_data[LINE_W-1:0];
+  wire [COL_W-1:0] column_0 = second_reg ? xp_m_column[COL_W+:COL_W] : xp_m_column[COL_W-1:0];
+  wire [COL_W-1:0] column_1 = xp_m_column[COL_W+:COL_W];
+  wire last_0 = head[R_LAST] && xp_m_last && !keep[1];
+  wire last_1 = head[R_LAST] && xp_m_last;
+
+  assign pair_done  = xp_m_valid && m_pop[0] && (m_pop[1] || !keep[1]);
+  assign xp_m_ready = pair_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      second_reg <= 1'b0;
+    end else if (pair_done) begin
+      second_reg <= 1'b0;
+    end else if (xp_m_valid && m_pop[0]) begin
+      second_reg <= 1'b1;
+    end
+  end
 
   function [ENT_W-1:0] spm_line;
     input [LINE_W-1:0] data;
@@ -237,9 +266,11 @@ module tmx_dma_rd_tr #(
     end
   endfunction
 
-  assign m_valid = xp_m_valid;
+  assign m_valid = xp_m_valid ? keep : 2'b00;
   assign m_scale = head[R_SCALE];
-  assign m_data = spm_line(xp_m_data, xp_m_column, head[R_LAST] && xp_m_last);
+  assign m_data = {
+    spm_line(xp_m_data[LINE_W+:LINE_W], column_1, last_1), spm_line(line_0, column_0, last_0)
+  };
 
   // Lines of a part are on their way through. A queued part whose lines
   // have not arrived does not count, because plain B lines ahead of them

@@ -1,6 +1,6 @@
 // Line transposer for loads whose contiguous dimension is not K. A set is up
 // to E rows of G line groups (E = 64, 32 or 16 for 4-, 8- and 16-bit
-// elements), and we take one line and give one column a cycle. Consecutive
+// elements), and we take one line and give two columns a cycle. Consecutive
 // sets alternate between storing a block by rows and by columns, so the next
 // set fills the entries that the current one has just read. A set read in
 // column order, as the scale writer needs, overlaps no other set.
@@ -23,6 +23,7 @@ module tmx_dma_rd_xpose #(
     m_ready,
     m_data,
     m_column,
+    m_keep,
     m_last
 );
 
@@ -33,7 +34,8 @@ module tmx_dma_rd_xpose #(
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer NIBBLES = LINE_W / 4;
   localparam integer COL_W = SLOT_W;
-  localparam integer OUT_W = LINE_W + COL_W + 1;
+  localparam integer HALF_SLOTS = SLOTS / 2;
+  localparam integer OUT_W = 2 * LINE_W + 2 * COL_W + 3;
 
   // Element width codes are log2 of the nibbles per element, and every code
   // above WIDTH_8 is taken as 16-bit
@@ -58,8 +60,9 @@ module tmx_dma_rd_xpose #(
   input wire s_natural;
   output wire m_valid;
   input wire m_ready;
-  output wire [LINE_W-1:0] m_data;
-  output wire [COL_W-1:0] m_column;
+  output wire [2*LINE_W-1:0] m_data;
+  output wire [2*COL_W-1:0] m_column;
+  output wire [1:0] m_keep;
   output wire m_last;
 
   // Set being written
@@ -73,9 +76,9 @@ module tmx_dma_rd_xpose #(
   reg wr_dir_reg;
   reg wr_full_reg;
 
-  // Set being read, one column of one group a cycle
+  // Set being read, two columns of one group a cycle
   reg rd_busy_reg;
-  reg [5:0] rd_column_reg;
+  reg [4:0] rd_pair_reg;
   reg [2:0] rd_group_reg;
   reg [1:0] rd_width_reg;
   reg [3:0] rd_groups_reg;
@@ -92,10 +95,10 @@ module tmx_dma_rd_xpose #(
   // Read side
   wire out_room;
   wire read_fire = rd_busy_reg && out_room;
-  wire [5:0] rd_last_column = 6'd63 >> rd_width_reg;
+  wire [4:0] rd_last_pair = 5'd31 >> rd_width_reg;
   wire rd_group_end = ({1'b0, rd_group_reg} + 4'd1 == rd_groups_reg);
-  wire rd_column_end = (rd_column_reg == rd_last_column);
-  wire rd_done = read_fire && rd_group_end && rd_column_end;
+  wire rd_pair_end = (rd_pair_reg == rd_last_pair);
+  wire rd_done = read_fire && rd_group_end && rd_pair_end;
 
   // Write side, shape taken with a set's first line
   wire wr_first = (wr_row_reg == 6'd0) && (wr_group_reg == 3'd0) && !wr_full_reg;
@@ -107,11 +110,12 @@ module tmx_dma_rd_xpose #(
   wire wr_row_end = ({1'b0, wr_group_reg} + 4'd1 == wr_groups);
 
   // A line of row r in group g reuses the entries that column r of group g
-  // of the set being read gives back, so it waits for that column. A set of
-  // another shape waits until the read side is empty.
+  // of the set being read gives back, so it waits for the pair holding that
+  // column. A set of another shape waits until the read side is empty.
   wire same_shape = (rd_width_reg == wr_width) && (rd_groups_reg == wr_groups) &&
       !rd_natural_reg && !wr_natural;
-  wire column_read = (rd_column_reg > wr_row_reg) || ((rd_column_reg == wr_row_reg) &&
+  wire [4:0] wr_pair = wr_row_reg[5:1];
+  wire column_read = (rd_pair_reg > wr_pair) || ((rd_pair_reg == wr_pair) &&
       ((rd_group_reg > wr_group_reg) || ((rd_group_reg == wr_group_reg) && read_fire)));
   wire room = !rd_busy_reg || (same_shape && column_read);
 
@@ -137,7 +141,7 @@ module tmx_dma_rd_xpose #(
       wr_dir_reg     <= DIR_ROWS;
       wr_full_reg    <= 1'b0;
       rd_busy_reg    <= 1'b0;
-      rd_column_reg  <= 6'd0;
+      rd_pair_reg    <= 5'd0;
       rd_group_reg   <= 3'd0;
       rd_natural_reg <= 1'b0;
       rd_width_reg   <= WIDTH_4;
@@ -166,14 +170,14 @@ module tmx_dma_rd_xpose #(
 
       if (read_fire) begin
         if (rd_natural_reg) begin
-          rd_column_reg <= rd_column_end ? 6'd0 : rd_column_reg + 6'd1;
-          if (rd_column_end) begin
+          rd_pair_reg <= rd_pair_end ? 5'd0 : rd_pair_reg + 5'd1;
+          if (rd_pair_end) begin
             rd_group_reg <= rd_group_end ? 3'd0 : rd_group_reg + 3'd1;
           end
         end else begin
           rd_group_reg <= rd_group_end ? 3'd0 : rd_group_reg + 3'd1;
           if (rd_group_end) begin
-            rd_column_reg <= rd_column_end ? 6'd0 : rd_column_reg + 6'd1;
+            rd_pair_reg <= rd_pair_end ? 5'd0 : rd_pair_reg + 5'd1;
           end
         end
       end
@@ -238,6 +242,8 @@ module tmx_dma_rd_xpose #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [LINE_W-1:0] in_line = rotate_up(s_data, wr_row_reg, wr_width);
+  wire [5:0] rd_column_0 = {rd_pair_reg, 1'b0};
+  wire [5:0] rd_column_1 = {rd_pair_reg, 1'b1};
   wire [5:0] element_mask = 6'd63 >> wr_width;
   wire [5:0] rd_element_mask = 6'd63 >> rd_width_reg;
 
@@ -245,12 +251,18 @@ module tmx_dma_rd_xpose #(
   // flops (512 bits a bank in the shipped build) because every output line
   // takes one element of every stored row, so each bank is read at its own
   // address in the same cycle, which one SRAM macro cannot do.
-  wire [LINE_W-1:0] out_raw;
+  //
+  // The two columns of a pair always sit at one even and one odd entry of a
+  // bank, so each bank is split by entry parity and read once from each
+  // half. Two half-depth multiplexers cost about as much as one full one.
+  wire [LINE_W-1:0] out_raw_0;
+  wire [LINE_W-1:0] out_raw_1;
 
   genvar bank;
   generate
     for (bank = 0; bank < NIBBLES; bank = bank + 1) begin : g_bank
-      reg [3:0] cell_reg[0:SLOTS-1];
+      reg [3:0] even_reg[0:HALF_SLOTS-1];
+      reg [3:0] odd_reg [0:HALF_SLOTS-1];
 
       // Element position of this bank in each width
       localparam [5:0] POSITION_4 = bank;
@@ -266,19 +278,38 @@ module tmx_dma_rd_xpose #(
       ) : entry(
           wr_group_reg, (position - wr_row_reg) & element_mask, wr_width
       );
-      wire [SLOT_W-1:0] rd_entry = (rd_dir_reg == DIR_COLS) ? entry(
-          rd_group_reg, rd_column_reg, rd_width_reg
+
+      // Read entries of the two columns. Stored by rows, the even column
+      // of a pair sits at an odd entry in banks of odd position.
+      wire [SLOT_W-1:0] rd_entry_0 = (rd_dir_reg == DIR_COLS) ? entry(
+          rd_group_reg, rd_column_0, rd_width_reg
       ) : entry(
-          rd_group_reg, (rd_position - rd_column_reg) & rd_element_mask, rd_width_reg
+          rd_group_reg, (rd_position - rd_column_0) & rd_element_mask, rd_width_reg
       );
+      wire [SLOT_W-1:0] rd_entry_1 = (rd_dir_reg == DIR_COLS) ? entry(
+          rd_group_reg, rd_column_1, rd_width_reg
+      ) : entry(
+          rd_group_reg, (rd_position - rd_column_1) & rd_element_mask, rd_width_reg
+      );
+      wire swap = (rd_dir_reg == DIR_ROWS) && rd_position[0];
+      wire [SLOT_W-1:0] rd_even = swap ? rd_entry_1 : rd_entry_0;
+      wire [SLOT_W-1:0] rd_odd = swap ? rd_entry_0 : rd_entry_1;
 
       always @(posedge clk) begin
-        if (take) begin
-          cell_reg[wr_entry] <= in_line[4*bank+:4];
+        if (take && !wr_entry[0]) begin
+          even_reg[wr_entry[SLOT_W-1:1]] <= in_line[4*bank+:4];
+        end
+        if (take && wr_entry[0]) begin
+          odd_reg[wr_entry[SLOT_W-1:1]] <= in_line[4*bank+:4];
         end
       end
 
-      assign out_raw[4*bank+:4] = cell_reg[rd_entry];
+      wire [3:0] even_cell = even_reg[rd_even[SLOT_W-1:1]];
+      wire [3:0] odd_cell = odd_reg[rd_odd[SLOT_W-1:1]];
+      assign out_raw_0[4*bank+:4] = swap ? odd_cell : even_cell;
+      assign out_raw_1[4*bank+:4] = swap ? even_cell : odd_cell;
+
+      wire unused_entry = rd_even[0] ^ rd_odd[0];
     end
   endgenerate
 
@@ -291,24 +322,25 @@ module tmx_dma_rd_xpose #(
     end
   end
 
-  wire [LINE_W-1:0] out_line = rotate_down(out_raw, rd_column_reg, rd_width_reg) & row_mask;
+  wire [LINE_W-1:0] out_line_0 = rotate_down(out_raw_0, rd_column_0, rd_width_reg) & row_mask;
+  wire [LINE_W-1:0] out_line_1 = rotate_down(out_raw_1, rd_column_1, rd_width_reg) & row_mask;
 
-  // Output column within the tile. Only columns of the tile go out, and the
-  // last of them in read order carries m_last. Groups below the last one are
-  // always full.
-  wire [COL_W-1:0] out_column = entry(rd_group_reg, rd_column_reg, rd_width_reg);
-  wire [COL_W-1:0] last_group_column = entry(
-      rd_groups_reg[2:0] - 3'd1, rd_column_reg, rd_width_reg
-  );
+  // Output columns within the tile. Only pairs that hold a column of the
+  // tile go out, and the last of them in read order carries m_last. Groups
+  // below the last one are always full.
+  wire [COL_W-1:0] out_column_0 = entry(rd_group_reg, rd_column_0, rd_width_reg);
+  wire [COL_W-1:0] out_column_1 = entry(rd_group_reg, rd_column_1, rd_width_reg);
+  wire [COL_W-1:0] last_group_column = entry(rd_groups_reg[2:0] - 3'd1, rd_column_0, rd_width_reg);
   wire [8:0] tile_columns = {1'b0, rd_columns_reg};
-  wire keep = ({{(9 - COL_W) {1'b0}}, out_column} < tile_columns);
+  wire keep_0 = ({{(9 - COL_W) {1'b0}}, out_column_0} < tile_columns);
+  wire keep_1 = ({{(9 - COL_W) {1'b0}}, out_column_1} < tile_columns);
   wire later_group = ({1'b0, rd_group_reg} + 4'd2 < rd_groups_reg) ||
       (({1'b0, rd_group_reg} + 4'd2 == rd_groups_reg) &&
        ({{(9 - COL_W) {1'b0}}, last_group_column} < tile_columns));
-  wire later_column = !rd_column_end &&
-      ((rd_groups_reg != 4'd1) || ({2'b00, rd_column_reg} + 8'd1 < rd_columns_reg));
-  wire later_natural = ({{(9 - COL_W) {1'b0}}, out_column} + 9'd1 < tile_columns);
-  wire out_last = keep && (rd_natural_reg ? !later_natural : (!later_group && !later_column));
+  wire later_pair = (rd_pair_reg != rd_last_pair) &&
+      ((rd_groups_reg != 4'd1) || ({2'b00, rd_column_0} + 8'd2 < rd_columns_reg));
+  wire later_natural = ({{(9 - COL_W) {1'b0}}, out_column_0} + 9'd2 < tile_columns);
+  wire out_last = keep_0 && (rd_natural_reg ? !later_natural : (!later_group && !later_pair));
 
   // Output queue. Two entries let the read side judge its room from
   // registers alone, so m_ready never reaches s_ready.
@@ -323,9 +355,9 @@ module tmx_dma_rd_xpose #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(read_fire && keep),
+      .s_valid(read_fire && keep_0),
       .s_ready(out_room),
-      .s_data ({out_last, out_column, out_line}),
+      .s_data ({out_last, keep_1, keep_0, out_column_1, out_column_0, out_line_1, out_line_0}),
       .m_valid(out_valid),
       .m_ready(m_ready && !flush),
       .m_data (out_head),
@@ -333,8 +365,9 @@ module tmx_dma_rd_xpose #(
   );
 
   assign m_valid  = rst_n && out_valid && !flush;
-  assign m_data   = out_head[LINE_W-1:0];
-  assign m_column = out_head[LINE_W+:COL_W];
+  assign m_data   = out_head[2*LINE_W-1:0];
+  assign m_column = out_head[2*LINE_W+:2*COL_W];
+  assign m_keep   = out_head[2*LINE_W+2*COL_W+:2];
   assign m_last   = out_head[OUT_W-1];
 
 endmodule

@@ -38,8 +38,9 @@ module tb_xpose #(
   logic s_natural;
   logic m_valid;
   logic m_ready;
-  logic [LINE_W-1:0] m_data;
-  logic [COL_W-1:0] m_column;
+  logic [2*LINE_W-1:0] m_data;
+  logic [2*COL_W-1:0] m_column;
+  logic [1:0] m_keep;
   logic m_last;
 
   tmx_dma_rd_xpose #(
@@ -61,6 +62,7 @@ module tb_xpose #(
       .m_ready  (m_ready),
       .m_data   (m_data),
       .m_column (m_column),
+      .m_keep   (m_keep),
       .m_last   (m_last)
   );
 
@@ -212,11 +214,23 @@ module tb_xpose #(
       idle = 0;
       last_out_cycle = cycle;
       if (expected.size() == 0) begin
-        $display("ERROR output line with no set sent");
+        $display("ERROR output pair with no set sent");
         errors++;
       end else begin
-        begin
-          automatic int column = int'(m_column);
+        if (!m_keep[0]) begin
+          $display("ERROR output pair with no column kept");
+          errors++;
+        end
+        for (int lane = 0; lane < 2; lane++) begin
+          automatic int column = int'(m_column[COL_W*lane+:COL_W]);
+          automatic logic [LINE_W-1:0] data = m_data[LINE_W*lane+:LINE_W];
+          if (!m_keep[lane]) begin
+            if (column < expected[0].columns) begin
+              $display("ERROR column %0d of %0d dropped", column, expected[0].columns);
+              errors++;
+            end
+            continue;
+          end
           if (!expected[0].want.exists(column)) begin
             $display("ERROR column %0d is no column of the set (%0d columns)", column,
                      expected[0].columns);
@@ -232,10 +246,10 @@ module tb_xpose #(
             last_column = column;
             seen[column] = 1;
             checked++;
-            if (m_data !== expected[0].want[column]) begin
+            if (data !== expected[0].want[column]) begin
               if (errors < 5)
                 $display("ERROR width %0d set of %0d rows, column %0d: got %h, model %h",
-                         expected[0].width, expected[0].rows, column, m_data,
+                         expected[0].width, expected[0].rows, column, data,
                          expected[0].want[column]);
               errors++;
             end
@@ -269,16 +283,16 @@ module tb_xpose #(
   end
   logic m_valid_q;
   logic m_ready_q;
-  logic [LINE_W+COL_W:0] m_payload_q;
+  logic [2*LINE_W+2*COL_W+2:0] m_payload_q;
   always @(posedge clk) begin
     if (rst_n && !flush && m_valid_q && !m_ready_q &&
-        (!m_valid || {m_last, m_column, m_data} !== m_payload_q)) begin
+        (!m_valid || {m_last, m_keep, m_column, m_data} !== m_payload_q)) begin
       $display("ERROR output changed while waiting");
       errors++;
     end
     m_valid_q   <= m_valid && rst_n && !flush;
     m_ready_q   <= m_ready;
-    m_payload_q <= {m_last, m_column, m_data};
+    m_payload_q <= {m_last, m_keep, m_column, m_data};
   end
 
   task automatic restart_traffic();
@@ -407,16 +421,16 @@ module tb_xpose #(
 
     run();
 
-    // Streaming of full sets of one width: one line a cycle each way. A
-    // row's line can go in with the read of its column, so a set ends with
-    // its predecessor's read and moves in the same cycle. We allow one spare
-    // cycle a set. The last line leaves one set time and a few cycles after
-    // the last set went in.
+    // Streaming of full sets of one width: one line a cycle in and two
+    // columns a cycle out. The read of a column pair runs ahead of the two
+    // rows that reuse its entries, so no line waits and a set moves to the
+    // read side with its last line. The last column leaves half a set time
+    // and a few cycles after the last set went in.
     if (test_name.substr(0, 5) == "stream") begin
       automatic int groups = (row_bytes(fixed_width, BLK) + 31) / 32;
       automatic int lines = elements(fixed_width) * groups;
       automatic longint span = last_out_cycle - first_in_cycle;
-      automatic longint bound = (sets + 1) * (lines + 1) + 4;
+      automatic longint bound = sets * (lines + 1) + lines / 2 + 4;
       $display("stream: %0d sets of %0d lines in %0d cycles, %0d input stalls", sets, lines, span,
                stalls);
       if (span > bound || stalls != 0) begin
