@@ -1,7 +1,8 @@
 // Transposed B lines for LF_TRANS loads. Each K row of a part arrives as G
-// lines, and we feed them to the transposer in sets of E rows, two lines a
-// cycle. Every output line is one column's K slice for the B port, or, for a
-// B-scale tile, one column's scale row for the scale writer.
+// lines, and we feed them to the transposer in sets of E rows, one line a
+// cycle, and take up to two columns a cycle out. Every output line is one
+// column's K slice for the B port, or, for a B-scale tile, one column's scale
+// row for the scale writer.
 module tmx_dma_rd_tr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -46,9 +47,9 @@ module tmx_dma_rd_tr #(
   output wire s_desc_ready;
   input wire [PART_W-1:0] s_desc_data;
 
-  input wire [1:0] s_line_valid;
-  input wire [2*ENT_W-1:0] s_line_data;
-  output wire [1:0] s_line_pop;
+  input wire s_line_valid;
+  input wire [ENT_W-1:0] s_line_data;
+  output wire s_line_pop;
 
   output wire [1:0] m_valid;
   output wire [2*ENT_W-1:0] m_data;
@@ -116,37 +117,16 @@ module tmx_dma_rd_tr #(
   wire [6:0] set_rows = last_set ? rows_left[6:0] : set_rows_full;
   wire [6:0] set_rows_m1 = set_rows - 7'd1;
 
-  // Two lines a cycle, never across the end of a part
+  // Lines of the part
   wire record_ready;
-  wire [1:0] xp_s_ready;
+  wire xp_s_ready;
   wire first_line = (row_reg == 7'd0) && (group_reg == 3'd0);
   wire open = s_desc_valid && (record_ready || !first_line);
-  wire [1:0] xp_s_valid = {
-    open && s_line_valid[0] && s_line_valid[1] && !s_line_data[E_LAST], open && s_line_valid[0]
-  };
-  wire [1:0] taken = xp_s_ready & xp_s_valid;
-  wire part_done = (taken[0] && !taken[1] && s_line_data[E_LAST]) ||
-      (taken[1] && s_line_data[ENT_W+E_LAST]);
-
-  // Position after this cycle's lines, to find the set's end
-  wire [3:0] group_next_0 = {1'b0, group_reg} + 4'd1;
-  wire row_end_0 = (group_next_0 == groups);
-  wire [3:0] group_next_1 = row_end_0 ? 4'd1 : group_next_0 + 4'd1;
-  wire row_end_1 = (group_next_1 == groups);
-  reg [6:0] row_after;
-  reg [2:0] group_after;
-  always @* begin
-    row_after   = row_reg;
-    group_after = group_reg;
-    if (taken[1]) begin
-      row_after   = row_reg + {6'd0, row_end_0} + {6'd0, row_end_1};
-      group_after = row_end_1 ? 3'd0 : group_next_1[2:0];
-    end else if (taken[0]) begin
-      row_after   = row_reg + {6'd0, row_end_0};
-      group_after = row_end_0 ? 3'd0 : group_next_0[2:0];
-    end
-  end
-  wire set_done = (taken != 2'b00) && (row_after == set_rows);
+  wire xp_s_valid = open && s_line_valid;
+  wire taken = xp_s_ready && xp_s_valid;
+  wire part_done = taken && s_line_data[E_LAST];
+  wire row_end = ({1'b0, group_reg} + 4'd1 == groups);
+  wire set_done = taken && row_end && (row_reg + 7'd1 == set_rows);
 
   assign s_line_pop   = taken;
   assign s_desc_ready = part_done;
@@ -164,9 +144,9 @@ module tmx_dma_rd_tr #(
       set_reg   <= set_reg + 3'd1;
       row_reg   <= 7'd0;
       group_reg <= 3'd0;
-    end else begin
-      row_reg   <= row_after;
-      group_reg <= group_after;
+    end else if (taken) begin
+      row_reg   <= row_end ? row_reg + 7'd1 : row_reg;
+      group_reg <= row_end ? 3'd0 : group_reg + 3'd1;
     end
   end
 
@@ -187,7 +167,7 @@ module tmx_dma_rd_tr #(
       .flush    (flush),
       .s_valid  (xp_s_valid),
       .s_ready  (xp_s_ready),
-      .s_data   ({s_line_data[ENT_W+E_DATA+:LINE_W], s_line_data[E_DATA+:LINE_W]}),
+      .s_data   (s_line_data[E_DATA+:LINE_W]),
       .s_width  (width),
       .s_groups (groups),
       .s_rows_m1(set_rows_m1[5:0]),
@@ -214,6 +194,7 @@ module tmx_dma_rd_tr #(
     s_desc_data[D_LAST] && last_set,
     set_slice
   };
+
   wire pair_done;
 
   tmx_fifo #(
@@ -223,7 +204,7 @@ module tmx_dma_rd_tr #(
       .clk    (clk),
       .rst_n  (rst_n),
       .flush  (flush),
-      .s_valid(taken[0] && first_line),
+      .s_valid(taken && first_line),
       .s_ready(record_ready),
       .s_data (record),
       .m_valid(record_valid),
@@ -297,6 +278,6 @@ module tmx_dma_rd_tr #(
   assign busy = record_valid || !first_line;
 
   wire unused_tr = ^{set_rows_m1[6], record_count, s_line_data[E_ROWEND:E_ROW],
-                     s_line_data[ENT_W-1:E_HALF+1], s_line_data[2*ENT_W-1:ENT_W+E_ROW]};
+                     s_line_data[ENT_W-1:E_HALF+1]};
 
 endmodule

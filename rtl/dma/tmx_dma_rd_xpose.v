@@ -1,6 +1,6 @@
 // Line transposer for loads whose contiguous dimension is not K. A set is up
 // to E rows of G line groups (E = 64, 32 or 16 for 4-, 8- and 16-bit
-// elements), and we take two lines and give two columns a cycle. Consecutive
+// elements), and we take one line and give two columns a cycle. Consecutive
 // sets alternate between storing a block by rows and by columns, so the next
 // set fills the entries that the current one has just read. A set read in
 // column order, as the scale writer needs, overlaps no other set.
@@ -34,6 +34,7 @@ module tmx_dma_rd_xpose #(
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer NIBBLES = LINE_W / 4;
   localparam integer COL_W = SLOT_W;
+  localparam integer HALF_SLOTS = SLOTS / 2;
   localparam integer OUT_W = 2 * LINE_W + 2 * COL_W + 3;
 
   // Element width codes are log2 of the nibbles per element, and every code
@@ -49,9 +50,9 @@ module tmx_dma_rd_xpose #(
   input wire clk;
   input wire rst_n;
   input wire flush;
-  input wire [1:0] s_valid;
-  output wire [1:0] s_ready;
-  input wire [2*LINE_W-1:0] s_data;
+  input wire s_valid;
+  output wire s_ready;
+  input wire [LINE_W-1:0] s_data;
   input wire [1:0] s_width;
   input wire [3:0] s_groups;
   input wire [5:0] s_rows_m1;
@@ -106,94 +107,52 @@ module tmx_dma_rd_xpose #(
   wire [5:0] wr_last_row = wr_first ? s_rows_m1 : wr_last_reg;
   wire [7:0] wr_columns = wr_first ? s_columns : wr_columns_reg;
   wire wr_natural = wr_first ? s_natural : wr_natural_reg;
-
-  // Row and group of the two offered lines
   wire wr_row_end = ({1'b0, wr_group_reg} + 4'd1 == wr_groups);
-  wire [5:0] next_row = wr_row_end ? wr_row_reg + 6'd1 : wr_row_reg;
-  wire [2:0] next_group = wr_row_end ? 3'd0 : wr_group_reg + 3'd1;
-  wire first_is_last = wr_row_end && (wr_row_reg == wr_last_row);
 
   // A line of row r in group g reuses the entries that column r of group g
-  // of the set being read gives back, so it waits for that column. A set of
-  // another shape waits until the read side is empty.
+  // of the set being read gives back, so it waits for the pair holding that
+  // column. A set of another shape waits until the read side is empty.
   wire same_shape = (rd_width_reg == wr_width) && (rd_groups_reg == wr_groups) &&
       !rd_natural_reg && !wr_natural;
+  wire [4:0] wr_pair = wr_row_reg[5:1];
+  wire column_read = (rd_pair_reg > wr_pair) || ((rd_pair_reg == wr_pair) &&
+      ((rd_group_reg > wr_group_reg) || ((rd_group_reg == wr_group_reg) && read_fire)));
+  wire room = !rd_busy_reg || (same_shape && column_read);
 
-  function room_for;
-    input [4:0] row_pair;
-    input [2:0] group;
-    input busy;
-    input same;
-    input [4:0] pair;
-    input [2:0] rd_group;
-    input fire;
-    begin
-      if (!busy) room_for = 1'b1;
-      else if (!same) room_for = 1'b0;
-      else if (pair != row_pair) room_for = (pair > row_pair);
-      else room_for = (rd_group > group) || ((rd_group == group) && fire);
-    end
-  endfunction
-
-  wire room_0 = room_for(
-      wr_row_reg[5:1], wr_group_reg, rd_busy_reg, same_shape, rd_pair_reg, rd_group_reg, read_fire
-  );
-  wire room_1 = room_for(
-      next_row[5:1], next_group, rd_busy_reg, same_shape, rd_pair_reg, rd_group_reg, read_fire
-  );
-
-  wire open = rst_n && !flush && !wr_full_reg;
-  wire take_0 = open && s_valid[0] && room_0;
-  wire take_1 = take_0 && s_valid[1] && !first_is_last && room_1;
-  assign s_ready = {take_1, take_0};
-
-  // Position after this cycle's lines
-  wire second_row_end = ({1'b0, next_group} + 4'd1 == wr_groups);
-  wire wr_done = take_0 && (first_is_last || (take_1 && second_row_end && (next_row == wr_last_row)));
-  reg [5:0] after_row;
-  reg [2:0] after_group;
-  always @* begin
-    after_row   = wr_row_reg;
-    after_group = wr_group_reg;
-    if (take_1) begin
-      after_row   = second_row_end ? next_row + 6'd1 : next_row;
-      after_group = second_row_end ? 3'd0 : next_group + 3'd1;
-    end else if (take_0) begin
-      after_row   = next_row;
-      after_group = next_group;
-    end
-  end
+  wire take = rst_n && !flush && !wr_full_reg && s_valid && room;
+  wire wr_done = take && wr_row_end && (wr_row_reg == wr_last_row);
+  assign s_ready = take;
 
   // A written set moves to the read side once the previous one is out. A
-  // one-line set can move in the cycle of its first line, so the read side
-  // takes the shape from the write side's inputs rather than its registers.
+  // one-line set can move in the cycle of its line, so the read side takes
+  // the shape from the write side's inputs rather than its registers.
   wire move = (wr_full_reg || wr_done) && (!rd_busy_reg || rd_done);
 
   // Control state
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      wr_row_reg    <= 6'd0;
-      wr_group_reg  <= 3'd0;
-      wr_width_reg  <= WIDTH_4;
-      wr_groups_reg <= 4'd1;
-      wr_last_reg   <= 6'd0;
+      wr_row_reg     <= 6'd0;
+      wr_group_reg   <= 3'd0;
+      wr_width_reg   <= WIDTH_4;
+      wr_groups_reg  <= 4'd1;
+      wr_last_reg    <= 6'd0;
       wr_columns_reg <= 8'd0;
       wr_natural_reg <= 1'b0;
-      wr_dir_reg    <= DIR_ROWS;
-      wr_full_reg   <= 1'b0;
-      rd_busy_reg   <= 1'b0;
-      rd_pair_reg   <= 5'd0;
-      rd_group_reg  <= 3'd0;
+      wr_dir_reg     <= DIR_ROWS;
+      wr_full_reg    <= 1'b0;
+      rd_busy_reg    <= 1'b0;
+      rd_pair_reg    <= 5'd0;
+      rd_group_reg   <= 3'd0;
       rd_natural_reg <= 1'b0;
-      rd_width_reg  <= WIDTH_4;
-      rd_groups_reg <= 4'd1;
-      rd_last_reg   <= 6'd0;
+      rd_width_reg   <= WIDTH_4;
+      rd_groups_reg  <= 4'd1;
+      rd_last_reg    <= 6'd0;
       rd_columns_reg <= 8'd0;
-      rd_dir_reg    <= DIR_ROWS;
+      rd_dir_reg     <= DIR_ROWS;
     end else begin
-      if (take_0) begin
-        wr_row_reg   <= wr_done ? 6'd0 : after_row;
-        wr_group_reg <= wr_done ? 3'd0 : after_group;
+      if (take) begin
+        wr_row_reg   <= wr_done ? 6'd0 : (wr_row_end ? wr_row_reg + 6'd1 : wr_row_reg);
+        wr_group_reg <= wr_row_end ? 3'd0 : wr_group_reg + 3'd1;
         if (wr_first) begin
           wr_width_reg   <= wr_width;
           wr_groups_reg  <= wr_groups;
@@ -223,13 +182,13 @@ module tmx_dma_rd_xpose #(
         end
       end
       if (move) begin
-        rd_busy_reg   <= 1'b1;
-        rd_width_reg  <= wr_width;
-        rd_groups_reg <= wr_groups;
-        rd_last_reg   <= wr_last_row;
+        rd_busy_reg    <= 1'b1;
+        rd_width_reg   <= wr_width;
+        rd_groups_reg  <= wr_groups;
+        rd_last_reg    <= wr_last_row;
         rd_columns_reg <= wr_columns;
         rd_natural_reg <= wr_natural;
-        rd_dir_reg    <= wr_dir_reg;
+        rd_dir_reg     <= wr_dir_reg;
       end else if (rd_done) begin
         rd_busy_reg <= 1'b0;
       end
@@ -282,8 +241,7 @@ module tmx_dma_rd_xpose #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [LINE_W-1:0] in_line_0 = rotate_up(s_data[LINE_W-1:0], wr_row_reg, wr_width);
-  wire [LINE_W-1:0] in_line_1 = rotate_up(s_data[LINE_W+:LINE_W], next_row, wr_width);
+  wire [LINE_W-1:0] in_line = rotate_up(s_data, wr_row_reg, wr_width);
   wire [5:0] rd_column_0 = {rd_pair_reg, 1'b0};
   wire [5:0] rd_column_1 = {rd_pair_reg, 1'b1};
   wire [5:0] element_mask = 6'd63 >> wr_width;
@@ -293,13 +251,18 @@ module tmx_dma_rd_xpose #(
   // flops (512 bits a bank in the shipped build) because every output line
   // takes one element of every stored row, so each bank is read at its own
   // address in the same cycle, which one SRAM macro cannot do.
+  //
+  // The two columns of a pair always sit at one even and one odd entry of a
+  // bank, so each bank is split by entry parity and read once from each
+  // half. Two half-depth multiplexers cost about as much as one full one.
   wire [LINE_W-1:0] out_raw_0;
   wire [LINE_W-1:0] out_raw_1;
 
   genvar bank;
   generate
     for (bank = 0; bank < NIBBLES; bank = bank + 1) begin : g_bank
-      reg [3:0] cell_reg[0:SLOTS-1];
+      reg [3:0] even_reg[0:HALF_SLOTS-1];
+      reg [3:0] odd_reg [0:HALF_SLOTS-1];
 
       // Element position of this bank in each width
       localparam [5:0] POSITION_4 = bank;
@@ -310,19 +273,14 @@ module tmx_dma_rd_xpose #(
       wire [5:0] rd_position = (rd_width_reg == WIDTH_4) ? POSITION_4 :
           ((rd_width_reg == WIDTH_8) ? POSITION_8 : POSITION_16);
 
-      // Write entries of the two lines
-      wire [SLOT_W-1:0] wr_entry_0 = (wr_dir_reg == DIR_ROWS) ? entry(
+      wire [SLOT_W-1:0] wr_entry = (wr_dir_reg == DIR_ROWS) ? entry(
           wr_group_reg, wr_row_reg, wr_width
       ) : entry(
           wr_group_reg, (position - wr_row_reg) & element_mask, wr_width
       );
-      wire [SLOT_W-1:0] wr_entry_1 = (wr_dir_reg == DIR_ROWS) ? entry(
-          next_group, next_row, wr_width
-      ) : entry(
-          next_group, (position - next_row) & element_mask, wr_width
-      );
 
-      // Read entries of the two columns
+      // Read entries of the two columns. Stored by rows, the even column
+      // of a pair sits at an odd entry in banks of odd position.
       wire [SLOT_W-1:0] rd_entry_0 = (rd_dir_reg == DIR_COLS) ? entry(
           rd_group_reg, rd_column_0, rd_width_reg
       ) : entry(
@@ -333,18 +291,25 @@ module tmx_dma_rd_xpose #(
       ) : entry(
           rd_group_reg, (rd_position - rd_column_1) & rd_element_mask, rd_width_reg
       );
+      wire swap = (rd_dir_reg == DIR_ROWS) && rd_position[0];
+      wire [SLOT_W-1:0] rd_even = swap ? rd_entry_1 : rd_entry_0;
+      wire [SLOT_W-1:0] rd_odd = swap ? rd_entry_0 : rd_entry_1;
 
       always @(posedge clk) begin
-        if (take_0) begin
-          cell_reg[wr_entry_0] <= in_line_0[4*bank+:4];
+        if (take && !wr_entry[0]) begin
+          even_reg[wr_entry[SLOT_W-1:1]] <= in_line[4*bank+:4];
         end
-        if (take_1) begin
-          cell_reg[wr_entry_1] <= in_line_1[4*bank+:4];
+        if (take && wr_entry[0]) begin
+          odd_reg[wr_entry[SLOT_W-1:1]] <= in_line[4*bank+:4];
         end
       end
 
-      assign out_raw_0[4*bank+:4] = cell_reg[rd_entry_0];
-      assign out_raw_1[4*bank+:4] = cell_reg[rd_entry_1];
+      wire [3:0] even_cell = even_reg[rd_even[SLOT_W-1:1]];
+      wire [3:0] odd_cell = odd_reg[rd_odd[SLOT_W-1:1]];
+      assign out_raw_0[4*bank+:4] = swap ? odd_cell : even_cell;
+      assign out_raw_1[4*bank+:4] = swap ? even_cell : odd_cell;
+
+      wire unused_entry = rd_even[0] ^ rd_odd[0];
     end
   endgenerate
 
