@@ -486,14 +486,14 @@ which is when a row is one line, the rows are contiguous, or the stride is at
 most 96 bytes.
 
 With 16 reads in flight and the first beat 120 cycles after the address, a
-128-column INT8 tile whose rows do not merge loads at 14.99 bytes a cycle
+128-column INT8 tile whose rows do not merge loads at 14.98 bytes a cycle
 (``make -f dv/unit/dma/run.mk`` test ``un_trans_rate``, shipped build). The
 bound is the read slots, 15 data reads of 128 bytes per round trip of about
 128 cycles.
 
 tmx_dma_rd_tr cuts the lines of a load into sets of E K rows, where E is 64,
 32 or 16 for 4-, 8- and 16-bit elements, and feeds them to the transposer,
-``tmx_dma_rd_xpose``, two lines a cycle. The last set of a load may be short,
+``tmx_dma_rd_xpose``, one line a cycle. The last set of a load may be short,
 and the transposer gives zeros for its missing rows, so no padding lines are
 fed. Each group of a set is an E × E element block. Output line c of group g
 is the K slice of column ``g·E + c`` and goes to the B scratchpad port as that
@@ -503,9 +503,14 @@ Plain B lines that follow a transposed load wait until the transposer is
 empty, so B lines reach the port in command order, and the B tile is reported
 complete with its last written line, which the transposer marks.
 
-The transposer takes a beat a cycle, as fast as the port delivers, so a
-transposed load reserves no beat queue. Plain B beats are reserved while the
-transposer drains, because their lines wait behind it. A transposed load of
+The transposer takes one line a cycle, half of what the port delivers, so a
+transposed load reserves its beats in the 64-beat B queue at issue, as an
+im2col A load does, and plain B beats are reserved while the transposer
+drains. A transposed load whose rows merge into long bursts is then held to
+about 30 bytes a cycle by the queue at a 120-cycle latency and to 32 by the
+transposer, and loads at 24.86 operand bytes a cycle (``load_rate_trans_b``).
+Rows that do not merge are held by the read slots to about 15 bytes a cycle,
+well below either limit. A transposed load of
 another element width or column count is not issued until the transposer is
 empty, because its lines would stall the read data channel behind the
 previous shape.
@@ -530,14 +535,18 @@ two loads. Lines of a stopped job leave the transposer even while the tag
 names the scale stream, because the B beats behind them must drain. A B-scale
 tile is issued only when the transposer is empty, since its lines leave at
 the scale writer's pace of one a cycle. A full MXFP4 B-scale tile of the
-shipped build loads in 386 cycles at a 120-cycle read latency (test
+shipped build loads in 389 cycles at a 120-cycle read latency (test
 ``un_scale_trans_rate`` of ``make -f dv/unit/dma/run.mk``).
 
 The transposer stores one set, E rows of at most ``BLK`` columns (128 × 256
 bits in the shipped build, 64 × 256 in the layout build because a 4-bit set
 is 64 rows deep). It keeps the set in 64 element banks, one per nibble
 position, each with one entry per stored line (512 bits a bank in the shipped
-build). Element (r, c) of group g sits in the bank of position
+build). Each bank has one write port and is split into its even and odd
+entries, each read through its own multiplexer. The two columns of a pair
+always sit at one even and one odd entry of a bank, so two half-depth
+multiplexers give two columns a cycle for about the cells of one full-depth
+one. Element (r, c) of group g sits in the bank of position
 ``(r + c) mod E``, so a K row touches every position once and so does a
 column. A row is written with its elements rotated by r, and a column read
 takes one element from every position and rotates it back by c. These banks
@@ -556,10 +565,12 @@ the read of that group's column pair ``r div 2``. For example, with 8-bit
 elements and 128 columns (G = 4), the next set's row 6 of group 2 can be
 written once pair 3 of group 2 has been read.
 
-Sets of one shape stream at two lines a cycle each way. An even row's lines
-wait for their group's column read, which comes one group a cycle, so a set
-finishes about G/2 cycles after its predecessor's read and moves to the read
-side one cycle later. A set of another width or group count, and a set read
+Sets of one shape stream at one line a cycle in and two columns a cycle
+out. The read of a column pair runs ahead of the two rows that reuse its
+entries, so no line waits, and a set moves to the read side with its last
+line. Sixteen full shipped-build 8-bit sets of 128 lines pass in 2,112
+cycles, half a set time after the last line (test ``stream8`` of ``make -f
+dv/unit/xpose/run.mk run``). A set of another width or group count, and a set read
 in column order, waits until the read side is empty. The transposer bench (``make -f dv/unit/xpose/run.mk
 run``) checks every column against the load model for full and ragged sets of
 all widths, the column order where it is asked for, at random input and
