@@ -23,7 +23,7 @@ module tmx_acc_prior_sva (
 
   localparam integer STAGES = 10;
   localparam integer ENTRIES = SUB * SUB;
-  localparam integer PAIRS = NLANE / 2;
+  localparam integer PAIRS = (NLANE > 1) ? NLANE / 2 : 1;
 
   input logic clk;
   input logic rst_n;
@@ -34,7 +34,7 @@ module tmx_acc_prior_sva (
   input logic write_final;
   input logic write_ram;
   input logic [ENTRY_W-1:0] write_entry;
-  input logic [NLANE-1:0] pc_wen;
+  input logic [2*PAIRS-1:0] pc_wen;
   input logic [ENTRY_W-2:0] pc_waddr;
   input logic pc_done;
   input logic [ENTRY_W-1:0] pc_entry;
@@ -53,7 +53,7 @@ module tmx_acc_prior_sva (
     pc_any = 1'b0;
     pc_half = 1'b0;
     pc_row = '0;
-    for (int b = 0; b < NLANE; b++) begin
+    for (int b = 0; b < 2 * PAIRS; b++) begin
       if (pc_wen[b]) begin
         pc_any = 1'b1;
         pc_half = b[0];

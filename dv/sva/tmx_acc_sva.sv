@@ -40,7 +40,7 @@ module tmx_acc_sva (
   input logic s_pc_valid;
   input logic s_pc_ready;
   input logic pc_busy;
-  input logic [NLANE-1:0] pc_wen;
+  input logic [2*((NLANE > 1) ? NLANE / 2 : 1)-1:0] pc_wen;
   input logic [10:1] valid_reg;
   input logic [SUB-1:0] m_drain_free;
   input logic m_drn_valid;
