@@ -11,6 +11,10 @@ module tmx_acc_sva (
     pc_busy,
     pc_wen,
     valid_reg,
+    hit_1,
+    hit_2,
+    hit_1_next,
+    hit_2_next,
     m_drain_free,
     m_drn_valid,
     m_drn_ready,
@@ -42,6 +46,10 @@ module tmx_acc_sva (
   input logic pc_busy;
   input logic [2*((NLANE > 1) ? NLANE / 2 : 1)-1:0] pc_wen;
   input logic [10:1] valid_reg;
+  input logic hit_1;
+  input logic hit_2;
+  input logic hit_1_next;
+  input logic hit_2_next;
   input logic [SUB-1:0] m_drain_free;
   input logic m_drn_valid;
   input logic m_drn_ready;
@@ -154,6 +162,14 @@ module tmx_acc_sva (
       colm != '0 && ((colm & (colm + 1'b1)) == '0) &&
       (!s_gs_tag[T_ROWEND] || final_) && (!s_gs_tag[T_BLKEND] || s_gs_tag[T_ROWEND]))
   else $error("tmx_acc: unsupported or inconsistent step tag %h", s_gs_tag);
+
+  // Forwarding hits at stages 1 and 2. The lanes register the early
+  // compare, which must equal the compare of the stages themselves.
+  a_hit_early :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      hit_1 == $past(hit_1_next) && hit_2 == $past(hit_2_next))
+  else $error("tmx_acc: early forwarding hits %b, stage hits %b",
+              {$past(hit_1_next), $past(hit_2_next)}, {hit_1, hit_2});
 
   a_prior_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -270,6 +286,10 @@ bind tmx_acc tmx_acc_sva #(
     .pc_busy     (pc_busy),
     .pc_wen      (pc_wen),
     .valid_reg   (valid_reg),
+    .hit_1       (hit_1),
+    .hit_2       (hit_2),
+    .hit_1_next  (hit_1_next),
+    .hit_2_next  (hit_2_next),
     .m_drain_free(m_drain_free),
     .m_drn_valid (m_drn_valid),
     .m_drn_ready (m_drn_ready),

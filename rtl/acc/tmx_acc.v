@@ -167,6 +167,17 @@ module tmx_acc (
   wire hit_2 = valid_reg[2] && ctl_reg[2][C_READ] && write_ram &&
       write_entry == ctl_reg[2][C_ENTRY+:ENTRY_W];
 
+  // The stage 1 and 2 hits are compared a cycle early, between stage 9 and
+  // the stages that move into 1 and 2, and every lane registers its own copy.
+  // The compare driving the start muxes of all 64 lanes directly missed the
+  // cycle by 830 ps. The pipeline never stalls, so the early compare is exact.
+  wire live = rst_n && !flush;
+  wire write_ram_next = valid_reg[STAGES-1] && !ctl_reg[STAGES-1][C_FINAL];
+  wire [ENTRY_W-1:0] write_entry_next = ctl_reg[STAGES-1][C_ENTRY+:ENTRY_W];
+  wire hit_1_next = arrive && read_in && write_ram_next && write_entry_next == entry_in;
+  wire hit_2_next = live && valid_reg[1] && ctl_reg[1][C_READ] && write_ram_next &&
+      write_entry_next == ctl_reg[1][C_ENTRY+:ENTRY_W];
+
   wire [1:0] start_in = !read_in ? (bias_in ? START_BIAS : START_ZERO) :
       (hit_in ? START_BYPASS : START_RAM);
 
@@ -337,22 +348,22 @@ module tmx_acc (
             .LANES (LANES),
             .SPM_KB(SPM_KB)
         ) u_lane (
-            .clk         (clk),
-            .load        (load),
-            .two         (two),
-            .acc_in      (acc_in),
-            .acc16_2     (ctl_reg[2][C_ACC+:ACC_W] == ACC_FP16),
-            .int_2       (ctl_reg[2][C_ACC+:ACC_W] == ACC_INT32),
-            .acc16_6     (ctl_reg[6][C_ACC+:ACC_W] == ACC_FP16),
-            .start       (start_1_reg),
-            .take_write_1(hit_1),
-            .take_write_2(hit_2),
-            .bias        (bias_start[j*32+:32]),
-            .rdata       (read_values[L*32+:32]),
-            .bypass_load (hit_in && active[0]),
-            .s_gs0       (s_gs_data[(L*GS_SLOTS)*GS_W+:GS_W]),
-            .s_gs1       (s_gs_data[(L*GS_SLOTS+1)*GS_W+:GS_W]),
-            .m_value     (write_values[L*32+:32])
+            .clk              (clk),
+            .load             (load),
+            .two              (two),
+            .acc_in           (acc_in),
+            .acc16_2          (ctl_reg[2][C_ACC+:ACC_W] == ACC_FP16),
+            .int_2            (ctl_reg[2][C_ACC+:ACC_W] == ACC_INT32),
+            .acc16_6          (ctl_reg[6][C_ACC+:ACC_W] == ACC_FP16),
+            .start            (start_1_reg),
+            .take_write_1_next(hit_1_next),
+            .take_write_2_next(hit_2_next),
+            .bias             (bias_start[j*32+:32]),
+            .rdata            (read_values[L*32+:32]),
+            .bypass_load      (hit_in && active[0]),
+            .s_gs0            (s_gs_data[(L*GS_SLOTS)*GS_W+:GS_W]),
+            .s_gs1            (s_gs_data[(L*GS_SLOTS+1)*GS_W+:GS_W]),
+            .m_value          (write_values[L*32+:32])
         );
       end
     end
@@ -361,6 +372,9 @@ module tmx_acc (
   // Tag fields the accumulator does not use
   wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_KHALF], s_gs_tag[T_JOB+:JOB_W],
       s_prm_data[PARAM_W-1:P_BIAS+32], pc_busy};
+
+  // Late hit flags, read only by the checkers
+  wire unused_hit = hit_1 ^ hit_2;
 
   // Drain buffer, one free pulse per row slot
   wire [DRAIN_ROWS-1:0] drain_free;

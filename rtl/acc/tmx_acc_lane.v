@@ -13,8 +13,8 @@ module tmx_acc_lane (
     int_2,
     acc16_6,
     start,
-    take_write_1,
-    take_write_2,
+    take_write_1_next,
+    take_write_2_next,
     bias,
     rdata,
     bypass_load,
@@ -43,8 +43,8 @@ module tmx_acc_lane (
   input wire int_2;
   input wire acc16_6;
   input wire [1:0] start;
-  input wire take_write_1;
-  input wire take_write_2;
+  input wire take_write_1_next;
+  input wire take_write_2_next;
   input wire [31:0] bias;
   input wire [31:0] rdata;
   input wire bypass_load;
@@ -127,6 +127,16 @@ module tmx_acc_lane (
     endcase
   end
 
+  // Forwarding flags. tmx_acc clears both next values in reset and flush, so
+  // these flops need no reset of their own.
+  reg take_write_1_reg;
+  reg take_write_2_reg;
+
+  always @(posedge clk) begin
+    take_write_1_reg <= take_write_1_next;
+    take_write_2_reg <= take_write_2_next;
+  end
+
   // A write of the same entry that lands after the read is taken from the
   // write stage in the cycle it appears there.
   always @(posedge clk) begin
@@ -134,11 +144,11 @@ module tmx_acc_lane (
       bypass_reg <= m_value;
     end
     if (load[2]) begin
-      start_2_reg <= take_write_1 ? m_value : start_value;
+      start_2_reg <= take_write_1_reg ? m_value : start_value;
     end
   end
 
-  wire [31:0] first_start = take_write_2 ? m_value : start_2_reg;
+  wire [31:0] first_start = take_write_2_reg ? m_value : start_2_reg;
 
   // First adder, stages 3 to 6
   wire [31:0] first_sum;
