@@ -9,9 +9,6 @@ module tmx_acc_lane (
     load,
     two,
     acc_in,
-    acc16_2,
-    int_2,
-    acc16_6,
     start,
     take_write_1_next,
     take_write_2_next,
@@ -39,9 +36,6 @@ module tmx_acc_lane (
   input wire [STAGES:1] load;
   input wire [6:0] two;
   input wire [ACC_W-1:0] acc_in;
-  input wire acc16_2;
-  input wire int_2;
-  input wire acc16_6;
   input wire [1:0] start;
   input wire take_write_1_next;
   input wire take_write_2_next;
@@ -59,6 +53,27 @@ module tmx_acc_lane (
   // by 400 ps.
   wire int_in = acc_in == ACC_INT32;
   wire acc16_in = acc_in == ACC_FP16;
+
+  // Mode of the lane's own steps, carried to the adders for the same reason
+  reg int_1_reg;
+  reg int_2_reg;
+  reg [6:1] acc16_reg;
+  integer m;
+
+  always @(posedge clk) begin
+    if (load[1]) begin
+      int_1_reg <= int_in;
+      acc16_reg[1] <= acc16_in;
+    end
+    if (load[2]) begin
+      int_2_reg <= int_1_reg;
+    end
+    for (m = 2; m <= 6; m = m + 1) begin
+      if (load[m]) begin
+        acc16_reg[m] <= acc16_reg[m-1];
+      end
+    end
+  end
 
   genvar stage;
   generate
@@ -159,8 +174,8 @@ module tmx_acc_lane (
   ) u_add0 (
       .clk     (clk),
       .load    (load[6:3]),
-      .acc16   (acc16_2),
-      .int_mode(int_2),
+      .acc16   (acc16_reg[2]),
+      .int_mode(int_2_reg),
       .s_acc   (first_start),
       .s_sign  (sign0),
       .s_mant  (mant0),
@@ -200,7 +215,7 @@ module tmx_acc_lane (
   ) u_add1 (
       .clk     (clk),
       .load    (load[10:7]),
-      .acc16   (acc16_6),
+      .acc16   (acc16_reg[6]),
       .int_mode(1'b0),
       .s_acc   (first_sum),
       .s_sign  (group1[G_W-1]),
