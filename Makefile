@@ -376,13 +376,12 @@ test-netlist:
 
 # Layout of one block of the layout build (PNR_BLOCK, a module name without
 # its tmx_ prefix, such as csr, lane or post_elem) through the stock flow,
-# from syn/config.mk and its SDC, followed
-# by the worst slack of each corner (syn/pnr_corners.tcl) and its row of the
-# README table (syn/pnr_report.py). The flow takes about
-# 18 GB per 60,000 cells, so a block is laid out whole only where its
-# synthesized size is at most PNR_MAX_CELLS, and is refused after synthesis
-# otherwise. Larger units are laid out at the reduced size of their
-# PNR_PARAMS_<block>, and PNR_COMMIT names the RTL in the report's row.
+# from syn/config.mk and its SDC, followed by the worst slack of each corner
+# (syn/pnr_corners.tcl) and its row of the README table (syn/pnr_report.py).
+# The flow takes about 18 GB per 60,000 cells, so a block is laid out whole
+# only where its synthesized size is at most PNR_MAX_CELLS, and is refused
+# after synthesis otherwise. Larger units are laid out at the reduced size
+# of their PNR_PARAMS_<block>, and PNR_COMMIT names the RTL in the row.
 PNR_BLOCK ?= csr
 PNR_MAX_CELLS ?= 40000
 PNR_PARAMS_lane := MULTS 8
