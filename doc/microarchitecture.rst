@@ -588,7 +588,13 @@ other step passes through it as an exact-zero group, which loads only its
 pass-through registers, so no separate delay line is needed. FP4 steps never
 accumulate in INT32, so the second normalizer and adder have no INT32 path.
 Forwarding covers updates 8, 9 and 10 cycles apart, so the
-sequencer rule stays at least 8 steps between two updates of one entry. The
+sequencer rule stays at least 8 steps between two updates of one entry.
+The two forwarding selects after the RAM read are compared a cycle early,
+between the stage before write-back and the stages that move into the read
+stages, and every accumulator lane registers its own copy, as it does with
+the accumulation mode of its steps. The pipeline never stalls, so the early
+compare is exact, and no select fans out from tmx_acc into all 64 lanes in
+the cycle that uses it. The
 first update of an entry (``T_INIT``) starts from zero or from the column's
 bias instead of the stored value. The last update (``T_FINAL``) goes to the
 drain buffer instead of the RAM.
