@@ -41,3 +41,8 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
+
+# Hold repair aims 20 ps past zero, because the clock tree's delay buffers
+# can leave an input-to-register hold path a fraction of a picosecond short
+# after repair at a zero margin
+export HOLD_SLACK_MARGIN = 20
