@@ -407,6 +407,10 @@ for every job type. Reserved bits are ignored and should be written as zero.
    * - [29]
      - ``b_kn``
      - GEMM only: B is stored K×N row-major instead of as Bᵀ
+   * - [30]
+     - ``sparse``
+     - GEMM and CONV only: B is 2:4 sparse and held as a value tensor at
+       ``B`` and an index tensor at ``SB`` (see 2:4 sparse B)
 
 GEMM
 ~~~~
@@ -688,8 +692,9 @@ Extension record
 The GEMM words are all taken, so the fields that only floating-point and MX
 jobs need live in a 64-byte extension record placed just below the parameter
 records, at ``P − 64``. It is read once per job whenever an operand or the
-output is an MX format, ``fmt_d`` is a floating-point format, or ``act`` is
-leaky ReLU.
+output is an MX format, ``fmt_d`` is a floating-point format, ``act`` is
+leaky ReLU, or B is sparse, in which case the B scale fields give the index
+tensor.
 
 .. list-table:: Extension record
    :header-rows: 1
@@ -765,7 +770,7 @@ matching code of this list:
 
 The extension record is read only after the descriptor has passed these
 checks, and only when an operand or the output is an MX format, ``fmt_d`` is
-a floating-point format or ``act`` is leaky ReLU. ``P − 64`` is taken modulo
+a floating-point format, ``act`` is leaky ReLU or ``sparse`` is set. ``P − 64`` is taken modulo
 2^40 and needs no alignment. The record is read on AXI ID 0 with one
 single-beat read of each 64-byte beat it touches. When it spans two beats,
 the second read is issued right after the first is accepted, without waiting
@@ -875,6 +880,74 @@ the Bᵀ formula with the strides of the extension record. For convolutions the 
 block ``cb`` of input pixel ``(b, iy, ix)`` sits at
 ``SA + (b·IH + iy)·sa_stride + ix·(Cp / 32) + cb``, and the DMA fetches it with
 the same im2col walk as the data.
+
+2:4 sparse B
+~~~~~~~~~~~~
+
+With ``sparse`` set, every group of four consecutive K positions of a B
+column (positions ``4q`` to ``4q+3``) holds at most two nonzero values, and
+memory holds only two kept values per group with their positions. Groups are
+counted from ``k = 0`` of the job's K (for CONV, the tap-major K of the packed
+weights), and the last group of a column, which is partial when K is not a
+multiple of four, also stores two values. A column therefore has
+``2·ceil(K/4)`` value bytes and ``ceil(K/8)`` index bytes.
+
+Kept value ``j`` of a column belongs to group ``q = j div 2``. Index byte
+``i`` covers groups ``2i`` (bits [3:0]) and ``2i+1`` (bits [7:4]), and in the
+nibble of group ``q`` bits [1:0] give the position within the group of value
+``2q`` and bits [3:2] that of value ``2q+1``. The sparse product is
+
+.. code-block:: none
+
+    C[m][n] = sum over q of  A[m][4q + p0]·V[n][2q] + A[m][4q + p1]·V[n][2q+1]
+
+with ``p0`` and ``p1`` the two positions of group ``q``. An index pair is used
+as given: equal positions select the same A element twice, and no error is
+raised. A group with fewer than two nonzero values stores zeros in the spare
+places, with any position. A position at or past K selects a zero of A. A
+position that no index selects takes no part in the result, so an infinity or
+a NaN of A there does not reach it (see the numerical specification in the
+README).
+
+Both tensors use the Bᵀ address form of dense weights with the chunk tile
+halved for values and cut to one eighth for indices. The value tensor starts
+at ``B`` and uses ``b_stride``, ``b_blk_stride`` and ``b_chunk_stride``. The
+index tensor starts at ``SB`` (extension record words 1 and 3) and uses
+``sb_stride``, ``sb_blk_stride`` and ``sb_chunk_stride`` (words 5 to 7),
+which a sparse job uses for its indices because it has no MX scales.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Tensor
+     - Address of value ``j`` or index byte ``i`` of column ``n``
+   * - Values
+     - ``B + (n mod BLK)·b_stride + (n div BLK)·b_blk_stride +
+       (j div VC)·b_chunk_stride + (j mod VC)``, with ``VC = CHUNK_BYTES/2``
+   * - Indices
+     - ``SB + (n mod BLK)·sb_stride + (n div BLK)·sb_blk_stride +
+       (i div IC)·sb_chunk_stride + (i mod IC)``, with ``IC = CHUNK_BYTES/8``
+
+A chunk of a sparse job covers the same dense K as a dense chunk
+(``CHUNK_BYTES`` positions), so its value tile is ``VC`` bytes and its index
+tile ``IC`` bytes per column. Packed sparse weights place each tile in one
+contiguous piece. For example an INT8 or FP8 B with K = 1024 and N = 256 on
+the shipped build (``CHUNK_BYTES`` = 256) packs its values with
+``b_stride = 128``, ``b_chunk_stride = 16384`` and ``b_blk_stride = 65536``,
+and its indices with ``sb_stride = 32``, ``sb_chunk_stride = 4096`` and
+``sb_blk_stride = 16384``. A column whose first group keeps positions 1 and 3
+with values 5 and −2, and whose second group keeps only position 0 with
+value 7, starts with the value bytes ``05 FE 07 00`` and the index byte
+``0x0D``. Its low nibble holds position 1 in bits [1:0] and position 3 in
+bits [3:2], and its high nibble holds position 0 for the value 7 and
+position 0 for the spare zero.
+
+Sparse B is defined for GEMM with ``b_kn`` clear and for CONV, with INT8 × INT8
+or a pair of E4M3 and E5M2 operands, and with every accumulation, start
+value, activation and output format that the dense pair allows. Any other
+job with ``sparse`` set is rejected with ``ERR_FORMAT`` (see What this
+release executes). The extension record is read for every sparse job.
 
 Per-column parameters
 ~~~~~~~~~~~~~~~~~~~~~

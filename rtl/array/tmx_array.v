@@ -266,4 +266,12 @@ module tmx_array (
   assign skip_valid = skip_valid_reg;
   assign skip_count = skip_count_reg;
 
+  // Sparse operand fields, not used by the dense lanes
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_sparse_unused
+      wire unused_sparse = ^{s_dec_rows[i*DROW_W+DR_XSLOT+:DROW_W-DR_XSLOT],
+                             s_dec_cols[i*DROW_W+DR_XSLOT+:DROW_W-DR_XSLOT]};
+    end
+  endgenerate
+
 endmodule

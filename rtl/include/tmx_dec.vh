@@ -19,6 +19,19 @@
 // significand (8 bits, leading one at bit 7) sits in slot 4t, and slots 4t+1
 // to 4t+3 carry zero in both operands. Terms 8 to 63 are flagged zero.
 // Slots and terms that a format does not use carry zero and zero flags.
+//
+// Sparse steps (T_SPARSE, INT8 and the FP8 pairs). A rows carry 64 dense K
+// positions, two A lines: term t is position t, its value in slot t for t < 32
+// and in extra slot t - 32 (DR_XSLOT) above, laid out as the FP8 or INT8 slot
+// of that term. B columns carry the 32 kept values in slots 0 to 31 as terms 0
+// to 31 (terms 32 to 63 flagged zero) and the column's 64 index bits in DR_IDX.
+// Kept values 2p and 2p+1 belong to the group of four positions 4p to 4p+3,
+// and index nibble p gives their positions i0 = bits 1:0 and i1 = bits 3:2, so
+// multiplier 2p takes A term 4p + i0 and multiplier 2p + 1 A term 4p + i1.
+// INT8 sparse steps form one group (A terms 0 to 63, B terms 0 to 31) and
+// FP8 sparse steps two: group 0 is A terms 0 to 31 with B terms 0 to 15
+// (multipliers 0 to 15) and group 1 is A terms 32 to 63 with B terms 16 to 31.
+// DR_XSLOT is zero in B columns and DR_IDX is zero in A rows.
 localparam integer DEC_SLOTS = 32;  // multipliers per lane
 localparam integer DEC_SLOT_W = 8;  // multiplier operand bits
 localparam integer DEC_TERMS = 64;  // terms per step at most (FP4)
@@ -31,7 +44,9 @@ localparam integer DEC_GRP_W = 10;
 localparam integer DR_SLOT = 0;  // slot s at DR_SLOT + DEC_SLOT_W * s
 localparam integer DR_TERM = DR_SLOT + DEC_SLOTS * DEC_SLOT_W;  // term t at DR_TERM + DEC_TERM_W * t
 localparam integer DR_GRP = DR_TERM + DEC_TERMS * DEC_TERM_W;  // group g at DR_GRP + DEC_GRP_W * g
-localparam integer DROW_W = DR_GRP + DEC_GRP * DEC_GRP_W;
+localparam integer DR_XSLOT = DR_GRP + DEC_GRP * DEC_GRP_W;  // sparse A: slot s at DR_XSLOT + DEC_SLOT_W * s
+localparam integer DR_IDX = DR_XSLOT + DEC_SLOTS * DEC_SLOT_W;  // sparse B: SPIDX_W index bits
+localparam integer DROW_W = DR_IDX + SPIDX_W;
 
 // Term fields. The exponent is unbiased two's complement. INT8 terms carry
 // exponent 0 and sign 0, their sign being in the slot. A term with the zero

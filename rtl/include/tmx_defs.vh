@@ -18,6 +18,13 @@ localparam integer SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
 localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
 localparam integer ENTRY_W = 2 * SUB_W;  // {ti, tj}
 
+// 2:4 sparse B. A sparse slice covers 64 dense K positions: two A lines per
+// row, one line of 32 kept B values per column and 64 index bits per column,
+// so a sparse chunk has half the slices of a dense one.
+localparam integer SSLICES = SLICES / 2;
+localparam integer SSLICE_W = (SSLICES > 1) ? $clog2(SSLICES) : 1;
+localparam integer SPIDX_W = 64;  // index bits per column and sparse slice
+
 // Scratchpad
 localparam integer SPM_BANKS = 4 * LANES;
 localparam integer SPM_LINES = (8 * SPM_KB) / LANES;  // lines per bank
@@ -113,6 +120,7 @@ localparam integer D_ACT = 24;  // 3
 localparam integer D_IRQ = 27;  // 1
 localparam integer D_FENCE = 28;  // 1
 localparam integer D_BKN = 29;  // 1, B stored K x N
+localparam integer D_SPARSE = 30;  // 1, B is 2:4 sparse (values and indices)
 localparam integer D_M = 32;  // 16
 localparam integer D_N = 48;  // 16
 localparam integer D_K = 64;  // 24
@@ -190,7 +198,9 @@ localparam integer T_ROWEND = T_FINAL + 1;  // 1, last final of its sub-tile row
 localparam integer T_BLKEND = T_ROWEND + 1;  // 1, sub-tile row is the block's last
 localparam integer T_PAR = T_BLKEND + 1;  // 1, block parity
 localparam integer T_KHALF = T_PAR + 1;  // 1, slice half for 16-bit formats
-localparam integer T_JOB = T_KHALF + 1;  // JOB_W
+localparam integer T_SPARSE = T_KHALF + 1;  // 1, 2:4 sparse step
+localparam integer T_SPZHI = T_SPARSE + 1;  // 1, sparse: upper A line lies past K and reads as zeros
+localparam integer T_JOB = T_SPZHI + 1;  // JOB_W
 localparam integer TAG_W = T_JOB + JOB_W;
 
 // Group sum from a lane: value = mant * 2^exp, or a special
@@ -215,6 +225,7 @@ localparam [2:0] LD_PARAM = 3'd2;
 localparam [2:0] LD_PRIOR = 3'd3;
 localparam [2:0] LD_SCALE_A = 3'd4;
 localparam [2:0] LD_SCALE_B = 3'd5;
+localparam [2:0] LD_INDEX = 3'd6;  // 2:4 index tile, on the scale stream
 localparam integer LROWS_W = 10;
 localparam integer LBYTES_W = 12;
 localparam integer L_JOB = 0;
@@ -339,7 +350,8 @@ localparam integer J_CV_PT = J_CV_DX + GEO_W;
 localparam integer J_CV_PL = J_CV_PT + GEO_W;
 localparam integer J_CV_IMG = J_CV_PL + GEO_W;  // IH * a_row_stride, AXI_AW
 localparam integer J_CV_SIMG = J_CV_IMG + AXI_AW;  // IH * sa_stride, AXI_AW
-localparam integer JOBD_W = J_CV_SIMG + AXI_AW;
+localparam integer J_SPARSE = J_CV_SIMG + AXI_AW;  // 1, B is 2:4 sparse
+localparam integer JOBD_W = J_SPARSE + 1;
 
 // Post-processing job state, tmx_seq to tmx_post with each block
 localparam integer PJ_FMT_D = 0;
@@ -385,6 +397,16 @@ localparam integer SCL_LINES = SUB * SLICES;
 localparam integer SCL_AW = $clog2(SCL_LINES);
 localparam integer SCL_OP_A = 0;
 localparam integer SCL_OP_B = 1;
+
+// 2:4 index store in tmx_spm, one slot per half. Line {g, k} holds the
+// indices of sparse slice k for the LANES columns of column group g: column
+// c mod LANES at bits SPIDX_W*(c mod LANES), which are bytes 8k to 8k+7 of that
+// column's index tile in memory order. Nibble p covers dense positions 4p to
+// 4p+3 of the slice, the first kept value's position in bits 1:0 and the
+// second's in bits 3:2.
+localparam integer IDX_LINE_W = SPIDX_W * LANES;
+localparam integer IDX_LINES = SUB * SSLICES;
+localparam integer IDX_AW = (IDX_LINES > 1) ? $clog2(IDX_LINES) : 1;
 
 // Prior C lines, tmx_dma to tmx_acc. Line l of block row r holds bytes 32l to
 // 32l+31 of that row of C: eight 32-bit values, or sixteen FP16 values when the

@@ -256,7 +256,7 @@ module tmx_seq_conv #(
   assign cv_data  = cv_fields(c0_bytes, pix_reg, pix_reg, tap_bytes, img_reg);
   assign cv_scale = cv_fields(cblk_bytes, cpb_bytes, cpb_bytes, cpb_bytes, simg_reg);
 
-  wire unused_job = ^{s_job_data[J_CV_R+:GEO_W], s_job_data[J_CV_OH-1:J_FMT_B], s_job_data[J_FMT_A-1:0]};
+  wire unused_job = ^{s_job_data[J_SPARSE], s_job_data[J_CV_R+:GEO_W], s_job_data[J_CV_OH-1:J_FMT_B], s_job_data[J_FMT_A-1:0]};
   wire unused_bits = ^{rem_less[DIM_W+1], rem_new[DIM_W], in_cin_sum[4:0], ox_less[DIM_W], oy_less[DIM_W]};
 
 endmodule
