@@ -761,7 +761,9 @@ matching code of this list:
    in the table; an INT8 pair with an accumulation other than INT32; any
    other pair with an accumulation other than FP32 or FP16 or with INT32 or
    INT8 output; leaky ReLU with INT32 or INT8 output; prior C with a job other
-   than GEMM.
+   than GEMM; ``sparse`` with a job other than GEMM and CONV, with ``b_kn``
+   set on a GEMM, or with operands other than INT8 × INT8 and the pairs of
+   E4M3 and E5M2.
 #. ``ERR_SHAPE``: a zero dimension (``M``, ``N`` or ``K``, for attention also
    ``batch``, for CONV the fields listed in its section), ``d_stride`` below
    the row length, which is ``N·esize`` (``C_out·esize`` for CONV) and
