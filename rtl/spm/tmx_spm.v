@@ -3,8 +3,11 @@
 // so the LANES lines of a step come from LANES different banks and are rotated
 // back into lane order on the way out. Write ports 0 and 1 reach only the A
 // banks and ports 2 and 3 only the B banks, and a write to a bank that compute
-// reads waits on its port. Beside the banks sits the MX scale store, one RAM per
-// half and operand, read with the lines on MX steps only.
+// reads waits on its port. Beside the banks sit the MX scale store, one RAM per
+// half and operand, read with the lines on MX steps only, and the 2:4 index
+// store, one RAM per half, read on sparse steps only. A sparse A-load step
+// needs two lines per row, so the lower one is read by a pre-read in the cycle
+// before and held here until the step's own read of the upper one comes out.
 module tmx_spm #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -38,6 +41,18 @@ module tmx_spm #(
     s_ssw_data,
     m_scale_a,
     m_scale_b,
+    s_pre_valid,
+    s_pre_half,
+    s_pre_ti,
+    s_pre_line,
+    m_line_a2,
+    s_isw_valid,
+    s_isw_ready,
+    s_isw_half,
+    s_isw_grp,
+    s_isw_slice,
+    s_isw_data,
+    m_idx,
     stall_bank
 );
 
@@ -83,6 +98,20 @@ module tmx_spm #(
   output wire [SCL_LINE_W-1:0] m_scale_a;
   output wire [SCL_LINE_W-1:0] m_scale_b;
 
+  input wire s_pre_valid;
+  input wire s_pre_half;
+  input wire [SUB_W-1:0] s_pre_ti;
+  input wire [SLICE_W-1:0] s_pre_line;
+  output wire [LANES*LINE_W-1:0] m_line_a2;
+
+  input wire s_isw_valid;
+  output wire s_isw_ready;
+  input wire s_isw_half;
+  input wire [SUB_W-1:0] s_isw_grp;
+  input wire [SSLICE_W-1:0] s_isw_slice;
+  input wire [IDX_LINE_W-1:0] s_isw_data;
+  output wire [IDX_LINE_W-1:0] m_idx;
+
   output wire stall_bank;
 
   genvar g;
@@ -90,17 +119,29 @@ module tmx_spm #(
   genvar i;
   genvar s;
 
-  // Compute reads, whole bank groups
-  wire [ SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
-  wire [ SUB_W-1:0] step_tj = s_step_tag[T_TJ+:SUB_W];
-  wire [SPM_AW-1:0] addr_a = {step_ti, s_step_k};
+  // Compute reads, whole bank groups. A sparse step's k field is its sparse
+  // slice ks: B reads value line ks, and an A-load step reads A line 2ks + 1
+  // after the pre-read has fetched line 2ks.
+  wire [SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
+  wire [SUB_W-1:0] step_tj = s_step_tag[T_TJ+:SUB_W];
+  wire step_sparse = s_step_tag[T_SPARSE];
+  wire [SLICE_W-1:0] step_line_a = step_sparse ? {s_step_k[SLICE_W-2:0], 1'b1} : s_step_k;
+  wire [SPM_AW-1:0] addr_a = {step_ti, step_line_a};
   wire [SPM_AW-1:0] addr_b = {step_tj, s_step_k};
+  wire [SPM_AW-1:0] addr_pre = {s_pre_ti, s_pre_line};
 
+  wire [GROUPS-1:0] step_read;
+  assign step_read[0] = s_step_valid && !s_step_half && s_step_aload;
+  assign step_read[1] = s_step_valid && !s_step_half;
+  assign step_read[2] = s_step_valid && s_step_half && s_step_aload;
+  assign step_read[3] = s_step_valid && s_step_half;
+
+  // The pre-read blocks DMA writes to its A banks like any compute read
   wire [GROUPS-1:0] group_read;
-  assign group_read[0] = s_step_valid && !s_step_half && s_step_aload;
-  assign group_read[1] = s_step_valid && !s_step_half;
-  assign group_read[2] = s_step_valid && s_step_half && s_step_aload;
-  assign group_read[3] = s_step_valid && s_step_half;
+  assign group_read[0] = step_read[0] || (s_pre_valid && !s_pre_half);
+  assign group_read[1] = step_read[1];
+  assign group_read[2] = step_read[2] || (s_pre_valid && s_pre_half);
+  assign group_read[3] = step_read[3];
 
   // Write ports
   wire [PORTS*SPM_BANK_W-1:0] write_bank;
@@ -152,12 +193,14 @@ module tmx_spm #(
       localparam integer GROUP = g / LANES;
 
       localparam integer FIRST = 2 * (GROUP % 2);
+      localparam [0:0] HALF = (GROUP >= 2);
 
       // Only the pair of ports of this bank's operand can write it
       wire read = group_read[GROUP];
+      wire pre_read = s_pre_valid && (s_pre_half == HALF);
       wire write0 = write_grant[FIRST] && (write_bank[FIRST*SPM_BANK_W+:SPM_BANK_W] == BANK);
       wire write1 = write_grant[FIRST+1] && (write_bank[(FIRST+1)*SPM_BANK_W+:SPM_BANK_W] == BANK);
-      wire [SPM_AW-1:0] read_addr = (GROUP % 2 == 1) ? addr_b : addr_a;
+      wire [SPM_AW-1:0] read_addr = (GROUP % 2 == 1) ? addr_b : pre_read ? addr_pre : addr_a;
       wire [SPM_AW-1:0] addr = read ? read_addr :
           write0 ? write_addr[FIRST*SPM_AW+:SPM_AW] : write_addr[(FIRST+1)*SPM_AW+:SPM_AW];
       wire [LINE_W-1:0] wdata = write0 ? s_spw_data[FIRST*LINE_W+:LINE_W] :
@@ -186,17 +229,23 @@ module tmx_spm #(
   reg half_b_reg;
   reg [LANE_W-1:0] rotate_a_reg;
   reg [LANE_W-1:0] rotate_b_reg;
+  reg sparse_a_reg;
+  reg pre_capture_reg;
+  reg [LANES*LINE_W-1:0] pre_line_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      line_valid_reg <= 1'b0;
+      line_valid_reg  <= 1'b0;
+      pre_capture_reg <= 1'b0;
     end else begin
-      line_valid_reg <= s_step_valid;
+      line_valid_reg  <= s_step_valid;
+      pre_capture_reg <= s_pre_valid;
     end
   end
 
-  // The rotation of the A lines changes only on A-load steps, because the A
-  // banks keep their last read data in between.
+  // The rotation of the A lines changes only on A-load steps and pre-reads,
+  // because the A banks keep their last read data in between. A pre-read and
+  // an A-load step never share a cycle, so they share the A rotator.
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       line_aload_reg <= 1'b0;
@@ -205,14 +254,21 @@ module tmx_spm #(
       half_b_reg <= 1'b0;
       rotate_a_reg <= {LANE_W{1'b0}};
       rotate_b_reg <= {LANE_W{1'b0}};
-    end else if (s_step_valid) begin
-      line_aload_reg <= s_step_aload;
-      line_tag_reg <= s_step_tag;
-      half_b_reg <= s_step_half;
-      rotate_b_reg <= s_step_k[LANE_W-1:0];
-      if (s_step_aload) begin
+      sparse_a_reg <= 1'b0;
+    end else begin
+      if (s_step_valid) begin
+        line_aload_reg <= s_step_aload;
+        line_tag_reg <= s_step_tag;
+        half_b_reg <= s_step_half;
+        rotate_b_reg <= s_step_k[LANE_W-1:0];
+      end
+      if (s_step_valid && s_step_aload) begin
         half_a_reg   <= s_step_half;
-        rotate_a_reg <= s_step_k[LANE_W-1:0];
+        rotate_a_reg <= step_line_a[LANE_W-1:0];
+        sparse_a_reg <= step_sparse;
+      end else if (s_pre_valid) begin
+        half_a_reg   <= s_pre_half;
+        rotate_a_reg <= s_pre_line[LANE_W-1:0];
       end
     end
   end
@@ -239,7 +295,16 @@ module tmx_spm #(
     end
   endgenerate
 
-  assign m_line_a = rotate_a[ROTATE_STAGES];
+  // Pre-read line, held from the cycle it leaves the banks until the sparse
+  // A-load step's lines go out
+  always @(posedge clk) begin
+    if (pre_capture_reg) begin
+      pre_line_reg <= rotate_a[ROTATE_STAGES];
+    end
+  end
+
+  assign m_line_a = sparse_a_reg ? pre_line_reg : rotate_a[ROTATE_STAGES];
+  assign m_line_a2 = rotate_a[ROTATE_STAGES];
   assign m_line_b = rotate_b[ROTATE_STAGES];
 
   assign m_line_valid = line_valid_reg;
@@ -260,10 +325,10 @@ module tmx_spm #(
   wire [1:0] scale_target = {s_ssw_half, s_ssw_op};
 
   wire [SCL_RAMS-1:0] scale_read;
-  assign scale_read[0] = group_read[0] && step_mx_a;
-  assign scale_read[1] = group_read[1] && step_mx_b;
-  assign scale_read[2] = group_read[2] && step_mx_a;
-  assign scale_read[3] = group_read[3] && step_mx_b;
+  assign scale_read[0] = step_read[0] && step_mx_a;
+  assign scale_read[1] = step_read[1] && step_mx_b;
+  assign scale_read[2] = step_read[2] && step_mx_a;
+  assign scale_read[3] = step_read[3] && step_mx_b;
 
   // Both scale loads of a half finish before its first step, so compute and
   // the DMA never meet on one RAM. Compute still wins if they do.
@@ -271,7 +336,6 @@ module tmx_spm #(
   wire scale_write = s_ssw_valid && s_ssw_ready;
 
   assign s_ssw_ready = port_open && !scale_blocked;
-  assign stall_bank  = |(s_spw_valid & write_blocked) || (s_ssw_valid && scale_blocked);
 
   wire [SCL_LINE_W-1:0] scale_rdata[0:SCL_RAMS-1];
 
@@ -300,5 +364,51 @@ module tmx_spm #(
 
   assign m_scale_a = half_a_reg ? scale_rdata[2] : scale_rdata[0];
   assign m_scale_b = half_b_reg ? scale_rdata[3] : scale_rdata[1];
+
+  // Index store, one two-port RAM per half holding line {group, sparse
+  // slice}. Every sparse step reads line {tj, ks} of its own half, and the
+  // data comes out with the B lines.
+  wire [IDX_AW-1:0] index_addr_r = {step_tj, s_step_k[SSLICE_W-1:0]};
+  wire [IDX_AW-1:0] index_addr_w = {s_isw_grp, s_isw_slice};
+
+  wire [1:0] index_read;
+  assign index_read[0] = s_step_valid && step_sparse && !s_step_half;
+  assign index_read[1] = s_step_valid && step_sparse && s_step_half;
+
+  // The index tile belongs to the B side of its half, so a write never meets
+  // a read of its RAM. Compute still wins if one does.
+  wire index_blocked = index_read[s_isw_half];
+  wire index_accept = s_isw_valid && s_isw_ready;
+
+  wire [1:0] index_write;
+  assign index_write[0] = index_accept && !s_isw_half;
+  assign index_write[1] = index_accept && s_isw_half;
+
+  assign s_isw_ready = port_open && !index_blocked;
+
+  wire [IDX_LINE_W-1:0] index_rdata[0:1];
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_index
+      tmx_ram_1r1w #(
+          .DEPTH(IDX_LINES),
+          .WIDTH(IDX_LINE_W)
+      ) u_ram (
+          .clk  (clk),
+          .sleep(sleep),
+          .ren  (index_read[g]),
+          .raddr(index_addr_r),
+          .rdata(index_rdata[g]),
+          .wen  (index_write[g]),
+          .waddr(index_addr_w),
+          .wdata(s_isw_data)
+      );
+    end
+  endgenerate
+
+  assign m_idx = half_b_reg ? index_rdata[1] : index_rdata[0];
+
+  assign stall_bank = |(s_spw_valid & write_blocked) || (s_ssw_valid && scale_blocked) ||
+      (s_isw_valid && index_blocked);
 
 endmodule

@@ -2,7 +2,9 @@
 // registers them for the lane grid, one cycle after the lines arrive. A rows
 // and their block scales load only on the first step of a tj sweep and are
 // held for the rest of it, B columns load on every step, and nothing loads on
-// a bubble or for a lane row or column that the step masks off.
+// a bubble or for a lane row or column that the step masks off. A sparse
+// A-load step brings two lines per row, and a sparse step brings the index
+// bits of every B column.
 module tmx_unpack (
     clk,
     rst_n,
@@ -12,6 +14,8 @@ module tmx_unpack (
     s_line_a,
     s_line_b,
     s_line_tag,
+    s_line_a2,
+    s_idx,
     s_scale_a,
     s_scale_b,
     m_dec_valid,
@@ -34,6 +38,8 @@ module tmx_unpack (
   input wire [LANES*LINE_W-1:0] s_line_a;
   input wire [LANES*LINE_W-1:0] s_line_b;
   input wire [TAG_W-1:0] s_line_tag;
+  input wire [LANES*LINE_W-1:0] s_line_a2;
+  input wire [IDX_LINE_W-1:0] s_idx;
 
   input wire [SCL_LINE_W-1:0] s_scale_a;
   input wire [SCL_LINE_W-1:0] s_scale_b;
@@ -54,6 +60,8 @@ module tmx_unpack (
   wire [FMT_W-1:0] fmt_a = s_line_tag[T_FMT_A+:FMT_W];
   wire [FMT_W-1:0] fmt_b = s_line_tag[T_FMT_B+:FMT_W];
   wire khalf = s_line_tag[T_KHALF];
+  wire sparse = s_line_tag[T_SPARSE];
+  wire zero_high = s_line_tag[T_SPZHI];
 
   // Step control
   always @(posedge clk) begin
@@ -93,12 +101,16 @@ module tmx_unpack (
           .SPM_KB(SPM_KB),
           .COLUMN(0)
       ) u_line (
-          .fmt  (fmt_a),
-          .khalf(khalf),
-          .line (s_line_a[LINE_W*i+:LINE_W]),
-          .scale(s_scale_a[2*E8M0_W*i+:2*E8M0_W]),
-          .row  (row_next),
-          .hold (unused_hold)
+          .fmt      (fmt_a),
+          .khalf    (khalf),
+          .sparse   (sparse),
+          .zero_high(zero_high),
+          .line     (s_line_a[LINE_W*i+:LINE_W]),
+          .line_high(s_line_a2[LINE_W*i+:LINE_W]),
+          .index    ({SPIDX_W{1'b0}}),
+          .scale    (s_scale_a[2*E8M0_W*i+:2*E8M0_W]),
+          .row      (row_next),
+          .hold     (unused_hold)
       );
 
       always @(posedge clk) begin
@@ -123,12 +135,16 @@ module tmx_unpack (
           .SPM_KB(SPM_KB),
           .COLUMN(1)
       ) u_line (
-          .fmt  (fmt_b),
-          .khalf(khalf),
-          .line (s_line_b[LINE_W*j+:LINE_W]),
-          .scale(s_scale_b[2*E8M0_W*j+:2*E8M0_W]),
-          .row  (col_next),
-          .hold (hold)
+          .fmt      (fmt_b),
+          .khalf    (khalf),
+          .sparse   (sparse),
+          .zero_high(1'b0),
+          .line     (s_line_b[LINE_W*j+:LINE_W]),
+          .line_high({LINE_W{1'b0}}),
+          .index    (s_idx[SPIDX_W*j+:SPIDX_W]),
+          .scale    (s_scale_b[2*E8M0_W*j+:2*E8M0_W]),
+          .row      (col_next),
+          .hold     (hold)
       );
 
       for (t = 0; t < 2 * DEC_SLOTS; t = t + 1) begin : g_nibble
@@ -184,6 +200,21 @@ module tmx_unpack (
 
         assign m_dec_cols[DROW_W*j+BASE+:DEC_GRP_W] = group_reg;
       end
+
+      // Index bits load on sparse steps only and are held on dense ones,
+      // which do not read the index store
+      reg [SPIDX_W-1:0] index_reg;
+
+      always @(posedge clk) begin
+        if (load && sparse) begin
+          index_reg <= col_next[DR_IDX+:SPIDX_W];
+        end
+      end
+
+      assign m_dec_cols[DROW_W*j+DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W] = {DEC_SLOTS * DEC_SLOT_W{1'b0}};
+      assign m_dec_cols[DROW_W*j+DR_IDX+:SPIDX_W] = index_reg;
+
+      wire unused_col = ^col_next[DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W];
     end
   endgenerate
 

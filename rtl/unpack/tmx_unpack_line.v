@@ -3,11 +3,16 @@
 // normalized here so that every significand has its leading one in place,
 // and every zero term leaves zero slot bits and zero fields behind its flag.
 // The hold mask tells a B column register which nibbles belong to zero terms
-// and may keep their old value.
+// and may keep their old value. On sparse steps a row of A also decodes its
+// upper line into terms 32 to 63, and a column of B carries its index bits.
 module tmx_unpack_line (
     fmt,
     khalf,
+    sparse,
+    zero_high,
     line,
+    line_high,
+    index,
     scale,
     row,
     hold
@@ -34,7 +39,11 @@ module tmx_unpack_line (
 
   input wire [FMT_W-1:0] fmt;
   input wire khalf;
+  input wire sparse;
+  input wire zero_high;
   input wire [LINE_W-1:0] line;
+  input wire [LINE_W-1:0] line_high;
+  input wire [SPIDX_W-1:0] index;
   input wire [2*E8M0_W-1:0] scale;
   output wire [DROW_W-1:0] row;
   output wire [2*DEC_SLOTS-1:0] hold;
@@ -171,6 +180,7 @@ module tmx_unpack_line (
   wire [DEC_TERMS-1:0] term_zero;
   wire [DEC_TERMS-1:0] term_special;
   wire [DEC_SLOTS*D8_W-1:0] fp8;
+  wire [DEC_SLOTS*DEC_TERM_W-1:0] high_term;
   wire [DEC_TERMS*D4_W-1:0] fp4;
   wire [HALF_TERMS*D16_W-1:0] wide;
 
@@ -207,6 +217,8 @@ module tmx_unpack_line (
           term = fp8[D8_W*(t%DEC_SLOTS)+SIG8_W+:DEC_TERM_W];
         end else if (t < HALF_TERMS && is_wide) begin
           term = wide[D16_W*(t%HALF_TERMS)+SIG16_W+:DEC_TERM_W];
+        end else if (COLUMN == 0 && t >= DEC_SLOTS && sparse) begin
+          term = high_term[DEC_TERM_W*(t%DEC_SLOTS)+:DEC_TERM_W];
         end
       end
 
@@ -255,14 +267,72 @@ module tmx_unpack_line (
     end
 
     // Group flags and scales. Group 1 carries a scale only on MXFP4 steps.
+    // Sparse INT8 forms one group over all 64 terms of a row, and a sparse
+    // FP8 column splits its 32 kept values into two groups of 16.
     for (g = 0; g < DEC_GRP; g = g + 1) begin : g_group
       wire [DEC_GRP_TERMS-1:0] zero = term_zero[DEC_GRP_TERMS*g+:DEC_GRP_TERMS];
       wire [DEC_GRP_TERMS-1:0] special = term_special[DEC_GRP_TERMS*g+:DEC_GRP_TERMS];
+      wire [DEC_GRP_TERMS/2-1:0] kept_zero = term_zero[DEC_GRP_TERMS/2*g+:DEC_GRP_TERMS/2];
+      wire [DEC_GRP_TERMS/2-1:0] kept_special = term_special[DEC_GRP_TERMS/2*g+:DEC_GRP_TERMS/2];
       wire scaled = is_mx && (g == 0 || is_fp4);
+      reg group_zero;
+      reg group_special;
 
-      assign row[DR_GRP+DEC_GRP_W*g+DG_ZERO] = &zero;
-      assign row[DR_GRP+DEC_GRP_W*g+DG_SPC] = |special;
+      always @(*) begin
+        group_zero = &zero;
+        group_special = |special;
+        if (sparse && is_int8 && COLUMN == 0) begin
+          group_zero = (g == 0) ? &term_zero : 1'b1;
+          group_special = 1'b0;
+        end else if (sparse && is_fp8 && COLUMN != 0) begin
+          group_zero = &kept_zero;
+          group_special = |kept_special;
+        end
+      end
+
+      assign row[DR_GRP+DEC_GRP_W*g+DG_ZERO] = group_zero;
+      assign row[DR_GRP+DEC_GRP_W*g+DG_SPC] = group_special;
       assign row[DR_GRP+DEC_GRP_W*g+DG_SCALE+:E8M0_W] = scaled ? scale[E8M0_W*g+:E8M0_W] : E8M0_ONE;
+    end
+
+    // Upper line of a sparse A row, as zeros when it lies past K. Only the
+    // 8-bit formats go sparse, so this decoder has no FP4 or 16-bit path.
+    if (COLUMN == 0) begin : g_high
+      wire [LINE_W-1:0] high = (sparse && !zero_high) ? line_high : {LINE_W{1'b0}};
+      wire [DEC_SLOTS*DEC_SLOT_W-1:0] high_slot;
+
+      for (s = 0; s < DEC_SLOTS; s = s + 1) begin : g_high_byte
+        wire [DEC_SLOT_W-1:0] value = high[DEC_SLOT_W*s+:DEC_SLOT_W];
+        wire [D8_W-1:0] decoded = decode_fp8(is_e5m2, value);
+        reg [DEC_TERM_W-1:0] term;
+        reg [DEC_SLOT_W-1:0] slot;
+
+        always @(*) begin
+          term = {{(DEC_TERM_W - DT_ZERO - 1) {1'b0}}, 1'b1, {DT_ZERO{1'b0}}};
+          slot = {DEC_SLOT_W{1'b0}};
+          if (is_int8) begin
+            term[DT_ZERO] = (value == {DEC_SLOT_W{1'b0}});
+            slot = value;
+          end else if (is_fp8) begin
+            term = decoded[SIG8_W+:DEC_TERM_W];
+            slot = {{(DEC_SLOT_W - SIG8_W) {1'b0}}, decoded[SIG8_W-1:0]};
+          end
+        end
+
+        assign high_term[DEC_TERM_W*s+:DEC_TERM_W] = term;
+        assign high_slot[DEC_SLOT_W*s+:DEC_SLOT_W] = slot;
+      end
+
+      assign row[DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W] = high_slot;
+      assign row[DR_IDX+:SPIDX_W] = {SPIDX_W{1'b0}};
+
+      wire unused_index = ^index;
+    end else begin : g_index
+      assign high_term = {DEC_SLOTS * DEC_TERM_W{1'b0}};
+      assign row[DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W] = {DEC_SLOTS * DEC_SLOT_W{1'b0}};
+      assign row[DR_IDX+:SPIDX_W] = sparse ? index : {SPIDX_W{1'b0}};
+
+      wire unused_high = ^{line_high, zero_high, high_term};
     end
   endgenerate
 
