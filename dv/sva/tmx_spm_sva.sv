@@ -33,6 +33,20 @@ module tmx_spm_sva #(
     m_scale_a,
     m_scale_b,
     scale_read,
+    s_pre_valid,
+    s_pre_half,
+    s_pre_ti,
+    s_pre_line,
+    m_line_a2,
+    s_isw_valid,
+    s_isw_ready,
+    s_isw_half,
+    s_isw_grp,
+    s_isw_slice,
+    s_isw_data,
+    m_idx,
+    index_read,
+    index_write,
     stall_bank
 );
 
@@ -42,6 +56,7 @@ module tmx_spm_sva #(
   localparam integer SHADOW_LINES = 4 * BLK * SLICES;
   localparam integer SCALE_RAMS = 4;
   localparam integer SHADOW_SCALES = SCALE_RAMS * SUB * SLICES;
+  localparam integer SHADOW_INDEX = 2 * SUB * SSLICES;
 
   input logic clk;
   input logic rst_n;
@@ -73,6 +88,20 @@ module tmx_spm_sva #(
   input logic [SCL_LINE_W-1:0] m_scale_a;
   input logic [SCL_LINE_W-1:0] m_scale_b;
   input logic [SCALE_RAMS-1:0] scale_read;
+  input logic s_pre_valid;
+  input logic s_pre_half;
+  input logic [SUB_W-1:0] s_pre_ti;
+  input logic [SLICE_W-1:0] s_pre_line;
+  input logic [LANES*LINE_W-1:0] m_line_a2;
+  input logic s_isw_valid;
+  input logic s_isw_ready;
+  input logic s_isw_half;
+  input logic [SUB_W-1:0] s_isw_grp;
+  input logic [SSLICE_W-1:0] s_isw_slice;
+  input logic [IDX_LINE_W-1:0] s_isw_data;
+  input logic [IDX_LINE_W-1:0] m_idx;
+  input logic [1:0] index_read;
+  input logic [1:0] index_write;
   input logic stall_bank;
 
   // Reference placement, written from the mapping rule and not from the RTL
@@ -91,14 +120,17 @@ module tmx_spm_sva #(
   wire [PORTS-1:0] accept = s_spw_valid & s_spw_ready;
   wire [SUB_W-1:0] step_ti = s_step_tag[T_TI+:SUB_W];
   wire [SUB_W-1:0] step_tj = s_step_tag[T_TJ+:SUB_W];
+  wire step_sparse = s_step_tag[T_SPARSE];
+  wire step_zero_high = s_step_tag[T_SPZHI];
 
-  // Banks read by the step in this cycle
+  // Banks read by the step and the A pre-read in this cycle
   logic [SPM_BANKS-1:0] read_banks;
   always_comb begin
     read_banks = '0;
     for (int b = 0; b < LANES; b++) begin
       if (s_step_valid && s_step_aload) read_banks[(s_step_half?2 : 0)*LANES+b] = 1'b1;
       if (s_step_valid) read_banks[(s_step_half?3 : 1)*LANES+b] = 1'b1;
+      if (s_pre_valid) read_banks[(s_pre_half?2 : 0)*LANES+b] = 1'b1;
     end
   end
 
@@ -174,9 +206,19 @@ module tmx_spm_sva #(
   wire scale_conflict = s_ssw_valid && scale_reads[scale_ram];
   wire scale_accept = s_ssw_valid && s_ssw_ready;
 
+  // Index RAMs read by the step in this cycle: every sparse step, in its half
+  logic [1:0] index_reads;
+  always_comb begin
+    index_reads = '0;
+    if (s_step_valid && step_sparse) index_reads[s_step_half] = 1'b1;
+  end
+
+  wire  index_conflict = s_isw_valid && index_reads[s_isw_half];
+  wire  index_accept = s_isw_valid && s_isw_ready;
+
   logic stall_expect;
   always_comb begin
-    stall_expect = scale_conflict;
+    stall_expect = scale_conflict || index_conflict;
     for (int p = 0; p < PORTS; p++) begin
       if (s_spw_valid[p] && read_banks[write_bank[p]]) stall_expect = 1'b1;
     end
@@ -212,6 +254,88 @@ module tmx_spm_sva #(
   // Scale RAMs are read on MX steps only
   a_scale_reads :
   assert property (@(posedge clk) disable iff (!rst_n || flush) scale_read == scale_reads);
+
+  // Index store port. The index tile belongs to the B side of its half, so
+  // an index write never meets a sparse step of that half.
+  a_isw_no_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !index_conflict);
+
+  a_isw_no_read_write :
+  assert property (@(posedge clk) !(rst_n && index_accept && index_reads[s_isw_half]));
+
+  a_isw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_isw_valid && !s_isw_ready |=> s_isw_valid && $stable(
+      {s_isw_half, s_isw_grp, s_isw_slice, s_isw_data}
+  ));
+
+  a_isw_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !s_isw_ready);
+
+  a_isw_no_write_asleep :
+  assert property (@(posedge clk) sleep |-> !index_accept);
+
+  a_isw_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_isw_valid && !sleep && !index_reads[s_isw_half] |-> s_isw_ready);
+
+  // Index RAMs are read on sparse steps only, written only through the port,
+  // and never touched while asleep
+  a_index_reads :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) index_read == index_reads);
+
+  a_index_writes :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      index_write == (index_accept ? (s_isw_half ? 2'b10 : 2'b01) : 2'b00));
+
+  a_index_asleep :
+  assert property (@(posedge clk) sleep |-> index_read == 2'b00 && index_write == 2'b00);
+
+  // Sparse steps and the A pre-read. A sparse A-load step follows its
+  // pre-read of line 2ks in the next cycle, in the same half and sub-tile row.
+  a_sparse_formats :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_step_valid && step_sparse |-> (s_step_tag[T_FMT_A+:FMT_W] == FMT_INT8 &&
+      s_step_tag[T_FMT_B+:FMT_W] == FMT_INT8) || ((s_step_tag[T_FMT_A+:FMT_W] == FMT_E4M3 ||
+      s_step_tag[T_FMT_A+:FMT_W] == FMT_E5M2) && (s_step_tag[T_FMT_B+:FMT_W] == FMT_E4M3 ||
+      s_step_tag[T_FMT_B+:FMT_W] == FMT_E5M2)));
+
+  a_sparse_slice :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_step_valid && step_sparse |-> int'(s_step_k) < SSLICES);
+
+  a_zero_high_sparse :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_step_valid && step_zero_high |-> step_sparse);
+
+  a_pre_then_aload :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_pre_valid |=> s_step_valid && s_step_aload && step_sparse &&
+      s_step_half == $past(
+      s_pre_half
+  ) && step_ti == $past(
+      s_pre_ti
+  ) && 2 * int'(s_step_k) == int'($past(
+      s_pre_line
+  )));
+
+  a_aload_after_pre :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_step_valid && s_step_aload && step_sparse && $past(
+      rst_n && !flush
+  ) |-> $past(
+      s_pre_valid
+  ));
+
+  a_pre_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_pre_valid |-> !(s_step_valid && s_step_aload));
+
+  a_pre_line_even :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) s_pre_valid |-> !s_pre_line[0]);
+
+  a_no_pre_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep |-> !s_pre_valid);
 
   // Step timing
   a_no_step_asleep :
@@ -328,34 +452,109 @@ module tmx_spm_sva #(
     end
   end
 
-  // Expected lines one cycle after the step, checked only for lanes in the masks
+  // Shadow copy of the index store
+  function automatic integer index_line(input logic half, input integer group, input integer slice);
+    index_line = ((half ? 1 : 0) * SUB + group) * SSLICES + slice;
+  endfunction
+
+  logic [IDX_LINE_W-1:0] shadow_index[SHADOW_INDEX];
+  logic [SHADOW_INDEX-1:0] shadow_index_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shadow_index_written <= '0;
+    end else if (index_accept) begin
+      automatic integer index = index_line(s_isw_half, int'(s_isw_grp), int'(s_isw_slice));
+      shadow_index[index] <= s_isw_data;
+      shadow_index_written[index] <= 1'b1;
+    end
+  end
+
+  // Expected index bits one cycle after a sparse step, per column in the mask
+  logic [IDX_LINE_W-1:0] expect_idx;
+  logic [LANES-1:0] check_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      check_idx <= '0;
+    end else begin
+      automatic integer index = index_line(s_step_half, int'(step_tj), int'(s_step_k));
+      check_idx <= '0;
+      if (s_step_valid && step_sparse && (s_step_tag[T_COLM+:LANES] != '0)) begin
+        a_index_written :
+        assert (shadow_index_written[index])
+        else
+          $error(
+              "tmx_spm: index line %0d of sparse slice %0d read before it was written",
+              step_tj,
+              s_step_k
+          );
+        check_idx  <= s_step_tag[T_COLM+:LANES];
+        expect_idx <= shadow_index[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (check_idx[j]) begin
+          a_index_data :
+          assert (m_idx[j*SPIDX_W+:SPIDX_W] == expect_idx[j*SPIDX_W+:SPIDX_W])
+          else $error("tmx_spm: lane column %0d got the wrong index bits", j);
+        end
+      end
+    end
+  end
+
+  // Expected lines one cycle after the step, checked only for lanes in the
+  // masks. A sparse A-load step presents line 2ks on m_line_a and line 2ks + 1
+  // on m_line_a2, and the upper one is checked only when it lies within K.
   logic [LANES*LINE_W-1:0] expect_a;
+  logic [LANES*LINE_W-1:0] expect_a2;
   logic [LANES*LINE_W-1:0] expect_b;
   logic [LANES-1:0] check_a;
+  logic [LANES-1:0] check_a2;
   logic [LANES-1:0] check_b;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      check_a <= '0;
-      check_b <= '0;
+      check_a  <= '0;
+      check_a2 <= '0;
+      check_b  <= '0;
     end else begin
-      check_a <= '0;
-      check_b <= '0;
+      check_a  <= '0;
+      check_a2 <= '0;
+      check_b  <= '0;
       if (s_step_valid) begin
         for (int i = 0; i < LANES; i++) begin
           automatic integer row_a = int'(step_ti) * LANES + i;
           automatic integer row_b = int'(step_tj) * LANES + i;
-          automatic integer index_a = line_index(s_step_half, 1'b0, row_a, int'(s_step_k));
+          automatic integer slice_a = step_sparse ? 2 * int'(s_step_k) : int'(s_step_k);
+          automatic integer index_a = line_index(s_step_half, 1'b0, row_a, slice_a);
+          automatic integer index_a2 = line_index(s_step_half, 1'b0, row_a, slice_a + 1);
           automatic integer index_b = line_index(s_step_half, 1'b1, row_b, int'(s_step_k));
           if (s_step_aload && s_step_tag[T_ROWM+i]) begin
             a_a_line_written :
             assert (shadow_written[index_a])
             else
               $error(
-                  "tmx_spm: A line of row %0d slice %0d read before it was written", row_a, s_step_k
+                  "tmx_spm: A line of row %0d slice %0d read before it was written", row_a, slice_a
               );
             check_a[i] <= 1'b1;
             expect_a[i*LINE_W+:LINE_W] <= shadow_data[index_a];
+          end
+          if (s_step_aload && step_sparse && !step_zero_high && s_step_tag[T_ROWM+i]) begin
+            a_a2_line_written :
+            assert (shadow_written[index_a2])
+            else
+              $error(
+                  "tmx_spm: A line of row %0d slice %0d read before it was written",
+                  row_a,
+                  slice_a + 1
+              );
+            check_a2[i] <= 1'b1;
+            expect_a2[i*LINE_W+:LINE_W] <= shadow_data[index_a2];
           end
           if (s_step_tag[T_COLM+i]) begin
             a_b_line_written :
@@ -379,6 +578,11 @@ module tmx_spm_sva #(
           a_a_line_data :
           assert (m_line_a[i*LINE_W+:LINE_W] == expect_a[i*LINE_W+:LINE_W])
           else $error("tmx_spm: lane row %0d got the wrong A line", i);
+        end
+        if (check_a2[i]) begin
+          a_a2_line_data :
+          assert (m_line_a2[i*LINE_W+:LINE_W] == expect_a2[i*LINE_W+:LINE_W])
+          else $error("tmx_spm: lane row %0d got the wrong upper A line", i);
         end
         if (check_b[i]) begin
           a_b_line_data :

@@ -8,6 +8,8 @@ module tmx_unpack_sva (
     s_line_a,
     s_line_b,
     s_line_tag,
+    s_line_a2,
+    s_idx,
     s_scale_a,
     s_scale_b,
     m_dec_valid,
@@ -33,6 +35,8 @@ module tmx_unpack_sva (
   input wire [LANES*LINE_W-1:0] s_line_a;
   input wire [LANES*LINE_W-1:0] s_line_b;
   input wire [TAG_W-1:0] s_line_tag;
+  input wire [LANES*LINE_W-1:0] s_line_a2;
+  input wire [IDX_LINE_W-1:0] s_idx;
   input wire [SCL_LINE_W-1:0] s_scale_a;
   input wire [SCL_LINE_W-1:0] s_scale_b;
   input wire m_dec_valid;
@@ -59,7 +63,9 @@ module tmx_unpack_sva (
     return fmt == FMT_FP16 || fmt == FMT_BF16;
   endfunction
 
-  function automatic int terms_used(input logic [FMT_W-1:0] fmt);
+  // A sparse row of A carries 64 terms from two lines
+  function automatic int terms_used(input logic [FMT_W-1:0] fmt, input bit sparse_row);
+    if (sparse_row) return DEC_TERMS;
     if (is_fp4(fmt)) return DEC_TERMS;
     if (is_byte(fmt)) return DEC_SLOTS;
     if (is_wide(fmt)) return WIDE_TERMS;
@@ -88,6 +94,20 @@ module tmx_unpack_sva (
     return zero;
   endfunction
 
+  // Zero flags of a sparse row of A: lower line terms 0 to 31, upper line
+  // terms 32 to 63, and an upper line past K reads as zeros
+  function automatic logic [DEC_TERMS-1:0] zero_terms_sparse(
+      input logic [FMT_W-1:0] fmt, input logic [LINE_W-1:0] line,
+      input logic [LINE_W-1:0] line_high, input logic zero_high);
+    logic [DEC_TERMS-1:0] zero = '1;
+    for (int t = 0; t < DEC_TERMS; t++) begin
+      logic [7:0] value = (t < DEC_SLOTS) ? line[8*t+:8] : line_high[8*(t-DEC_SLOTS)+:8];
+      if (t >= DEC_SLOTS && zero_high) value = 8'd0;
+      zero[t] = (fmt == FMT_INT8) ? (value == 8'd0) : (value[6:0] == 7'd0);
+    end
+    return zero;
+  endfunction
+
   // Layout rules that hold for every decoded row or column. Bit 0: a zero
   // term of a row has zero nibbles, sign and exponent. 1: unused terms are
   // zero with no special flag. 2, 3: group zero and special flags. 4: scales
@@ -95,9 +115,18 @@ module tmx_unpack_sva (
   // nibbles of a row that no term owns are zero. 7: nonzero INT8 terms have
   // sign and exponent 0. 8: every nonzero finite floating-point significand
   // has its leading one in place, and FP16 quads repeat their parts in the
-  // operand's order. Columns hold the fields of zero terms, so bits 0 and 6
-  // are checked on rows only.
-  localparam integer RULES = 9;
+  // operand's order. 9: the extra slots are zero in columns and in dense
+  // rows, and the index field is zero in rows. Columns hold the fields of
+  // zero terms, so bits 0 and 6 are checked on rows only. On sparse steps
+  // terms 32 to 63 of a row sit in the extra slots, INT8 rows form one group
+  // over all 64 terms, and FP8 columns two groups of 16 kept values.
+  localparam integer RULES = 10;
+
+  // Operand slot of byte term t, in the extra slots for terms 32 to 63
+  function automatic logic [DEC_SLOT_W-1:0] byte_slot(input logic [DROW_W-1:0] row, input int t);
+    if (t >= DEC_SLOTS) return row[DR_XSLOT+DEC_SLOT_W*(t-DEC_SLOTS)+:DEC_SLOT_W];
+    return row[DR_SLOT+DEC_SLOT_W*t+:DEC_SLOT_W];
+  endfunction
 
   function automatic bit significand_fault(
       input logic [FMT_W-1:0] fmt, input logic [DROW_W-1:0] row, input int t, input bit column);
@@ -110,7 +139,7 @@ module tmx_unpack_sva (
       return nibble[3:1] != 3'b001;
     end
     if (is_byte(fmt) && fmt != FMT_INT8) begin
-      logic [DEC_SLOT_W-1:0] value = row[DR_SLOT+DEC_SLOT_W*(t%DEC_SLOTS)+:DEC_SLOT_W];
+      logic [DEC_SLOT_W-1:0] value = byte_slot(row, t);
       return value[DEC_SLOT_W-1:3] != 5'b00001;
     end
     if (fmt == FMT_BF16) return !slot[0][DEC_SLOT_W-1];
@@ -125,26 +154,32 @@ module tmx_unpack_sva (
   endfunction
 
   function automatic logic [RULES-1:0] row_faults(input logic [FMT_W-1:0] fmt,
-                                                  input logic [DROW_W-1:0] row, input bit column);
+                                                  input logic [DROW_W-1:0] row, input bit column,
+                                                  input bit sparse);
     logic [RULES-1:0] fault = '0;
     logic [DEC_TERMS-1:0] zero;
     logic [DEC_TERMS-1:0] special;
+    bit sparse_row = sparse && !column;
     for (int t = 0; t < DEC_TERMS; t++) begin
       logic [DEC_TERM_W-1:0] term = row[DR_TERM+DEC_TERM_W*t+:DEC_TERM_W];
       zero[t] = term[DT_ZERO];
       special[t] = term[DT_INF] || term[DT_NAN];
-      if (t >= terms_used(fmt) && (!term[DT_ZERO] || term[DT_INF] || term[DT_NAN])) fault[1] = 1;
+      if (t >= terms_used(fmt, sparse_row) && (!term[DT_ZERO] || term[DT_INF] || term[DT_NAN]))
+        fault[1] = 1;
       if (int'(term[DT_ZERO]) + int'(term[DT_INF]) + int'(term[DT_NAN]) > 1) fault[5] = 1;
       if (fmt == FMT_INT8 && !term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0))
         fault[7] = 1;
       if (!column && term[DT_ZERO] && (term[DT_SIGN] || term[DT_EXP+:DEC_EXP_W] != 0)) fault[0] = 1;
       if (t < terms_used(
-              fmt
+              fmt, sparse_row
           ) && !term[DT_ZERO] && !term[DT_INF] && !term[DT_NAN] && significand_fault(
               fmt, row, t, column
           ))
         fault[8] = 1;
+      if (sparse_row && t >= DEC_SLOTS && term[DT_ZERO] && byte_slot(row, t) != 0) fault[0] = 1;
     end
+    if ((column || !sparse) && row[DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W] != 0) fault[9] = 1;
+    if (!column && row[DR_IDX+:SPIDX_W] != 0) fault[9] = 1;
     if (!column) begin
       for (int n = 0; n < NIBBLES; n++) begin
         int owner = nibble_owner(fmt, n);
@@ -156,8 +191,17 @@ module tmx_unpack_sva (
     for (int g = 0; g < DEC_GRP; g++) begin
       logic [DEC_GRP_W-1:0] group = row[DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
       bit scaled = is_mx(fmt) && (g == 0 || is_fp4(fmt));
-      if (group[DG_ZERO] != &zero[DEC_GRP_TERMS*g+:DEC_GRP_TERMS]) fault[2] = 1;
-      if (group[DG_SPC] != |special[DEC_GRP_TERMS*g+:DEC_GRP_TERMS]) fault[3] = 1;
+      bit zero_expect = &zero[DEC_GRP_TERMS*g+:DEC_GRP_TERMS];
+      bit special_expect = |special[DEC_GRP_TERMS*g+:DEC_GRP_TERMS];
+      if (sparse_row && fmt == FMT_INT8) begin
+        zero_expect = (g == 0) ? &zero : 1'b1;
+        special_expect = 1'b0;
+      end else if (sparse && column && fmt != FMT_INT8) begin
+        zero_expect = &zero[DEC_GRP_TERMS/2*g+:DEC_GRP_TERMS/2];
+        special_expect = |special[DEC_GRP_TERMS/2*g+:DEC_GRP_TERMS/2];
+      end
+      if (group[DG_ZERO] != zero_expect) fault[2] = 1;
+      if (group[DG_SPC] != special_expect) fault[3] = 1;
       if (!scaled && group[DG_SCALE+:E8M0_W] != E8M0_ONE) fault[4] = 1;
     end
     return fault;
@@ -167,6 +211,9 @@ module tmx_unpack_sva (
   wire [LANES-1:0] col_mask = m_dec_tag[T_COLM+:LANES];
   wire [FMT_W-1:0] fmt_a = m_dec_tag[T_FMT_A+:FMT_W];
   wire [FMT_W-1:0] fmt_b = m_dec_tag[T_FMT_B+:FMT_W];
+  wire sparse = m_dec_tag[T_SPARSE];
+  wire line_sparse = s_line_tag[T_SPARSE];
+  wire line_zero_high = s_line_tag[T_SPZHI];
   wire [FMT_W-1:0] line_fmt_a = s_line_tag[T_FMT_A+:FMT_W];
   wire [FMT_W-1:0] line_fmt_b = s_line_tag[T_FMT_B+:FMT_W];
   wire line_half = s_line_tag[T_KHALF];
@@ -209,8 +256,8 @@ module tmx_unpack_sva (
     for (i = 0; i < LANES; i = i + 1) begin : g_lane
       wire [DROW_W-1:0] row = m_dec_rows[DROW_W*i+:DROW_W];
       wire [DROW_W-1:0] col = m_dec_cols[DROW_W*i+:DROW_W];
-      wire [RULES-1:0] row_fault = row_faults(fmt_a, row, 1'b0);
-      wire [RULES-1:0] col_fault = row_faults(fmt_b, col, 1'b1);
+      wire [RULES-1:0] row_fault = row_faults(fmt_a, row, 1'b0, sparse);
+      wire [RULES-1:0] col_fault = row_faults(fmt_b, col, 1'b1, sparse);
       wire [DEC_TERMS-1:0] row_zero;
       wire [DEC_TERMS-1:0] col_zero;
       logic [DEC_TERMS-1:0] row_zero_expect;
@@ -218,6 +265,7 @@ module tmx_unpack_sva (
       logic [2*E8M0_W-1:0] row_scale_expect;
       logic [2*E8M0_W-1:0] col_scale_expect;
       logic [DROW_W-1:0] col_last;
+      logic [SPIDX_W-1:0] col_index_expect;
 
       for (n = 0; n < DEC_TERMS; n = n + 1) begin : g_term
         assign row_zero[n] = row[DR_TERM+DEC_TERM_W*n+DT_ZERO];
@@ -229,8 +277,13 @@ module tmx_unpack_sva (
         if (s_line_valid) begin
           col_zero_expect  <= zero_terms(line_fmt_b, line_half, s_line_b[LINE_W*i+:LINE_W]);
           col_scale_expect <= s_scale_b[2*E8M0_W*i+:2*E8M0_W];
+          if (line_sparse) col_index_expect <= s_idx[SPIDX_W*i+:SPIDX_W];
           if (s_line_aload) begin
-            row_zero_expect  <= zero_terms(line_fmt_a, line_half, s_line_a[LINE_W*i+:LINE_W]);
+            row_zero_expect <= line_sparse ? zero_terms_sparse(
+                line_fmt_a, s_line_a[LINE_W*i+:LINE_W], s_line_a2[LINE_W*i+:LINE_W], line_zero_high
+            ) : zero_terms(
+                line_fmt_a, line_half, s_line_a[LINE_W*i+:LINE_W]
+            );
             row_scale_expect <= s_scale_a[2*E8M0_W*i+:2*E8M0_W];
           end
         end
@@ -314,6 +367,25 @@ module tmx_unpack_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           m_dec_valid && col_mask[i] |-> !col_fault[8]);
 
+      a_row_slot_fields :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_aload && row_mask[i] |-> !row_fault[9]);
+
+      a_col_slot_fields :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] |-> !col_fault[9]);
+
+      // Index bits of a sparse step's columns, from the index store
+      a_col_index :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_dec_valid && col_mask[i] && sparse |-> col[DR_IDX+:SPIDX_W] == col_index_expect);
+
+      a_col_index_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(s_line_valid && line_sparse) |=> $stable(
+          col[DR_IDX+:SPIDX_W]
+      ));
+
       // Zero flags and scale pickup against the raw inputs
       a_row_zero_flags :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -371,6 +443,8 @@ bind tmx_unpack tmx_unpack_sva #(
     .s_line_a    (s_line_a),
     .s_line_b    (s_line_b),
     .s_line_tag  (s_line_tag),
+    .s_line_a2   (s_line_a2),
+    .s_idx       (s_idx),
     .s_scale_a   (s_scale_a),
     .s_scale_b   (s_scale_b),
     .m_dec_valid (m_dec_valid),
