@@ -198,6 +198,28 @@ module tmx_top #(
   wire                           step_aload;
   wire [            SLICE_W-1:0] step_k;
   wire [              TAG_W-1:0] step_tag;
+  wire                           pre_valid;
+  wire                           pre_half;
+  wire [              SUB_W-1:0] pre_ti;
+  wire [            SLICE_W-1:0] pre_line;
+
+  // Index lines, DMA to scratchpad
+  wire                           isw_valid;
+  wire                           isw_ready;
+  wire                           isw_half;
+  wire [              SUB_W-1:0] isw_grp;
+  wire [           SSLICE_W-1:0] isw_slice;
+  wire [         IDX_LINE_W-1:0] isw_data;
+
+  assign pre_valid = 1'b0;
+  assign pre_half  = 1'b0;
+  assign pre_ti    = {SUB_W{1'b0}};
+  assign pre_line  = {SLICE_W{1'b0}};
+  assign isw_valid = 1'b0;
+  assign isw_half  = 1'b0;
+  assign isw_grp   = {SUB_W{1'b0}};
+  assign isw_slice = {SSLICE_W{1'b0}};
+  assign isw_data  = {IDX_LINE_W{1'b0}};
 
   // Scratchpad lines
   wire                           line_valid;
@@ -205,6 +227,8 @@ module tmx_top #(
   wire [       LANES*LINE_W-1:0] line_a;
   wire [       LANES*LINE_W-1:0] line_b;
   wire [              TAG_W-1:0] line_tag;
+  wire [       LANES*LINE_W-1:0] line_a2;
+  wire [         IDX_LINE_W-1:0] line_idx;
 
   // Decoded operands
   wire                           dec_valid;
@@ -559,6 +583,18 @@ module tmx_top #(
       .s_ssw_data  (ssw_data),
       .m_scale_a   (scale_a),
       .m_scale_b   (scale_b),
+      .s_pre_valid (pre_valid),
+      .s_pre_half  (pre_half),
+      .s_pre_ti    (pre_ti),
+      .s_pre_line  (pre_line),
+      .m_line_a2   (line_a2),
+      .s_isw_valid (isw_valid),
+      .s_isw_ready (isw_ready),
+      .s_isw_half  (isw_half),
+      .s_isw_grp   (isw_grp),
+      .s_isw_slice (isw_slice),
+      .s_isw_data  (isw_data),
+      .m_idx       (line_idx),
       .stall_bank  (stall[STALL_BANK])
   );
 
@@ -574,6 +610,8 @@ module tmx_top #(
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (line_tag),
+      .s_line_a2   (line_a2),
+      .s_idx       (line_idx),
       .s_scale_a   (scale_a),
       .s_scale_b   (scale_b),
       .m_dec_valid (dec_valid),
