@@ -134,10 +134,10 @@ and by then the other half was loaded long ago. It matters at the start of a
 job, when both halves are free. There the second chunk's scale loads, which
 win the read port, would otherwise overtake the first chunk's B tile, and its
 A and B loads would take the port from the first chunk's A rows, which compute
-needs one group every 128 steps. In the MXFP4 utilization job this moves the
-first step from 1,388 to about 1,300 cycles after the doorbell and removes a
-stall of about 100 cycles in the first chunk that some placements showed
-(``make test``, ``utilization_mxfp4_256``, shipped build).
+needs one group every 128 steps. Without the hold, the first step of the
+MXFP4 utilization job comes about 90 cycles later, and some placements
+stall for about 100 cycles in the first chunk (``make test``,
+``utilization_mxfp4_256``, shipped build).
 
 Read bursts from the four streams and the descriptor reads share one AR
 register, and one of the 16 read slots is always left for descriptors.
@@ -154,13 +154,19 @@ whole B tile and its first A row group are in, so at the start of a job, when
 both streams fill half 0, every A row read beyond group 0 only delays the
 first step. With 12 slots of 16 beats for B and 3 slots of 4 beats for A, A
 holds about 6% of the beats in flight while the first B tile of the MXFP4
-utilization job loads, where 6 slots left it about 27%. There the first step
-comes 1,253 to 1,297 cycles after the doorbell over the five seeds of the
-test list, against 1,301 at seed 77 with a single limit of 6 slots (``make
-test``, ``utilization_mxfp4_256``, shipped build). Later in a job, the next
+utilization job loads, where a single limit of 6 slots leaves it about 27%.
+The first step then comes 1,253 to 1,297 cycles after the doorbell over the
+five seeds of the test list, where a single limit of 6 slots gives 1,301 at
+seed 77 (``make test``, ``utilization_mxfp4_256``, shipped build). The test
+plan gives the seeds at which the two limits help less. Later in a job, the next
 chunk's B tile loads while A still fills the half that compute is working
 through. Six slots of 16 beats then cover the port at a 120-cycle latency,
 and the other nine keep A's rows ahead of compute.
+
+tmx_seq keeps its own copy of each half's A row count for this hold,
+because tmx_seq_step's copy is not a port, and only the assertion
+``a_ti_last_matches`` ties the two together. "Half of the A row groups" is a
+tuned threshold, not one derived from a bound.
 
 MX scales
 ---------
@@ -269,12 +275,9 @@ An abort or a read error drains the load like any other, and the flush at the
 end of the drain clears the held entries, the beat position, the flags and
 the prior C state of tmx_seq.
 
-In the shipped build a 256×256×1024 INT8 GEMM with an INT32 prior C takes
-37,182 cycles against 32,768 ideal steps, 88.13% of peak, where the same job
-without prior C takes 34,133 cycles (tests utilization_int8_prior_c_256 and
-utilization_256x256x1024 of the shipped simulator built by ``make -f
-dv/tb/top.mk``, ``+MEM=fixed``). The job is bound by the read port, as the
-performance budget expects. Each block's C is complete before the walker
+A 256×256×1024 INT8 GEMM with an INT32 prior C is bound by the read port,
+as the performance budget expects (the README's measured results give its
+utilization). Each block's C is complete before the walker
 reaches the block's first chunk, so no first update issues ahead of its
 block's cdone (cover point ``c_prior_init_early`` is not hit), and the flags
 do not change the figure. They pay off where C is late against the operands.
@@ -427,7 +430,9 @@ each piece is read as part of its own row's run, so a burst carries at most
 the adjacent taps of one output pixel. The rates below were measured in the
 shipped build at a 120-cycle read latency and three beats in four (3×3
 kernel, padding 1, 32×32 output, ``make -f dv/unit/dma/run.mk``). The
-stride-2 layer goes row by row.
+stride-2 layer goes row by row. A covering span across pieces exactly 64
+bytes apart is not read, because it would carry beats that hold no byte of
+the load.
 
 .. list-table::
    :header-rows: 1
@@ -483,7 +488,9 @@ realigner gives G lines per K row, where G is the number of 32-byte groups in
 the segment. Rows merge into longer bursts as in any plain load. They are read
 as their covering span only when the model of the load allows that read too,
 which is when a row is one line, the rows are contiguous, or the stride is at
-most 96 bytes.
+most 96 bytes. Rows 97 bytes or more apart are therefore read one by one,
+even where the interface specification allows their covering span, because
+the load model reads each 32-byte column group on its own.
 
 With 16 reads in flight and the first beat 120 cycles after the address, a
 128-column INT8 tile whose rows do not merge loads at 14.98 bytes a cycle
@@ -534,7 +541,8 @@ changes only after a load's last line, so a group buffer never holds rows of
 two loads. Lines of a stopped job leave the transposer even while the tag
 names the scale stream, because the B beats behind them must drain. A B-scale
 tile is issued only when the transposer is empty, since its lines leave at
-the scale writer's pace of one a cycle. A full MXFP4 B-scale tile of the
+the scale writer's pace of one a cycle. A stopped transposed scale load leaves its
+tag at the head of its queue until the drain's flush. A full MXFP4 B-scale tile of the
 shipped build loads in 389 cycles at a 120-cycle read latency (test
 ``un_scale_trans_rate`` of ``make -f dv/unit/dma/run.mk``).
 
@@ -594,7 +602,12 @@ between the stage before write-back and the stages that move into the read
 stages, and every accumulator lane registers its own copy, as it does with
 the accumulation mode of its steps. The pipeline never stalls, so the early
 compare is exact, and no select fans out from tmx_acc into all 64 lanes in
-the cycle that uses it. The
+the cycle that uses it. These per-lane registers have no reset of their own.
+tmx_acc holds their next values at zero during reset and flush, so they are
+cleared one cycle into either. The assertion ``a_hit_early`` checks each
+lane's copy against the compare it replaces. A planted fault that drops the
+flush gating of the second select survives the accumulator bench, because
+the select is then unused. The
 first update of an entry (``T_INIT``) starts from zero or from the column's
 bias instead of the stored value. The last update (``T_FINAL``) goes to the
 drain buffer instead of the RAM.
@@ -637,6 +650,12 @@ segment read proceed in the same cycle every cycle.
      - 64 × 32 bits
      - flops
      - 1 KB
+
+The drain buffer's credit port is 16 bits wide with 4 bits used, and its
+slot count of 4 is written in tmx_acc_drain, tmx_acc and tmx_seq_step, so
+only the assertions would see them disagree. The layout build's bank
+rotation cannot show some mapping faults (a shift by one is the same mod 2
+there), which only the shipped accumulator bench configurations check.
 
 tmx_seq hands the slots out in turn. The first final step of a sub-tile row
 (``tj`` 0) takes the next slot and waits only while that slot still holds a
@@ -845,7 +864,12 @@ consecutive cycles.
 Both sides tell an early job by the same rule, an MX operand, a float output
 or leaky ReLU on any job but a convolution. A convolution needs
 ``sa_stride`` from its record for its image strides, so it is offered once,
-after the record, as before. The reject checks all run on the descriptor beat,
+after the record. As the first job after an idle period, such a convolution
+therefore spends about 50 cycles of products and two read latencies before
+its first load. A prior-C GEMM that needs its record and starts after an
+idle period likewise sends its ``LD_PRIOR`` only once the record is in. A job
+that follows another job does not wait, because tmx_cmd reads the next
+descriptor and its record while the earlier job runs. The reject checks all run on the descriptor beat,
 so a rejected descriptor still issues no memory traffic. A read error on the
 record stops the job like any load error, and the drain removes the loads it
 has already issued.
@@ -914,3 +938,178 @@ previous format left there, and the multiplier masks them to zero while the
 lane is in FP16 mode. For example, an FP16 job right after an INT8 job leaves
 the INT8 bytes in those bits for its whole length, instead of loading zeros
 over them on its first step.
+
+Synthesis and layout
+--------------------
+
+The flat shipped build of about 6 million cells is too large for one Yosys
+run, so ``make synth`` synthesizes it block by block. One lane and one
+accumulator lane are synthesized once for all of their instances, every
+other unit and the top level alone with those blocks as blackboxes, and
+OpenSTA times the stitched netlists with the top-level constraints (30% of
+the cycle at every port of tmx_top). No unit is optimized together with its
+neighbours. In the shipped build the 64 lanes are replaced by a Liberty
+timing model that OpenSTA writes from the lane's own netlist, while the
+layout build uses the real lane netlists. ``make -j3 synth JOBS=1`` runs the
+blocks three at a time, each Yosys run limited to ``SYN_VMEM_KB``. Both
+builds were synthesized whole on the release RTL.
+
+The worst path between units of the shipped build runs inside tmx_dma, from
+the A stream's im2col piece queue through the gather into the A beat
+reservation. Into the lanes of the array the margin is 1,113 ps and out of
+them 1,638 ps. The im2col packer and walker of the DMA (a 1024-bit rotate
+with masks, and 40-bit address adds) lie inside the tmx_dma figure, without
+a report of their own paths. The accumulator's two forwarding selects are
+compared a cycle early in every lane because one gate driving the select of
+all 64 lanes took 1,272 ps alone in a netlist without a buffer tree.
+
+Every block of the shipped build was also timed alone by ``make sta-block``
+at the slow corner (SS, RVT) at 2.5 ns with ideal clocks, no wire load and
+30% of the cycle at every port. Cell counts include submodules, and the
+scratchpad and scale-store macros count as one cell each. The shipped
+tmx_array is timed with the lane's Liberty model, as in the whole build. The
+tmx_array, tmx_unpack, tmx_spm, tmx_cmd, tmx_csr and tmx_pmu rows were timed
+on earlier RTL, and tmx_unpack, tmx_spm and tmx_cmd have changed since, so
+their current cells are those of the whole-build table in the README.
+
+=====================================  =====================  ===========  =====================================
+Unit                                   Cells                  Setup slack  Make target
+=====================================  =====================  ===========  =====================================
+tmx_lane (one of 64)                   52,869                 +186.9 ps    ``make synth-lane``
+tmx_array                              12,764 without lanes   +905 ps      ``make sta-block SYN_BLOCK=array``
+tmx_acc with its 64 accumulator lanes  792,342                +422.7 ps    ``make sta-block SYN_BLOCK=acc``
+tmx_acc_lane (one of 64)               10,977                 +1,140.5 ps  ``make sta-block SYN_BLOCK=acc_lane``
+tmx_dma                                571,842 and 50 macros  +282 ps      ``make sta-block SYN_BLOCK=dma``
+tmx_post                               428,499 and 11 macros  +516 ps      ``make sta-block SYN_BLOCK=post``
+tmx_unpack                             155,732                +1,067 ps    ``make sta-block SYN_BLOCK=unpack``
+tmx_spm                                94,284                 +615 ps      ``make sta-block SYN_BLOCK=spm``
+tmx_cmd                                27,014                 +150 ps      ``make sta-block SYN_BLOCK=cmd``
+tmx_seq                                24,409                 +857 ps      ``make sta-block SYN_BLOCK=seq``
+tmx_csr                                2,722                  +819 ps      ``make sta-block SYN_BLOCK=csr``
+tmx_pmu                                499                    +839 ps      ``make sta-block SYN_BLOCK=pmu``
+=====================================  =====================  ===========  =====================================
+
+The lane is 52,869 cells (``make synth-lane``): 13,216 multipliers (9×9
+signed), 13,072 alignment shifters, 4,736 slot keys and exponent sums, 3,136
+FP4 products and selects, 2,900 tree halves, 2,561 exponent maximum, 2,478
+registers, 1,040 FP16 quad joins, 674 final join, and about 9,056 of
+buffers, register enables, special-value logic and scale adders. Rows other
+than the tree halves, the exponent maximum and the registers are estimates
+from small synthesis runs of the lane's expressions.
+
+The accumulator lane is 11,012 cells in the layout build (``make
+synth-block SYN_BLOCK=acc_lane SYN_LANES=2 SYN_SPM_KB=16`` with
+``SYNTH_MINIMUM_KEEP_SIZE=0`` to keep its submodules): 3,966 first adder,
+3,826 second adder, 1,050 first normalizer, 1,012 second normalizer (the
+four leading-zero counters 316 of these), and 1,158 for the lane's own 280
+flops and start select. The second adder and normalizer serve the second
+group of an FP4 step, which needs two roundings a cycle, so sharing them
+with the first would halve the MXFP4 rate.
+
+tmx_dma is 571,842 cells in the shipped build (``make synth-block
+SYN_BLOCK=dma``): 216,915 transposer (211,031 element banks with their
+rotators and read multiplexers, 4,628 output queue, 1,256 control), 88,067
+read realigners (35,610 of them six byte shifters), 51,438 read control with
+its small queues and the parameter and prior C writers, 44,115 line queues
+of A, B and the scales, 35,329 im2col gathers, 27,569 im2col walkers, 21,264
+read beat queues without their 32 macros, 18,979 write packers, 16,441
+im2col piece queue, 15,374 write control, 13,577 scale writer, 11,790 write
+beat buffers without their 18 macros, 6,044 address generators, 4,335
+scratchpad write ports and 605 top level. The transposer holds 64 nibble
+banks of 128 entries (32,768 flops), each with one write port and one 64:1
+read multiplexer for each of its even and odd halves. No logic that the
+streams duplicate is shared, for example the A and scale streams each keep a
+realigner and an im2col gather that never work at once. In the layout build
+tmx_dma is 444,238 cells with 50 macros and +310 ps of slack (``make
+synth-block`` and ``make sta-block`` with ``SYN_BLOCK=dma SYN_LANES=2
+SYN_SPM_KB=16``), and its transposer, with banks of 64 entries, is 123,083.
+
+``make pnr`` lays out one block of the layout build (``PNR_BLOCK``, a module
+name without its ``tmx_`` prefix) through the stock flow from
+``syn/config.mk`` and ``syn/constraints.sdc``. At about 30,000 cells routed
+an hour and 18 GB of memory per 60,000 cells, the whole layout build would
+take more than a day and several hundred GB. A block is laid out whole when
+its own synthesis gives at most 40,000 cells (``PNR_MAX_CELLS``), about what
+fits in 12 GB, and is refused otherwise. A larger unit is laid out at a
+reduced size set by its own parameters, which the Makefile gives as
+``PNR_PARAMS_<block>``:
+
+* tmx_lane with 8 of its 32 multipliers (``MULTS=8``).
+* tmx_array with one such lane (``LANES=1 MULTS=8``). Below 32 multipliers
+  each lane takes the first ``MULTS`` slots of its row and column, so its
+  FP4 second group sums terms of the first group, and this size serves the
+  layout only.
+* tmx_spm with 8 KB (``SPM_KB=8``), which keeps the layout build's 8 banks,
+  rotators and scale RAMs at half the depth.
+
+The reduced tmx_array was synthesized and laid out and tmx_spm was only
+synthesized, and neither was simulated. The changes that made tmx_acc and
+tmx_spm take one lane were proved equivalent to the earlier code by Yosys at
+the layout build's size, and at the shipped size for tmx_array and the three
+changed modules of tmx_acc, while the shipped-size proof of tmx_spm was
+stopped undecided after 37 minutes. After the flow, ``syn/pnr_corners.tcl``
+reports the worst setup and hold slack of each corner on the final
+parasitics and counts the signal nets without a routed wire, and
+``syn/pnr_report.py`` prints a row of the README's layout table. A row passes
+with no unrouted net, no router DRC violation and no negative slack at
+either corner. The layouts have these areas and utilizations:
+
+======================================  =========  ===========
+Block                                   Area       Utilization
+======================================  =========  ===========
+tmx_pmu                                 42 µm²     41.2%
+tmx_csr                                 441 µm²    38.0%
+tmx_acc_lane                            1,420 µm²  35.8%
+tmx_lane with ``MULTS=8``               1,773 µm²  36.2%
+tmx_seq                                 3,707 µm²  40.7%
+tmx_array with ``LANES=1 MULTS=8``      1,950 µm²  37.7%
+======================================  =========  ===========
+
+The synthesized cell counts of these layouts are 251 (tmx_pmu), 2,679
+(tmx_csr), 10,959 (tmx_acc_lane), 14,154 (tmx_lane), 23,014 (tmx_seq) and
+14,902 (tmx_array). The lane's RTL has not changed since its layout. The
+accumulator lane gained its per-lane forwarding and mode registers after its
+layout (about 10 flops, +1,140.5 ps alone in ``make sta-block
+SYN_BLOCK=acc_lane``), and tmx_seq its per-entry prior C flags and the
+next-chunk hold, and neither was laid out again.
+
+The tmx_array layout misses hold at the slow corner by 0.18 ps on exactly
+one path, from the input port ``s_dec_tag[7]`` to ``tag_reg[0][7]``, and the
+next worst hold path has +1.51 ps. The clock reaches that register 246 ps
+after the clock input, behind the delay buffers that clock tree synthesis
+put before the register clock root, so the 125 ps minimum input delay and
+144 ps of input path miss the 22.8 ps hold time. The flow's hold repair,
+which ran at a zero margin, left it, and neither the constraints nor the
+flow settings were changed for it. ``syn/config.mk`` now gives hold repair a
+margin of 20 ps for this reason, and no layout has been run with it yet.
+
+The units that were not laid out are these:
+
+* tmx_cmd (28,041 cells). Its detailed route was killed three times by the
+  machine's memory limit while other jobs shared it (at 9.4 GB, 8.6 GB and
+  9.9 GB, never past its second iteration).
+* tmx_unpack (39,049 cells). Its detailed route needed 13.8 GB and was
+  killed by the memory limit after 93 minutes, in its third iteration with
+  2,221 violations left at 60% of it. tmx_unpack has 5,595 ports, more than
+  the 4,888 pin positions around its floorplan at the flow's default pitch
+  of two tracks, so ``make pnr`` places its pins one track apart.
+* tmx_spm at 8 KB (33,728 cells and 8 macros), not reached.
+* tmx_acc is 54,127 cells at ``LANES=1``. The drain buffer's flop banks
+  (21,620), the prior C entry flags (7,923) and the bias banks, drain control
+  and step pipeline (12,764) scale with the 32-element block edge, not with
+  ``LANES``.
+* tmx_post is 91,635 cells at ``LANES=1``. Its own top level (32,939, with
+  the column parameters and the 512-bit packing), the MX segment queue
+  (17,357) and the two element pipes (17,678 and 17,588) do not shrink
+  further.
+* tmx_dma is 444,238 cells in the layout build, and no parameter shrinks its
+  realigners, beat queues and transposer.
+
+The cell counts are those of ``make pnr PNR_BLOCK=<unit> PNR_MAX_CELLS=0``
+with the size given, which stops after synthesis, except for tmx_dma, whose
+count is that of the layout build's ``make synth``. Parts of the last three
+fit under 40,000 cells, but none was laid out: in the layout build's
+synthesis hierarchy they are tmx_dma_rd_align (25,089, or 24,119 alone),
+tmx_post_mx (18,321), tmx_dma_rd_gather (17,962), tmx_post_elem (17,634),
+tmx_dma_rd_cv (14,797), tmx_dma_wr_pack (12,523), tmx_dma_rd_shift (5,891)
+and tmx_acc_prior (2,793).

@@ -142,8 +142,9 @@ Top-level tests
      - Two MXFP4 blocks with 2^20 between their scales (finding 2)
    * - ``fp16_half_walk``, ``fp16_bf16_rate``
      - layout, shipped
-     - The 16-bit walk over both slice halves and its 512 MACs per cycle
-       (finding 5)
+     - The 16-bit walk over both slice halves, and its steady state of 512
+       MACs per cycle in FP16 and BF16 counted over the middle chunk of a
+       three-chunk job (finding 5)
    * - ``mx_scale_layout``, ``zero_term_mask``
      - layout
      - The scale store layout (finding 7) and zero terms next to specials
@@ -171,11 +172,6 @@ Top-level tests
        job. Every RAM wrapper asleep after the idle delay, none accessed
        while asleep, and all woken for a job rung while they sleep. BF16
        quad slots 1 to 3 and the unused FP16 high-part bits never toggle
-   * - ``rready_pair_hold``
-     - both (layout with toggle coverage, shipped without)
-     - No read beat waits two cycles under bank conflicts, with A rows of
-       two lines across beat boundaries, convolutions and K×N GEMMs
-
    * - ``nn_conv_random_a``, ``nn_conv_random_b``, ``nn_conv_mx_random``
      - layout
      - Random convolutions in the plain formats and, in the third, the MX
@@ -221,10 +217,9 @@ Top-level tests
        review, case 4)
    * - ``reject_nn``, ``reject_mx_release``
      - layout
-     - The rejects of the new job types, each without any operand read of
-       the rejected job, and a restart, and MX operands on ATTN_PV and on
-       K×N GEMMs, which the previous release rejected, accepted and run to the
-       model's result
+     - The rejects of the convolution and attention job types, each without
+       any operand read of the rejected job, and a restart, and MX operands
+       on ATTN_PV and on K×N GEMMs accepted and run to the model's result
    * - ``fence_long_write``
      - layout
      - A job behind a fence reads the previous job's output while write
@@ -402,21 +397,70 @@ at five seeds, as ``<test>`` and ``<test>_2`` to ``<test>_5``. The seed
 changes the operand values and where A, B and D start, because each region
 is placed up to three lines past the previous one.
 
+The FP16 and BF16 steady state is not taken from the job time. The
+scratchpad monitor records the cycle of every step at the step port of
+tmx_spm, and steps reach tmx_array from there through tmx_spm and tmx_unpack
+with no backpressure, so that port carries the array input rate. The test
+runs one 128×128 job of three chunks in each format, with M and N filling the
+block and K whole chunks, so every step carries 8 terms in each of the 64
+lanes. The figure is the MACs of the middle chunk's 4,096 steps over the
+cycles from its first step to its last, so it is 512 exactly when no cycle
+of that window lacks a step, and the test fails otherwise. The test also
+prints the chunk period, from the middle chunk's first step to the next
+chunk's first step, which includes the hand-over between chunks and has no
+stated target.
+
+The INT8 ATTN_PV job is bound by the number of reads, not by bytes. A chunk
+needs 128 reads of 256 bytes for P and 256 reads of 128 bytes for V, because
+rows 1 KB apart never merge. Of the 16 outstanding reads one is kept for
+descriptors, and each of the other 15 is held for about 124 cycles (the
+120-cycle latency and its beats), so a chunk takes at least 384 × 124 / 15,
+about 3,170 cycles, against 2,048 steps. The test measures about 3,140 cycles
+a chunk. Eight chunks of reads and the last chunk's steps take at least about
+27,400 cycles, so no order of these reads within 16 outstanding gets past
+about 60%.
+
+The MXFP4 job with FP32 output meets 90% by a small margin where one output
+row in four of the last block crosses a 4 KB page. At seed 77 it takes 18,182
+cycles against the 18,204 that 90% allows, with the first step 1,263 cycles
+after the doorbell and a tail of 536 cycles, against 210 where no row of the
+last block crosses. Each crossing row needs two write bursts, and with 4
+writes outstanding at a 48-cycle response the last block's 128 rows take
+about 2,340 cycles against the 2,048 of its last chunk. Run by hand with
+``+verilator+seed`` on the same test, seeds 177, 277, 377 and 477 give
+91.77%, 90.08%, 91.63% and 89.78%, with first steps at 1,260, 1,260, 1,288
+and 1,327 cycles, so seed 477 misses 90%. With a single limit of 6 B read
+slots instead of the two limits of the microarchitecture, seed 77's first
+step comes at 1,301 cycles and seed 477's about 40 cycles earlier than with
+the two limits. A likely cause is that A's first row group arrives after the
+B tile at some placements, because A keeps only 3 slots while the first B
+tile loads, and the arbitration does not give A priority until its first row
+group is issued.
+
 Same-bank line pairs
 ~~~~~~~~~~~~~~~~~~~~
 
-``rready_pair_hold`` cannot form a same-bank line pair with the DMA as
-built. Line ``l`` of row ``r`` sits in bank ``(r + l) mod LANES`` of its
-group, and the DMA pairs only lines ``l`` and ``l + 1`` of one row on a port
-pair, whose banks differ by one in both builds. The directed layout of the
-test already places two lines of one source beat in one bank: with 64-byte A
-rows read from 32 bytes past a beat boundary, a beat carries line 1 of row
-``j`` and line 0 of row ``j + 1``, and both map to bank ``(j + 1) mod
-LANES``. The DMA writes those as two single-line writes, so no pair forms and
-no read beat is held. The check would see a pair only if the DMA began to
-pair lines of different rows. The im2col bursts of one tap over a run of
-output pixels pair line ``t`` of rows ``p`` and ``p + 1``, which also lie in
-different banks.
+Two lines that the DMA writes in one cycle on the two ports of an operand
+never share a bank, so the upper port waits only for a compute read of its
+bank group and never for its partner. Line ``l`` of row ``r`` sits in bank
+``(r + l) mod LANES`` of its group, and the DMA checks the two lines at the
+head of each stream before it puts them on a port pair. Two lines that would
+meet in one bank go out as two single lines. For example, with 64-byte A rows
+read from 32 bytes past a beat boundary, a beat carries line 1 of row ``j``
+and line 0 of row ``j + 1``, which both map to bank ``(j + 1) mod LANES``,
+and the two lines are written in two cycles. Lines ``l`` and ``l + 1`` of one
+row, and the im2col lines ``t`` of rows ``p`` and ``p + 1``, always lie in
+different banks and go out as pairs.
+
+Because no test can make such a pair, the fact is an assertion on the ports
+of tmx_spm (``tmx_spw_pair_sva``), which runs in every simulation of either
+build. ``a_pair_banks`` fails when both ports of a pair hold lines for one
+half in the same bank, and ``a_pair_wait`` fails when the upper port is
+refused while compute reads none of its banks and the scratchpad is awake.
+``c_pair_same_half`` covers two lines of one half on a pair. To show that
+the checker can fail, the DMA's split of a same-bank pair was removed in a
+copy of the RTL, which is a deliberate test bug and was not committed (the
+clash term of ``tmx_dma_rd_spw`` tied to zero). PAIRFAULT
 
 Unit tests
 ----------
@@ -757,7 +801,18 @@ holes. Every bin must be hit by a
 passing test of either build, unless ``dv/cov/known_holes.tsv`` lists it with
 its reason. The rare bins are reached by directed jobs in ``prior_c_modes``
 (BF16 with prior C, BF16 subnormal output, INT32 zeros) and
-``mx_output_blocks`` (MX scales at the top of their range).
+``mx_output_blocks`` (MX scales at the top of their range). The check also
+fails on an exclusion without a reason and on any line of the coverage data
+it cannot parse, and it writes its report, with the largest holes of each
+unit, to ``build/tb/cov/report.txt``.
+
+The points of the parameter stream's realigner that earlier exclusions named
+are no longer matched under that instance, so they count as holes of
+tmx_dma. Line coverage slows the layout tests by about 1.7 times. The
+transposer shape bins are worked out from each job's descriptor as the
+specification tiles it, not sampled at the DMA's load command port, so a
+sequencer that cut its loads differently would still hit them. Whether a
+transposed load is read as one span or row by row is not binned.
 
 Formal proofs
 -------------
@@ -782,7 +837,242 @@ operand registers. The cmd proof runs tmx_cmd with a small
 environment to a depth of 16 cycles from reset and shows that each launch
 reads the ring slot just past the jobs in flight, that jobs retire in ring
 order with the head at the oldest, that a failing job never retires and
-that a drain halts the ring at its slot.
+that a drain halts the ring at its slot. The cmd proof uses the layout
+parameters and a ring of at most 4 slots, and assumes one answer per
+semaphore write, done and error reports only for jobs that tmx_seq holds, a
+head and tail inside the ring, and ring settings that change only when
+tmx_csr commits them. ``make formal`` also proves mutant m34 (a reset value of
+the read realigner) equivalent to the original at the realigner's ports by
+k-induction.
+
+``make formal-full`` adds, outside CI, the proofs that take too long for it.
+It proves the INT8 multipliers of a lane with one multiplier of each quad
+position (four), takes the lane control proofs on INT8 and FP4 steps from 9
+to 12 cycles, and adds the control proof on FP8 steps at 9 cycles. Run alone
+with the sby command of its recipe on the shared 8-core machine, its tasks
+took 36 s (multiplier proof), 39 s (INT8 control), 150 s (FP4 control) and
+296 s (FP8 control) of process time. The recipe with the four tasks side by
+side took 9.2 CPU minutes, and ``make formal`` 7.3.
+
+The proofs have these limits:
+
+* The lane proofs run on a lane of two multipliers. The other 28
+  multipliers of the shipped lane are the same code, but a proof of all 32
+  at once was stopped undecided after 13 minutes.
+* The INT8 lane proof holds only together with the multiplier proof, because
+  it takes the multiplier outputs as free values.
+* The FP8 value proof's base case (depth 7) checks no step, so a fault there
+  shows as a failed induction rather than a trace.
+* FP16 and BF16 steps, the FP16 high-part masking of the multipliers and the
+  decoder's byte positions past the first bytes of each line are checked in
+  simulation only, because the lane proofs cover INT8, FP8 and FP4 steps and
+  put the step's bytes in the first bytes of each line.
+* The seq shadow model takes the parity claim from an internal signal of
+  tmx_seq, and ``a_short_slice`` restates the sequencer's own condition. The
+  step shape, store queue, idle, convolution walker and prior C assertions of
+  tmx_seq run in simulation only, and the seq proof does not constrain the
+  job fields of convolution and attention jobs.
+
+Mutants
+-------
+
+``make mutants`` applies the one-line faults of ``dv/mutants/table.tsv``,
+which are deliberate test bugs, to copies of the committed sources and runs
+the tests or the proof named for each until one fails. A fault that survives
+without a written waiver, times out, does not build, leaves a proof undecided
+or no longer finds its statement fails the run. A row starts as soon as the
+unmutated build of its own bench or simulator (the one of ``make test``) has
+filled ccache, so a fault recompiles only the files it changes. Proof rows go
+first, then the unit-bench rows and the top-level rows. A row builds only the
+benches that compile the mutated file, first the one of the test that killed
+it in the last full run (``dv/mutants/order.tsv``, written by ``run.py
+--save-order``), and runs that test first. A survivor still runs every listed
+test of those benches.
+
+The table has 41 rows. Rows m17, m21, m23, m26, m27 and m28 (drain buffer),
+m30 (post parameters) and m54 (transposer) left it because the rework
+removed their statements, and row m58 was left out because it does not
+build. No later draw has added rows. Two rows survive under written waivers
+in ``dv/mutants/waivers.tsv``. m34 is proved equivalent at the realigner's
+ports by ``make formal``, and m52 is equivalent by inspection and not proved,
+because it is equivalent only at the level of the whole block. m53 survives
+every simulation of the layout build and is killed by the seq proof.
+
+Netlist checks
+--------------
+
+``make gate-x`` runs the synthesized netlist of ``make synth`` in Icarus with
+the ASAP7 cell models and the macro models, started from X. Every control
+output must be known in the 8 cycles after 16 cycles of reset, and a data
+output may be unknown only while its channel's valid is low. It checks the
+whole ``tmx_top`` by default, stitched from the block netlists, or one block
+(``GATE_BLOCK``), and ``GATE_FROM=netlist`` takes the netlist and RTL blocks
+of ``make test-netlist`` instead. On the whole layout build's netlist
+(1,040,143 cells) it takes 78 s and 10.0 GB to compile and 61 s and 3.7 GB
+to simulate. Its testbench written with no reset cycles (``syn/gate_x.py
+--reset-cycles 0``) fails on tmx_csr with 111 unknown control outputs, so
+the check can fail.
+
+``make test-netlist`` runs ``int8_smoke_layout`` and ``fp_subnormal_groups``
+on the layout build's netlist from ``make synth SYN_LANES=2 SYN_SPM_KB=16``
+in Verilator with the macro models, checked against the reference model as
+in RTL simulation. ``NETLIST_BLOCKS`` picks the blocks that are taken as
+netlists (all by default), ``NETLIST_RTL`` leaves blocks as RTL, and
+``NETLIST_NICK=layout`` takes the unit netlists of ``make pnr`` instead. The
+build is stopped after ``NETLIST_BUILD_LIMIT`` seconds (45 minutes) or at
+``NETLIST_VMEM_KB`` per process (8 GB). The checkers of ``dv/sva`` and the
+testbench's monitors bind to RTL internals and are left out.
+
+Verilator spends most of a netlist build inlining cell instances. On the
+tmx_post netlist alone (129,172 cells) it took 9.1 minutes and 2.4 GB with
+the stock cell models, 6.2 minutes of them in its inlining pass, against 1.1
+minutes and 1.0 GB with the cells written as assigns. The target therefore
+writes each combinational cell as one assign of its stock model's gate
+primitives and each flip-flop as one bit of a register per clock
+(``dv/netlist/cell_assigns.py``). Before the build, ``cell_check.v`` drives
+every input pattern into each replaced cell kind beside its stock model in
+Icarus, and a random bit stream through each flip-flop kind
+(``NETLIST_CELLS=stock`` keeps the cell instances). The netlists use 74
+cell kinds, and all of them match. The integrated clock gates of tmx_array
+stay stock cells. The flip-flops update with nonblocking assignments, as the
+models of ``dv/netlist/asap7_flops.v`` do, because with the stock UDP
+flip-flops Verilator updated a netlist flop before the RTL registers that
+sample it on the same edge, and ``int8_smoke_layout`` hung until its
+watchdog with the tmx_seq netlist. Verilator simulates two states, so
+unknown values in the netlist are checked by ``make gate-x`` only.
+
+With every unit but tmx_dma as a netlist (595,893 cells, the four lanes and
+four accumulator lanes included), ``make test-netlist NETLIST_RTL=dma``
+passes ``int8_smoke_layout`` (two INT8 GEMMs with INT32 and INT8 output,
+2,555 cycles) and ``fp_subnormal_groups`` (two FP8 GEMMs among FP16 and BF16
+jobs, 4,776 cycles). The tests run in 20 s and 41 s. The builds took:
+
+=====================================================  =======  =============  ====================
+Blocks taken as netlists                               Cells    Verilator      Whole build, largest
+                                                                               process
+=====================================================  =======  =============  ====================
+``NETLIST_BLOCKS="csr pmu cmd seq acc_lane"``          99,391   88 s, 1.2 GB   8.0 minutes, 1.8 GB
+``NETLIST_BLOCKS="csr pmu cmd seq acc_lane unpack"``   138,440  154 s, 1.4 GB  11.7 minutes, 1.8 GB
+``NETLIST_RTL=dma`` (all but tmx_dma)                  595,893  475 s, 4.4 GB  21.8 minutes, 4.4 GB
+=====================================================  =======  =============  ====================
+
+The whole netlist, with the 513,520 cells of tmx_dma, was not built. At the
+rate of the last row Verilator would need about 8 GB, the limit set per
+build, and the shared machine had only 5 to 7 GB free beside the layouts. To
+see that the gates are what runs, one deliberate test bug was applied to a
+copy of the tmx_unpack netlist, tying the data input of the flop that holds
+bit 5 of lane row 0's decoded A operands to 0. With that copy,
+``int8_smoke_layout`` failed with 689 bytes of its first job's result
+different from the reference model.
+
+Limits of the checks
+--------------------
+
+* Two of the prior C assertions of tmx_seq (``a_written_first``,
+  ``a_written_final_free``) restate the issue condition of tmx_seq_step, so
+  they only see a later edit of that condition. The checks that stand apart
+  from it are ``a_prior_first`` and ``a_prior_done_rows`` in tmx_acc (bank
+  writes per lane row), ``a_prior_init_reported`` and the proof of
+  ``a_written_clear``.
+* ``a_rready_hold`` bounds ``m_axi_rready`` low to one cycle only when the
+  scratchpad refuses lines in at most one cycle of 16.
+* ``sem_signal_queue`` requires the loads of later jobs to start before the
+  first waiting SEM_SIGNAL is written, and checks only the order of the
+  other signals.
+* ``prior_c_freed_stop`` judges that a stop fell into the window of prior C
+  writes from the draining block's store bursts at the ports, not from the
+  accumulator's C writes.
+* The stall monitor of ``stall_counters`` models the per-entry prior C wait
+  and the wait of a prior C block's last first-chunk step for the whole
+  block's C from the microarchitecture's rules, and sees the second only
+  when the next chunk starts, so a wait of a job's very last step would go
+  uncounted.
+* Verilator 5.052 reported 6 one-to-zero and no zero-to-one toggles of one
+  clock-gated lane register bit, which a register cannot do, so toggle
+  counts on gated wide registers may be off.
+* The shipped toggle tests run in ``make test-toggle-ship`` only and were not
+  run on this release. The layout toggle tests of ``make test`` check the
+  same rules.
+* The Python cross-check checks every floating-point result, by the error
+  bound where it is finite and by the exact classes of its groups where it
+  is infinite or NaN. Where the exact prefix of a sum lies within its bound
+  of the overflow threshold, both a finite result and an overflow are
+  accepted. The C rows of prior C jobs are written to the vector file by the
+  reference model from C + m·c_stride, so the row address is the model's
+  own.
+* The MatMulInteger check of batched and K×N INT8 products takes A and B
+  through the reference model's own address functions, so it checks the
+  arithmetic, and the addressing is checked by the comparison of the whole
+  memory image. ConvInteger rebuilds the im2col walk from the raw input
+  independently.
+* The DMA unit testbench takes its expected lines from the reference model's
+  load model, but its stimulus is the DMA designers', and the load model and
+  the DMA were written from the same text of the load command in the
+  microarchitecture document. The load model takes the memory image at the
+  moment a command is accepted. The DMA benches hold ``sleep`` low, so sleep
+  is exercised by the top-level sleep tests only, and they answer writes in
+  order across IDs.
+* The accumulator unit test ``queue`` reaches its meet and wait points only
+  because the testbench drives the ready signal between tmx_acc and tmx_post
+  into them.
+* The single-lane tmx_acc of the reduced layout size passed 13 accumulator
+  unit tests run by hand, which the test list does not run.
+
+Running the tests
+-----------------
+
+``make ci`` runs ``make lint``, ``elab``, ``test``, ``formal`` and
+``mutants`` side by side, each timed into ``build/ci_<target>.log``. ``make
+test`` holds the longest chain (the shipped simulator's build and its long
+tests), so it runs at normal priority and the other four run at nice 10 on
+the cores it leaves idle. The mutant runner takes half of the cores, or both
+on a 2-core machine, and every Verilator build compiles on half of them, or
+both on 2 cores. The layout simulator and the unit benches of ``make test``
+are also the unmutated builds of ``make mutants``. Both targets build them in
+the same folder, each build under its own lock (``build/tb/layout.lock``,
+``build/unit/<bench>.lock``), so a CI run compiles each of them once. They
+are compiled without Verilator's grouping of the C++ files, and every mutant
+copy is compiled with the same flags, so ccache recompiles only the files
+that a fault changes. The shipped toggle simulator is left out of CI because
+its build alone takes about 38 CPU minutes.
+
+Most of the CI time is Verilator and C++ builds. Measured cold, without
+ccache and with two compiler jobs, by timing every recipe line of each
+build, they cost (CPU seconds):
+
+====================================================  ==========  ============  =====
+Build (make target that builds it)                    Verilator   C++           Total
+====================================================  ==========  ============  =====
+Layout simulator with line coverage (test-top)        33          307           340
+Layout toggle simulator (test-top)                    49          264           313
+Lane bench, shipped size (test-unit)                  126         256           382
+Lane bench, layout size (test-unit)                   20          78            97
+Accumulator bench, shipped and layout (test-unit)     32 and 9    67 and 44     152
+Post-processor bench, shipped and layout (test-unit)  10 and 9    47 and 46     112
+DMA benches, write path, unit and layout (test-unit)  2, 7 and 7  56, 132, 108  312
+Transposer and FIFO benches (test-unit)               3 and 1     68 and 19     91
+Reference model (test-model)                          15          48            63
+====================================================  ==========  ============  =====
+
+The shipped simulator was not measured this way. The runs are small beside
+the builds. The 37 shipped tests take about 561 CPU seconds (the longest,
+``prior_c_ragged_ship``, 73) and the layout tests about 4 seconds each, as
+each test's ``cpu`` line reports. The unit bench runs take 68 (accumulator),
+40 (DMA), 30 (lane), 23 (post-processor) and under 2 seconds (transposer,
+FIFO). A new shipped utilization run costs about 12 to 15 CPU seconds and a
+new layout test about 4.
+
+The top-level simulators compile their evaluation code at -O1, and the code
+that runs once and the test class at -O0, because Verilator inlines the
+reference model's self-check into the test class as one function of about
+500,000 lines. The shipped and toggle simulators are grouped into 16 C++
+files whatever the core count, so that the test class keeps a file of its
+own, and the layout simulator is not grouped at all. The lane, accumulator
+and post-processor benches and the model tests compile at -O0, the DMA
+benches at Verilator's default -Os and the transposer bench at -O1, which
+they need for their run times. Grouping the shipped lane bench into four
+files saves only 21 of its 382 CPU seconds, because its cost is code rather
+than the number of files.
 
 Planned cases
 -------------
