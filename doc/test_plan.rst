@@ -460,7 +460,11 @@ refused while compute reads none of its banks and the scratchpad is awake.
 ``c_pair_same_half`` covers two lines of one half on a pair. To show that
 the checker can fail, the DMA's split of a same-bank pair was removed in a
 copy of the RTL, which is a deliberate test bug and was not committed (the
-clash term of ``tmx_dma_rd_spw`` tied to zero). PAIRFAULT
+clash term of ``tmx_dma_rd_spw`` tied to zero). On that copy
+``int8_smoke_layout`` and ``int8_random_a`` of the layout build both stop on
+``a_pair_banks`` of the B pair within their first job, while on the RTL they
+pass, as do ``nn_conv_random_a``, ``nn_bkn_random``, ``stall_counters`` and
+``conv_channels``, in which ``c_pair_same_half`` is hit 141 to 12,971 times.
 
 Unit tests
 ----------

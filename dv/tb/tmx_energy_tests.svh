@@ -1,4 +1,4 @@
-// Energy tests: toggle windows, stall counters and read-data holds
+// Energy tests: toggle windows and stall counters
 
 // One chunk's tile and scale loads on a half, with the cycles of their reports
 class tmx_chunk_load;
@@ -99,7 +99,6 @@ class tmx_energy_tests extends tmx_load_tests;
   task automatic run(string name);
     case (name)
       "stall_counters": test_stall_counters();
-      "rready_pair_hold": test_pair_hold();
       "toggle_zero_skip": test_toggle_zero_skip();
       "toggle_idle": test_toggle_idle();
       "toggle_stall_hold": test_toggle_stall_hold();
@@ -227,56 +226,6 @@ class tmx_energy_tests extends tmx_load_tests;
     if (tmx_energy_probe::unclaimed_stalls == unclaimed_start)
       tmx_report::error("stall counters: compute never waited for a half to be claimed");
     if (bank_total == 0) tmx_report::error("stall counters: no bank conflict in any round");
-  endtask
-
-  // Two-cycle read-data holds around a bank conflict. A rows of two lines are
-  // read from 32 bytes past a beat boundary, so each beat carries lines of
-  // two rows, and a one-column block makes every step read the A banks while
-  // the A tile is still arriving. Convolutions and K x N GEMMs add the im2col
-  // and transposed paths. The interface lets rready drop for one cycle only,
-  // so any beat that waits two cycles fails the test.
-  task automatic test_pair_hold();
-    int unsigned depths[2] = '{64, env.chunk_bytes + 64};
-    tmx_gemm_job jobs[$];
-    longint banks;
-    env.axi.set_mode_fast();
-    full_semantics();
-    tmx_energy_probe::enabled = 1'b1;
-    start(8);
-    banks = tmx_energy_probe::bank_stalls;
-    foreach (depths[i]) begin
-      tmx_gemm_job job = shaped(env.blk, env.lanes, depths[i], OUT_INT32);
-      job.a_pad = 0;
-      job.a_offset = 32;
-      job.a_data = DATA_DENSE;
-      job.b_data = DATA_DENSE;
-      jobs.push_back(job);
-    end
-    jobs.push_back(random_conv(PAIR_INT8));
-    jobs.push_back(random_conv(PAIR_INT8));
-    jobs.push_back(random_bkn(PAIR_INT8));
-    nn_batch("pair hold", jobs);
-    banks = tmx_energy_probe::bank_stalls - banks;
-    tmx_report::info($sformatf(
-                     "pair hold: %0d bank conflicts, %0d two-line writes, %0d same-bank pairs, %0d followed by a compute read",
-                     banks,
-                     tmx_energy_probe::two_line_writes,
-                     tmx_energy_probe::pairs,
-                     tmx_energy_probe::pairs_then_read
-                     ));
-    $display("RESULT rready_double_holds = %0d (longest %0d cycles, %0d same-bank pairs, %0d followed by a compute read, %0d two-line writes)",
-             tmx_energy_probe::double_holds, tmx_energy_probe::longest_hold,
-             tmx_energy_probe::pairs, tmx_energy_probe::pairs_then_read,
-             tmx_energy_probe::two_line_writes);
-    if (banks == 0) tmx_report::error("pair hold: no A line write met a compute read");
-    if (tmx_energy_probe::two_line_writes == 0)
-      tmx_report::error("pair hold: the DMA never wrote two lines of one operand in a cycle");
-    if (tmx_energy_probe::double_holds != 0)
-      tmx_report::error($sformatf(
-                        "pair hold: rready low for %0d cycles with rvalid high, first at monitor cycle %0d",
-                        tmx_energy_probe::longest_hold,
-                        tmx_energy_probe::first_double_hold
-                        ));
   endtask
 
   // Toggle window files, listed in the manifest for the toggle report
