@@ -408,7 +408,8 @@ cycles from its first step to its last, so it is 512 exactly when no cycle
 of that window lacks a step, and the test fails otherwise. The test also
 prints the chunk period, from the middle chunk's first step to the next
 chunk's first step, which includes the hand-over between chunks and has no
-stated target.
+stated target. Both formats give 4,096 cycles for the 4,096 steps of the
+window, and a chunk period of 4,096 cycles.
 
 The INT8 ATTN_PV job is bound by the number of reads, not by bytes. A chunk
 needs 128 reads of 256 bytes for P and 256 reads of 128 bytes for V, because

@@ -554,50 +554,86 @@ class tmx_fp_tests extends tmx_tests;
     fp_batch("zero term mask", jobs);
   endtask
 
-  // Steady-state MAC rate of FP16 and BF16 from two job lengths
+  // FP16 and BF16 steady state: MACs issued over the middle chunk of a
+  // three-chunk job, from its first step to its last. Steps enter tmx_spm,
+  // tmx_unpack and tmx_array with no backpressure between them, so the step
+  // port that the scratchpad monitor watches carries the array input rate.
   task automatic test_fp16_rate();
     tmx_pair_e pairs[2] = '{PAIR_FP16, PAIR_BF16};
+    int sub = env.blk / env.lanes;
+    int chunk_steps = sub * sub * (env.chunk_bytes / 32) * 2;
+    int chunks = 3;
+    longint step_macs = 8 * longint'(env.lanes) * env.lanes;
     env.axi.set_mode_fixed();
     start(4);
     foreach (pairs[p]) begin
-      longint cycles[2];
-      int depths[2];
+      tmx_gemm_job jobs[$];
+      tmx_fp_job job = fp_job(pairs[p], 0, 0, ACC_FP32, env.blk, env.blk,
+                              chunks * env.chunk_bytes / 2, OUT_FP32);
+      longint first;
+      longint last;
+      longint next;
+      longint window;
       real rate;
-      depths[0] = 2 * env.chunk_bytes / 2;
-      depths[1] = 6 * env.chunk_bytes / 2;
-      for (int run = 0; run < 2; run++) begin
-        tmx_gemm_job jobs[$];
-        tmx_fp_job job = fp_job(pairs[p], 0, 0, ACC_FP32, env.blk, env.blk, depths[run], OUT_FP32);
-        job.a_pad = 0;
-        job.b_pad = 0;
-        job.d_pad = 0;
-        job.a_offset = 0;
-        job.b_offset = 0;
-        job.d_offset = 0;
-        job.b_layout = B_PACKED;
-        job.irq = 1'b1;
-        jobs.push_back(job);
-        env.submit(jobs, 1'b0);
-        env.doorbell();
-        begin
-          longint bell = env.axil.last_write_cycle;
-          env.run_and_check($sformatf("rate %s K %0d", pairs[p].name(), depths[run]), 1000000);
-          cycles[run] = env.irq_cycle - bell;
-        end
+      job.a_pad = 0;
+      job.b_pad = 0;
+      job.d_pad = 0;
+      job.a_offset = 0;
+      job.b_offset = 0;
+      job.d_offset = 0;
+      job.b_layout = B_PACKED;
+      job.irq = 1'b1;
+      jobs.push_back(job);
+      env.submit(jobs, 1'b0);
+      tmx_energy_probe::first_step = -1;
+      tmx_energy_probe::last_step = -1;
+      step_cycles.delete();
+      step_watch = 1'b1;
+      fork
+        watch_steps();
+      join_none
+      env.doorbell();
+      env.run_and_check($sformatf("rate %s", pairs[p].name()), 1000000);
+      step_watch = 1'b0;
+      env.cycles(2);
+
+      if (step_cycles.size() != chunks * chunk_steps) begin
+        tmx_report::error($sformatf("rate %s: %0d steps seen, expected %0d", pairs[p].name(),
+                                    step_cycles.size(), chunks * chunk_steps));
+        continue;
       end
-      rate = real'(longint'(env.blk) * env.blk * (depths[1] - depths[0])) / real'(cycles[1] - cycles[0]);
+      first = step_cycles[chunk_steps];
+      last = step_cycles[2*chunk_steps-1];
+      next = step_cycles[2*chunk_steps];
+      window = last - first + 1;
+      rate = real'(step_macs * chunk_steps) / real'(window);
       tmx_report::info($sformatf(
-                       "%s: K %0d in %0d cycles, K %0d in %0d cycles",
+                       "rate %s: middle chunk of %0d steps from monitor cycle %0d to %0d, next chunk from %0d",
                        pairs[p].name(),
-                       depths[0],
-                       cycles[0],
-                       depths[1],
-                       cycles[1]
+                       chunk_steps,
+                       first,
+                       last,
+                       next
                        ));
-      // Eight terms per lane and step, 512 MACs per cycle in the shipped build
+      $display("RESULT steady_state_%s_chunk_period = %0d cycles for %0d steps (no stated target)",
+               (p == 0) ? "fp16" : "bf16", next - first, chunk_steps);
       report_figure($sformatf("steady_state_%s_macs_per_cycle", (p == 0) ? "fp16" : "bf16"), rate,
-                    "MACs/cycle", $sformatf(">= %0d", 8 * env.lanes * env.lanes),
-                    rate >= 8.0 * env.lanes * env.lanes - 0.5);
+                    "MACs/cycle", $sformatf(">= %0d", step_macs), window <= chunk_steps);
+    end
+  endtask
+
+  // Cycle of every step at the scratchpad's step port, in the monitor's count
+  bit step_watch = 1'b0;
+  longint step_cycles[$];
+
+  task automatic watch_steps();
+    longint seen = -1;
+    while (step_watch) begin
+      @(negedge env.ctl.clk);
+      if (tmx_energy_probe::last_step >= 0 && tmx_energy_probe::last_step != seen) begin
+        seen = tmx_energy_probe::last_step;
+        step_cycles.push_back(seen);
+      end
     end
   endtask
 
