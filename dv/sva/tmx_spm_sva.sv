@@ -289,7 +289,8 @@ module tmx_spm_sva #(
       index_write == (index_accept ? (s_isw_half ? 2'b10 : 2'b01) : 2'b00));
 
   a_index_asleep :
-  assert property (@(posedge clk) sleep |-> index_read == 2'b00 && index_write == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sleep |-> index_read == 2'b00 && index_write == 2'b00);
 
   // Sparse steps and the A pre-read. A sparse A-load step follows its
   // pre-read of line 2ks in the next cycle, in the same half and sub-tile row.

@@ -266,6 +266,7 @@ module tmx_unpack_sva (
       logic [2*E8M0_W-1:0] col_scale_expect;
       logic [DROW_W-1:0] col_last;
       logic [SPIDX_W-1:0] col_index_expect;
+      logic col_index_held;
 
       for (n = 0; n < DEC_TERMS; n = n + 1) begin : g_term
         assign row_zero[n] = row[DR_TERM+DEC_TERM_W*n+DT_ZERO];
@@ -288,6 +289,7 @@ module tmx_unpack_sva (
           end
         end
         col_last <= col;
+        col_index_held <= !(s_line_valid && line_sparse);
       end
 
       a_rows_known :
@@ -382,9 +384,7 @@ module tmx_unpack_sva (
 
       a_col_index_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(s_line_valid && line_sparse) |=> $stable(
-          col[DR_IDX+:SPIDX_W]
-      ));
+          col_index_held |-> col[DR_IDX+:SPIDX_W] == col_last[DR_IDX+:SPIDX_W]);
 
       // Zero flags and scale pickup against the raw inputs
       a_row_zero_flags :
