@@ -397,7 +397,7 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
     .m_spw_row       (m_spw_row),
     .m_spw_slice     (m_spw_slice),
     .m_spw_data      (m_spw_data),
-    .outstanding     (outstanding_reg),
+    .outstanding     (u_arb.outstanding_reg),
     .p_reserved      (p_reserved_reg),
     .p_grant_beats   (p_grant_beats),
     .burst_grant     (burst_grant),
@@ -408,10 +408,10 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
     .stop_valid      (stop_valid),
     .stop_job        (stop_job),
     .oldest_job      (oldest_job),
-    .burst_job_a     (burst_job[0]),
-    .burst_job_b     (burst_job[1]),
-    .burst_job_p     (burst_job[2]),
-    .burst_job_s     (burst_job[3]),
+    .burst_job_a     (g_stream[0].u_stream.burst_job),
+    .burst_job_b     (g_stream[1].u_stream.burst_job),
+    .burst_job_p     (g_stream[2].u_stream.burst_job),
+    .burst_job_s     (g_stream[3].u_stream.burst_job),
     .s_reserved      (s_reserved_reg),
     .s_grant_beats   (s_grant_beats),
     .m_ssw_valid     (m_ssw_valid),
@@ -590,7 +590,7 @@ module tmx_dma_rd_cv_sva (
 
 endmodule
 
-bind tmx_dma_rd_cv tmx_dma_rd_cv_sva u_tmx_dma_rd_cv_sva (
+bind tmx_dma_rd_cv_merge tmx_dma_rd_cv_sva u_tmx_dma_rd_cv_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),

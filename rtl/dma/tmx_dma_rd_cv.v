@@ -81,8 +81,6 @@ module tmx_dma_rd_cv #(
 
   localparam integer POS_W = 22;  // signed input coordinates
   localparam integer MUL_W = 16;
-  localparam integer RUN_PIECES = 15;  // 64-byte pieces at any offset fit one burst
-  localparam [AXI_AW-1:0] RUN_START_MAX = 40'd1792;
 
   localparam [1:0] SET_IDLE = 2'd0;
   localparam [1:0] SET_RUN = 2'd1;
@@ -341,126 +339,71 @@ module tmx_dma_rd_cv #(
   wire ox_wrap = (ox_reg + 1'b1 == ow_reg);
   wire oy_wrap = (oy_reg + 1'b1 == oh_reg);
 
-  // Stage between the walk and the merge
-  reg stage_valid_reg;
-  reg [AXI_AW-1:0] stage_addr_reg;
-  reg [LBYTES_W-1:0] stage_bytes_reg;
-  reg stage_zero_reg;
-  reg [7:0] stage_row_reg;
-  reg stage_rowend_reg;
-  reg stage_last_reg;
-  reg [JOB_W-1:0] stage_job_reg;
-  reg stage_half_reg;
-  reg [1:0] stage_mode_reg;
-  reg stage_tap_reg;
-  reg [6:0] stage_slice_reg;
-
-  // Merged piece waiting to go out
-  reg pend_valid_reg;
-  reg [AXI_AW-1:0] pend_addr_reg;
-  reg [AXI_AW-1:0] pend_end_reg;
-  reg [AXI_AW-1:0] pend_reach_reg;
-  reg [LBYTES_W-1:0] pend_bytes_reg;
-  reg pend_zero_reg;
-  reg [7:0] pend_row_reg;
-  reg pend_rowend_reg;
-  reg pend_last_reg;
-  reg [JOB_W-1:0] pend_job_reg;
-  reg pend_half_reg;
-  reg [1:0] pend_mode_reg;
-  reg pend_tap_reg;
-  reg [6:0] pend_slice_reg;
-
-  // Open run of a tap-major walk, ending with the pending piece
-  reg [AXI_AW-1:0] run_addr_reg;
-  reg [AXI_AW-1:0] run_limit_reg;
-  reg [3:0] run_count_reg;
-
-  // Pieces carry their own job, half and mode, so the next command can
-  // start walking while the last pieces of the previous one wait
-  wire [JOB_W-1:0] stage_age = stage_job_reg - oldest_job;
-  wire [JOB_W-1:0] pend_age = pend_job_reg - oldest_job;
-  wire stage_live = stage_valid_reg && !(stop_valid && (stage_age >= stop_age));
-  wire pend_live = pend_valid_reg && !(stop_valid && (pend_age >= stop_age));
-
   wire accept = (set_state_reg == SET_IDLE) && s_cmd_valid;
   assign s_cmd_ready = accept;
 
-  wire [AXI_AW-1:0] stage_addr = stage_addr_reg;
-  wire [AXI_AW-1:0] stage_end = stage_addr_reg + {{(AXI_AW - LBYTES_W) {1'b0}}, stage_bytes_reg};
-  wire merge = pend_live && !pend_tap_reg && !pend_rowend_reg &&
-      (pend_zero_reg == stage_zero_reg) && (stage_zero_reg || (stage_addr == pend_end_reg));
+  wire stage_ready;
+  wire merge_idle;
 
-  // A tap-major piece joins the open run when it starts less than 64 bytes
-  // after the run's end, so that every beat of the run holds a byte of the
-  // load. It then starts in the beat where the pending piece ends (keep) or
-  // in the next one. The limits are registered to keep the adders off the
-  // handshake path. A piece is at most one 256-byte chunk, so a run stays
-  // within 2 KB.
-  wire run_near = (stage_addr >= pend_end_reg) && (stage_addr < pend_reach_reg);
-  wire [1:0] last_beat = pend_end_reg[7:6] - {1'b0, pend_end_reg[5:0] == 6'd0};
-  wire [1:0] beat_step = stage_addr[7:6] - last_beat;
-  wire run_join = pend_live && pend_tap_reg && !pend_zero_reg && !pend_last_reg && stage_live &&
-      stage_tap_reg && !stage_zero_reg && run_near && (stage_addr < run_limit_reg) &&
-      (run_count_reg != RUN_PIECES[3:0]);
-  wire keep = run_join && (beat_step == 2'd0);
-  wire run_close = pend_tap_reg && !pend_zero_reg && !run_join;
-  wire run_out = pend_tap_reg ? run_close : !pend_zero_reg;
-
-  wire out_room = m_piece_ready && (!run_out || m_run_ready);
-  wire pend_out = pend_live && (pend_tap_reg ? (pend_last_reg || stage_live) :
-      (pend_rowend_reg || (stage_live && !merge)));
-  wire pend_block = pend_out && !out_room;
-  wire stage_take = stage_live && !pend_block;
-  wire walk_go = walk_reg && !walk_killed && (!stage_live || stage_take);
+  wire walk_go = walk_reg && !walk_killed && stage_ready;
   wire walk_step = walk_go && !(tap_reg && run_setup_reg);
   wire run_setup = walk_reg && !walk_killed && tap_reg && run_setup_reg;
 
   // The walk takes the next command once the current one has ended
   wire launch = (set_state_reg == SET_READY) && !setup_killed && !walk_reg;
 
-  assign m_piece_valid = pend_out && (!run_out || m_run_ready);
-  assign m_run_valid = pend_out && run_out && m_piece_ready;
-  assign m_piece_data = {
-    keep,
-    pend_tap_reg,
-    pend_slice_reg,
-    pend_job_reg,
-    pend_half_reg,
-    pend_mode_reg,
-    pend_last_reg,
-    pend_rowend_reg,
-    pend_row_reg,
-    pend_zero_reg,
-    pend_addr_reg[5:0],
-    pend_bytes_reg
-  };
-  wire [LBYTES_W-1:0] run_bytes = pend_end_reg[LBYTES_W-1:0] - run_addr_reg[LBYTES_W-1:0];
-  assign m_run_job = pend_job_reg;
-  assign m_run_addr = pend_tap_reg ? run_addr_reg : pend_addr_reg;
-  assign m_run_bytes = pend_tap_reg ? run_bytes : pend_bytes_reg;
+  // Piece merge
+  wire [AXI_AW-1:0] piece_addr = (tap_reg ? pix_cur_reg : pixel_reg) + toff_reg +
+      {{(AXI_AW - CVB_W) {1'b0}}, c_reg};
 
-  assign idle = (set_state_reg == SET_IDLE) && !walk_reg && !stage_valid_reg && !pend_valid_reg;
+  tmx_dma_rd_cv_merge #(
+      .LANES  (LANES),
+      .SPM_KB (SPM_KB),
+      .PIECE_W(PIECE_W)
+  ) u_merge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .stop_valid   (stop_valid),
+      .stop_job     (stop_job),
+      .oldest_job   (oldest_job),
+      .s_valid      (walk_step),
+      .s_ready      (stage_ready),
+      .s_job        (job_reg),
+      .s_addr       (piece_addr),
+      .s_bytes      (piece_bytes),
+      .s_zero       (!read_piece),
+      .s_row        (tap_reg ? tap_row : row_reg),
+      .s_rowend     (row_end),
+      .s_last       (tap_reg ? tap_cmd_end : cmd_end),
+      .s_half       (half_reg),
+      .s_mode       (mode_reg),
+      .s_tap        (tap_reg),
+      .s_slice      (kslice),
+      .m_piece_valid(m_piece_valid),
+      .m_piece_ready(m_piece_ready),
+      .m_piece_data (m_piece_data),
+      .m_run_valid  (m_run_valid),
+      .m_run_ready  (m_run_ready),
+      .m_run_job    (m_run_job),
+      .m_run_addr   (m_run_addr),
+      .m_run_bytes  (m_run_bytes),
+      .idle         (merge_idle)
+  );
+
+  assign idle = (set_state_reg == SET_IDLE) && !walk_reg && merge_idle;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      set_state_reg   <= SET_IDLE;
-      walk_reg        <= 1'b0;
-      op_reg          <= OP_SXPIX;
-      op_busy_reg     <= 1'b0;
-      next_job_reg    <= {JOB_W{1'b0}};
-      job_reg         <= {JOB_W{1'b0}};
-      rows_left_reg   <= {LROWS_W{1'b0}};
-      stage_valid_reg <= 1'b0;
-      stage_job_reg   <= {JOB_W{1'b0}};
-      pend_valid_reg  <= 1'b0;
-      pend_job_reg    <= {JOB_W{1'b0}};
-      pend_rowend_reg <= 1'b0;
-      pend_zero_reg   <= 1'b0;
-      pend_tap_reg    <= 1'b0;
-      pend_last_reg   <= 1'b0;
-      tap_reg         <= 1'b0;
-      run_setup_reg   <= 1'b0;
+      set_state_reg <= SET_IDLE;
+      walk_reg      <= 1'b0;
+      op_reg        <= OP_SXPIX;
+      op_busy_reg   <= 1'b0;
+      next_job_reg  <= {JOB_W{1'b0}};
+      job_reg       <= {JOB_W{1'b0}};
+      rows_left_reg <= {LROWS_W{1'b0}};
+      tap_reg       <= 1'b0;
+      run_setup_reg <= 1'b0;
     end else begin
       // Setup of the next command
       if (set_state_reg != SET_IDLE && setup_killed) begin
@@ -524,22 +467,6 @@ module tmx_dma_rd_cv #(
         end
       end
 
-      if (walk_step) begin
-        stage_valid_reg <= 1'b1;
-        stage_job_reg   <= job_reg;
-      end else if (stage_take || !stage_live) begin
-        stage_valid_reg <= 1'b0;
-      end
-      if (stage_take) begin
-        pend_valid_reg  <= 1'b1;
-        pend_job_reg    <= stage_job_reg;
-        pend_zero_reg   <= stage_zero_reg;
-        pend_rowend_reg <= stage_rowend_reg;
-        pend_tap_reg    <= stage_tap_reg;
-        pend_last_reg   <= stage_last_reg;
-      end else if ((pend_out && out_room) || !pend_live) begin
-        pend_valid_reg <= 1'b0;
-      end
     end
   end
 
@@ -728,42 +655,5 @@ module tmx_dma_rd_cv #(
     end
   end
 
-  // Stage and merge payload needs no reset, the valid bits cover it
-  always @(posedge clk) begin
-    if (walk_step) begin
-      stage_addr_reg   <= (tap_reg ? pix_cur_reg : pixel_reg) + toff_reg +
-          {{(AXI_AW - CVB_W) {1'b0}}, c_reg};
-      stage_bytes_reg <= piece_bytes;
-      stage_zero_reg <= !read_piece;
-      stage_row_reg <= tap_reg ? tap_row : row_reg;
-      stage_rowend_reg <= row_end;
-      stage_last_reg <= tap_reg ? tap_cmd_end : cmd_end;
-      stage_half_reg <= half_reg;
-      stage_mode_reg <= mode_reg;
-      stage_tap_reg <= tap_reg;
-      stage_slice_reg <= kslice;
-    end
-    if (stage_take) begin
-      pend_end_reg   <= stage_end;
-      pend_reach_reg <= stage_end + 40'd64;
-      pend_row_reg   <= stage_row_reg;
-      pend_half_reg  <= stage_half_reg;
-      pend_mode_reg  <= stage_mode_reg;
-      pend_slice_reg <= stage_slice_reg;
-      if (run_join) begin
-        run_count_reg <= run_count_reg + 1'b1;
-      end else begin
-        run_addr_reg  <= stage_addr;
-        run_limit_reg <= stage_addr + RUN_START_MAX;
-        run_count_reg <= 4'd1;
-      end
-      if (merge) begin
-        pend_bytes_reg <= pend_bytes_reg + stage_bytes_reg;
-      end else begin
-        pend_addr_reg  <= stage_addr;
-        pend_bytes_reg <= stage_bytes_reg;
-      end
-    end
-  end
 
 endmodule
