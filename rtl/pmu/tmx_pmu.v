@@ -90,8 +90,9 @@ module tmx_pmu #(
   reg                quiesce_sleep_reg;
   reg                quiesce_sleep_next;
 
+  wire               idle = cmd_idle && dma_quiet && seq_idle;
   wire               busy = !cmd_idle || work_pending;
-  wire               drained = cmd_idle && dma_quiet && seq_idle && !axil_busy;
+  wire               drained = idle && !axil_busy;
 
   // Q-channel
   always @(*) begin
@@ -177,7 +178,6 @@ module tmx_pmu #(
   reg  [IDLE_W-1:0] idle_count_reg;
   reg               idle_sleep_reg;
 
-  wire              idle = cmd_idle && dma_quiet && seq_idle;
   wire              idle_reached = (idle_count_reg >= cfg_idle_delay);
 
   always @(posedge clk) begin
