@@ -11,8 +11,12 @@ module tmx_acc_sva (
     pc_busy,
     pc_wen,
     valid_reg,
-    hit_1,
-    hit_2,
+    read_1,
+    read_2,
+    entry_1,
+    entry_2,
+    write_ram,
+    write_entry,
     hit_1_next,
     hit_2_next,
     m_drain_free,
@@ -46,8 +50,12 @@ module tmx_acc_sva (
   input logic pc_busy;
   input logic [2*((NLANE > 1) ? NLANE / 2 : 1)-1:0] pc_wen;
   input logic [10:1] valid_reg;
-  input logic hit_1;
-  input logic hit_2;
+  input logic read_1;
+  input logic read_2;
+  input logic [ENTRY_W-1:0] entry_1;
+  input logic [ENTRY_W-1:0] entry_2;
+  input logic write_ram;
+  input logic [ENTRY_W-1:0] write_entry;
   input logic hit_1_next;
   input logic hit_2_next;
   input logic [SUB-1:0] m_drain_free;
@@ -165,6 +173,9 @@ module tmx_acc_sva (
 
   // Forwarding hits at stages 1 and 2. The lanes register the early
   // compare, which must equal the compare of the stages themselves.
+  wire hit_1 = valid_reg[1] && read_1 && write_ram && write_entry == entry_1;
+  wire hit_2 = valid_reg[2] && read_2 && write_ram && write_entry == entry_2;
+
   a_hit_early :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       hit_1 == $past(hit_1_next) && hit_2 == $past(hit_2_next))
@@ -286,8 +297,12 @@ bind tmx_acc tmx_acc_sva #(
     .pc_busy     (pc_busy),
     .pc_wen      (pc_wen),
     .valid_reg   (valid_reg),
-    .hit_1       (hit_1),
-    .hit_2       (hit_2),
+    .read_1      (ctl_reg[1][C_READ]),
+    .read_2      (ctl_reg[2][C_READ]),
+    .entry_1     (ctl_reg[1][C_ENTRY+:ENTRY_W]),
+    .entry_2     (ctl_reg[2][C_ENTRY+:ENTRY_W]),
+    .write_ram   (write_ram),
+    .write_entry (write_entry),
     .hit_1_next  (hit_1_next),
     .hit_2_next  (hit_2_next),
     .m_drain_free(m_drain_free),

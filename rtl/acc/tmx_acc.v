@@ -162,10 +162,6 @@ module tmx_acc (
   // write exists. At stage 0 the RAM would return the old word, so the lanes
   // capture the write value. At stages 1 and 2 it replaces the start value.
   wire hit_in = arrive && read_in && write_ram && write_entry == entry_in;
-  wire hit_1 = valid_reg[1] && ctl_reg[1][C_READ] && write_ram &&
-      write_entry == ctl_reg[1][C_ENTRY+:ENTRY_W];
-  wire hit_2 = valid_reg[2] && ctl_reg[2][C_READ] && write_ram &&
-      write_entry == ctl_reg[2][C_ENTRY+:ENTRY_W];
 
   // The stage 1 and 2 hits are compared a cycle early, between stage 9 and
   // the stages that move into 1 and 2, and every lane registers its own copy.
@@ -369,9 +365,6 @@ module tmx_acc (
   // Tag fields the accumulator does not use
   wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_KHALF], s_gs_tag[T_JOB+:JOB_W],
       s_prm_data[PARAM_W-1:P_BIAS+32], pc_busy};
-
-  // Late hit flags, read only by the checkers
-  wire unused_hit = hit_1 ^ hit_2;
 
   // Drain buffer, one free pulse per row slot
   wire [DRAIN_ROWS-1:0] drain_free;

@@ -698,6 +698,13 @@ module tb_acc;
              length);
   endtask
 
+  // Forwarding at stage 1 or 2: the step there reads the RAM and the write
+  // stage holds a RAM write of the same entry
+  function automatic bit stage_hit(int stage);
+    return u_acc.valid_reg[stage] && u_acc.ctl_reg[stage][u_acc.C_READ] && u_acc.write_ram &&
+        u_acc.write_entry == u_acc.ctl_reg[stage][u_acc.C_ENTRY+:ENTRY_W];
+  endfunction
+
   function automatic bit release_unstalled();
     return u_acc.u_drain.free_next != '0 && !u_acc.u_drain.out_valid;
   endfunction
@@ -738,8 +745,8 @@ module tb_acc;
         mode_hist[cycle%16] = gs_tag[T_ACC+:ACC_W];
       end
       if (u_acc.hit_in) hit_count[gs_tag[T_ACC+:ACC_W]][0]++;
-      if (u_acc.hit_1) hit_count[mode_hist[(cycle-1)%16]][1]++;
-      if (u_acc.hit_2) hit_count[mode_hist[(cycle-2)%16]][2]++;
+      if (stage_hit(1)) hit_count[mode_hist[(cycle-1)%16]][1]++;
+      if (stage_hit(2)) hit_count[mode_hist[(cycle-2)%16]][2]++;
       check_toggles();
       if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
       if (u_acc.u_drain.row_valid && u_acc.u_drain.complete_reg != '0 && !u_acc.u_drain.head_pop)
