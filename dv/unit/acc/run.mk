@@ -1,4 +1,4 @@
-# Accumulator and post-processor unit tests, both builds
+# Accumulator and post-processor unit tests, both builds and the one-lane size
 BUILD ?= build
 JOBS ?= 2
 VERILATOR ?= verilator
@@ -28,12 +28,14 @@ VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-I$(ROOT)/rtl/include --top-module tb_acc -Wno-MULTITOP -j $(JOBS) --output-groups 0 \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
-# Sizes to build and run; mutant runs can take the layout build alone
+# Sizes to build and run; mutant runs can take the layout build alone, and
+# the one-lane size of the reduced layout runs as a unit of its own
 CONFIGS ?= ship layout
 
 ship_PARAMS := -GLANES=8 -GSPM_KB=128
 # The layout build runs the RAM wrappers on the ASAP7 macro models
 layout_PARAMS := -GLANES=2 -GSPM_KB=16 -DTMX_MACROS -F $(ROOT)/dv/macros/macros.f
+one_PARAMS := -GLANES=1 -GSPM_KB=16 -DTMX_MACROS -F $(ROOT)/dv/macros/macros.f
 
 # build:test:seed:blocks:ready
 TESTS := \
@@ -60,7 +62,20 @@ TESTS := \
 	layout:mixed_narrow:23:36:100 \
 	layout:edges:25:16:100 \
 	layout:modes:27:27:80 \
-	layout:mixed_reset:29:30:50
+	layout:mixed_reset:29:30:50 \
+	one:narrow:4:24:100 \
+	one:random:5:60:50 \
+	one:random:6:60:20 \
+	one:random:14:60:90 \
+	one:reset:7:18:60 \
+	one:reset:15:30:40 \
+	one:queue:9:60:60 \
+	one:mixed:22:60:60 \
+	one:mixed:32:60:30 \
+	one:mixed_narrow:23:36:100 \
+	one:edges:25:16:100 \
+	one:modes:27:27:80 \
+	one:mixed_reset:29:30:50
 
 .PHONY: run build
 .NOTPARALLEL:
