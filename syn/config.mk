@@ -42,7 +42,9 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 
-# Hold repair aims 20 ps past zero, because the clock tree's delay buffers
+# Hold repair aims 5 ps past zero, because the clock tree's delay buffers
 # can leave an input-to-register hold path a fraction of a picosecond short
-# after repair at a zero margin
-export HOLD_SLACK_MARGIN = 20
+# after repair at a zero margin. At 20 ps, the hold repair of tmx_seq and
+# tmx_spm reached the flow's buffer limit (2,199 and 6,258 endpoints short
+# at the start, most of them input-to-register paths)
+export HOLD_SLACK_MARGIN = 5
