@@ -79,137 +79,137 @@ module tmx_top #(
   `include "tmx_defs.vh"
 
   // Configuration and status
-  wire                           cfg_enable;
-  wire [             AXI_AW-1:0] cfg_ring_base;
-  wire [             RING_W-1:0] cfg_ring_size;
-  wire [             RING_W-1:0] cfg_tail;
-  wire [                   15:0] cfg_idle_delay;
-  wire                           ctl_abort;
-  wire                           ctl_restart;
-  wire                           head_wr_valid;
-  wire [             RING_W-1:0] head_wr_data;
-  wire                           cfg_commit;
-  wire [             RING_W-1:0] ring_head;
-  wire                           cmd_busy;
-  wire                           cmd_halted;
-  wire                           ev_done;
-  wire                           ev_error;
-  wire                           ev_abort;
-  wire [              ERR_W-1:0] err_code;
-  wire [             RING_W-1:0] err_index;
-  wire [             AXI_AW-1:0] err_addr;
+  wire                  cfg_enable;
+  wire [    AXI_AW-1:0] cfg_ring_base;
+  wire [    RING_W-1:0] cfg_ring_size;
+  wire [    RING_W-1:0] cfg_tail;
+  wire [          15:0] cfg_idle_delay;
+  wire                  ctl_abort;
+  wire                  ctl_restart;
+  wire                  head_wr_valid;
+  wire [    RING_W-1:0] head_wr_data;
+  wire                  cfg_commit;
+  wire [    RING_W-1:0] ring_head;
+  wire                  cmd_busy;
+  wire                  cmd_halted;
+  wire                  ev_done;
+  wire                  ev_error;
+  wire                  ev_abort;
+  wire [     ERR_W-1:0] err_code;
+  wire [    RING_W-1:0] err_index;
+  wire [    AXI_AW-1:0] err_addr;
 
   // Descriptor reads
-  wire                           dsc_req_valid;
-  wire                           dsc_req_ready;
-  wire [             AXI_AW-1:0] dsc_req_addr;
-  wire                           dsc_rsp_valid;
-  wire [             DESC_W-1:0] dsc_rsp_data;
-  wire [                    1:0] dsc_rsp_resp;
+  wire                  dsc_req_valid;
+  wire                  dsc_req_ready;
+  wire [    AXI_AW-1:0] dsc_req_addr;
+  wire                  dsc_rsp_valid;
+  wire [    DESC_W-1:0] dsc_rsp_data;
+  wire [           1:0] dsc_rsp_resp;
 
   // Jobs
-  wire                           job_valid;
-  wire                           job_ready;
-  wire [             JOBD_W-1:0] job_data;
-  wire                           job_done_valid;
-  wire [              JOB_W-1:0] job_done_job;
+  wire                  job_valid;
+  wire                  job_ready;
+  wire [    JOBD_W-1:0] job_data;
+  wire                  job_done_valid;
+  wire [     JOB_W-1:0] job_done_job;
 
   // Error drain
-  wire                           dma_err_valid;
-  wire [              ERR_W-1:0] dma_err_code;
-  wire [              JOB_W-1:0] dma_err_job;
-  wire [             AXI_AW-1:0] dma_err_addr;
-  wire                           drain_active;
-  wire [              JOB_W-1:0] drain_job;
-  wire [              JOB_W-1:0] oldest_job;
-  wire                           dma_quiet;
-  wire                           flush;
+  wire                  dma_err_valid;
+  wire [     ERR_W-1:0] dma_err_code;
+  wire [     JOB_W-1:0] dma_err_job;
+  wire [    AXI_AW-1:0] dma_err_addr;
+  wire                  drain_active;
+  wire [     JOB_W-1:0] drain_job;
+  wire [     JOB_W-1:0] oldest_job;
+  wire                  dma_quiet;
+  wire                  flush;
 
   // Loads
-  wire                           ld_valid;
-  wire                           ld_ready;
-  wire [             LCMD_W-1:0] ld_cmd;
-  wire                           ld_bdone_valid;
-  wire                           ld_bdone_half;
-  wire                           ld_agrp_valid;
-  wire                           ld_agrp_half;
-  wire                           ld_pdone_valid;
-  wire                           ld_pdone_par;
-  wire                           ld_sdone_valid;
-  wire                           ld_sdone_half;
-  wire                           ld_cdone_valid;
+  wire                  ld_valid;
+  wire                  ld_ready;
+  wire [    LCMD_W-1:0] ld_cmd;
+  wire                  ld_bdone_valid;
+  wire                  ld_bdone_half;
+  wire                  ld_agrp_valid;
+  wire                  ld_agrp_half;
+  wire                  ld_pdone_valid;
+  wire                  ld_pdone_par;
+  wire                  ld_sdone_valid;
+  wire                  ld_sdone_half;
+  wire                  ld_cdone_valid;
 
   // Stores
-  wire                           sem_valid;
-  wire                           sem_ready;
-  wire [              JOB_W-1:0] sem_job;
-  wire [             AXI_AW-1:0] sem_addr;
-  wire [                   31:0] sem_data;
-  wire                           sem_done_valid;
-  wire                           st_valid;
-  wire                           st_ready;
-  wire [             SCMD_W-1:0] st_cmd;
-  wire                           st_done_valid;
-  wire [              JOB_W-1:0] st_done_job;
+  wire                  sem_valid;
+  wire                  sem_ready;
+  wire [     JOB_W-1:0] sem_job;
+  wire [    AXI_AW-1:0] sem_addr;
+  wire [          31:0] sem_data;
+  wire                  sem_done_valid;
+  wire                  st_valid;
+  wire                  st_ready;
+  wire [    SCMD_W-1:0] st_cmd;
+  wire                  st_done_valid;
+  wire [     JOB_W-1:0] st_done_job;
 
   // Scratchpad writes
-  wire [                    3:0] spw_valid;
-  wire [                    3:0] spw_ready;
-  wire [                    3:0] spw_half;
-  wire [            4*BLK_W-1:0] spw_row;
-  wire [          4*SLICE_W-1:0] spw_slice;
-  wire [           4*LINE_W-1:0] spw_data;
+  wire [           3:0] spw_valid;
+  wire [           3:0] spw_ready;
+  wire [           3:0] spw_half;
+  wire [   4*BLK_W-1:0] spw_row;
+  wire [ 4*SLICE_W-1:0] spw_slice;
+  wire [  4*LINE_W-1:0] spw_data;
 
   // Scale store writes and scales of a step
-  wire                           ssw_valid;
-  wire                           ssw_ready;
-  wire                           ssw_half;
-  wire                           ssw_op;
-  wire [              SUB_W-1:0] ssw_grp;
-  wire [            SLICE_W-1:0] ssw_slice;
-  wire [         SCL_LINE_W-1:0] ssw_data;
-  wire [         SCL_LINE_W-1:0] scale_a;
-  wire [         SCL_LINE_W-1:0] scale_b;
+  wire                  ssw_valid;
+  wire                  ssw_ready;
+  wire                  ssw_half;
+  wire                  ssw_op;
+  wire [     SUB_W-1:0] ssw_grp;
+  wire [   SLICE_W-1:0] ssw_slice;
+  wire [SCL_LINE_W-1:0] ssw_data;
+  wire [SCL_LINE_W-1:0] scale_a;
+  wire [SCL_LINE_W-1:0] scale_b;
 
   // Prior C lines
-  wire                           pc_valid;
-  wire                           pc_ready;
-  wire [              BLK_W-1:0] pc_row;
-  wire [          PC_LINE_W-1:0] pc_line;
-  wire                           pc_c16;
-  wire [             LINE_W-1:0] pc_data;
+  wire                  pc_valid;
+  wire                  pc_ready;
+  wire [     BLK_W-1:0] pc_row;
+  wire [ PC_LINE_W-1:0] pc_line;
+  wire                  pc_c16;
+  wire [    LINE_W-1:0] pc_data;
 
   // Per-column parameters
-  wire                           prm_valid;
-  wire                           prm_par;
-  wire [              BLK_W-1:0] prm_col;
-  wire [            PARAM_W-1:0] prm_data;
-  wire                           prm_free_valid;
-  wire                           prm_free_par;
+  wire                  prm_valid;
+  wire                  prm_par;
+  wire [     BLK_W-1:0] prm_col;
+  wire [   PARAM_W-1:0] prm_data;
+  wire                  prm_free_valid;
+  wire                  prm_free_par;
 
   // Block info for post
-  wire                           blk_valid;
-  wire                           blk_par;
-  wire [             PJOB_W-1:0] blk_info;
+  wire                  blk_valid;
+  wire                  blk_par;
+  wire [    PJOB_W-1:0] blk_info;
 
   // Step issue
-  wire                           step_valid;
-  wire                           step_half;
-  wire                           step_aload;
-  wire [            SLICE_W-1:0] step_k;
-  wire [              TAG_W-1:0] step_tag;
-  wire                           pre_valid;
-  wire                           pre_half;
-  wire [              SUB_W-1:0] pre_ti;
-  wire [            SLICE_W-1:0] pre_line;
+  wire                  step_valid;
+  wire                  step_half;
+  wire                  step_aload;
+  wire [   SLICE_W-1:0] step_k;
+  wire [     TAG_W-1:0] step_tag;
+  wire                  pre_valid;
+  wire                  pre_half;
+  wire [     SUB_W-1:0] pre_ti;
+  wire [   SLICE_W-1:0] pre_line;
 
   // Index lines, DMA to scratchpad
-  wire                           isw_valid;
-  wire                           isw_ready;
-  wire                           isw_half;
-  wire [              SUB_W-1:0] isw_grp;
-  wire [           SSLICE_W-1:0] isw_slice;
-  wire [         IDX_LINE_W-1:0] isw_data;
+  wire                  isw_valid;
+  wire                  isw_ready;
+  wire                  isw_half;
+  wire [     SUB_W-1:0] isw_grp;
+  wire [  SSLICE_W-1:0] isw_slice;
+  wire [IDX_LINE_W-1:0] isw_data;
 
   assign pre_valid = 1'b0;
   assign pre_half  = 1'b0;
@@ -220,6 +220,7 @@ module tmx_top #(
   assign isw_grp   = {SUB_W{1'b0}};
   assign isw_slice = {SSLICE_W{1'b0}};
   assign isw_data  = {IDX_LINE_W{1'b0}};
+  wire                           unused_isw_ready = isw_ready;
 
   // Scratchpad lines
   wire                           line_valid;

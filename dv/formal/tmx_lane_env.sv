@@ -127,6 +127,8 @@ module tmx_lane_env (
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (tag),
+      .s_line_a2   ({(LANES * LINE_W) {1'b0}}),
+      .s_idx       ({IDX_LINE_W{1'b0}}),
       .s_scale_a   (scale_a),
       .s_scale_b   (scale_b),
       .m_dec_valid (dec_valid),

@@ -1004,6 +1004,7 @@ package tmx_model_pkg;
     bit irq;
     bit fence;
     bit b_kn;
+    bit sparse;
     int unsigned m;
     int unsigned n;
     int unsigned k;
@@ -1268,6 +1269,7 @@ package tmx_model_pkg;
       desc.irq = word[0][27];
       desc.fence = word[0][28];
       desc.b_kn = word[0][29];
+      desc.sparse = word[0][30];
       desc.m = word[1][15:0];
       desc.n = word[1][31:16];
       desc.k = word[2][23:0];
@@ -1351,6 +1353,8 @@ package tmx_model_pkg;
       if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
         return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
       if (!formats_accepted(desc)) return ERR_FORMAT;
+      // This release executes no 2:4 sparse job
+      if (!full_acceptance && desc.sparse) return ERR_FORMAT;
       if (!full_acceptance && !release_b_kn && desc.opcode == OP_GEMM && desc.b_kn) return ERR_FORMAT;
       if (!full_acceptance && (mx_format(desc.fmt_a) || mx_format(desc.fmt_b)) &&
           (release_plain_only[desc.opcode] ||

@@ -1093,7 +1093,8 @@ class tmx_env;
     bit [31:0] word[16];
     byte unsigned bytes[];
     word[0] = {
-      2'b00,
+      1'b0,
+      job.sparse,
       job.b_kn,
       job.fence,
       job.irq,

@@ -60,6 +60,7 @@ class tmx_gemm_job;
   int fmt_b = 0;
   int acc = 0;
   bit b_kn = 1'b0;
+  bit sparse = 1'b0;
 
   // Placement, filled in by the environment
   addr_t a_address;

@@ -919,13 +919,14 @@ class tmx_nn_tests extends tmx_fp_tests;
 
   // Each descriptor that the full specification rejects halts the ring at
   // itself. With +RELEASE the kinds are MX operands on ATTN_PV and on b_kn,
-  // which an earlier release rejected, and they must run to the model's result.
+  // which an earlier release rejected, and they must run to the model's
+  // result, and a 2:4 sparse GEMM, which this release rejects.
   task automatic test_reject_nn();
     bit release_list = $test$plusargs("RELEASE");
     if (!release_list) full_semantics();
     memory_mode_from_plusargs();
     start(6);
-    for (int kind = release_list ? 8 : 0; kind < (release_list ? 10 : 7); kind++) begin
+    for (int kind = release_list ? 8 : 0; kind < (release_list ? 11 : 7); kind++) begin
       tmx_gemm_job jobs[$];
       tmx_gemm_job bad;
       tmx_ring_result expected;
@@ -988,11 +989,18 @@ class tmx_nn_tests extends tmx_fp_tests;
           bad = kn;
           code = ERR_NONE;
         end
-        default: begin
+        9: begin
           tmx_nn_job attention = nn_job(OP_ATTN_PV, PAIR_MX8);
           set_matrix(attention, 2, 7, 9, 40);
           bad = attention;
           code = ERR_NONE;
+        end
+        default: begin
+          tmx_nn_job sparse_gemm = nn_job(OP_GEMM, PAIR_INT8);
+          set_matrix(sparse_gemm, 1, 9, 12, 70);
+          sparse_gemm.sparse = 1'b1;
+          bad = sparse_gemm;
+          code = ERR_FORMAT;
         end
       endcase
 

@@ -132,7 +132,8 @@ module tmx_cmd_decode #(
 
   wire bad_opcode = !OPS_RUN[opcode];
   wire bad_sem = is_sem && (desc[D_A_LO+:2] != 2'b00);
-  wire bad_format = is_compute && !format_ok;
+  // This release executes no 2:4 sparse job
+  wire bad_format = is_compute && (!format_ok || desc[D_SPARSE]);
   wire bad_shape = short_d || (is_gemm && gemm_zero) || (is_attn && attn_zero) ||
       (is_conv && (conv_zero || conv_odd));
 
@@ -188,8 +189,9 @@ module tmx_cmd_decode #(
   assign job_data[J_CV_CIN+:DIM_W] = is_conv ? conv_cin : {DIM_W{1'b0}};
   assign job_data[J_CV_R+:8*GEO_W] = is_conv ? desc[D_KR+:8*GEO_W] : {(8 * GEO_W) {1'b0}};
   assign job_data[J_CV_IMG+:2*AXI_AW] = {(2 * AXI_AW) {1'b0}};
+  assign job_data[J_SPARSE] = desc[D_SPARSE];
 
   // Reserved bits
-  wire unused_fields = ^{desc[7:4], desc[31:30], desc[DESC_W-1:D_CLAMP_HI+8]};
+  wire unused_fields = ^{desc[7:4], desc[31], desc[DESC_W-1:D_CLAMP_HI+8]};
 
 endmodule

@@ -48,6 +48,8 @@ module tb_lane;
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (line_tag),
+      .s_line_a2   ({(LANES * LINE_W) {1'b0}}),
+      .s_idx       ({IDX_LINE_W{1'b0}}),
       .s_scale_a   (line_scale_a),
       .s_scale_b   (line_scale_b),
       .m_dec_valid (dec_valid),
