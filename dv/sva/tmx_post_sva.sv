@@ -180,15 +180,28 @@ module tmx_post_mx_sva #(
     input logic record_push
 );
 
-  logic [PTR_W:0] held;
-  logic [PTR_W:0] released;
-  logic [PTR_W:0] blocks;
-  assign held = write_ptr - read_ptr;
-  assign released = release_ptr - read_ptr;
-  assign blocks = info_write - info_read;
+  // Entries between two pointers of slot and lap bit
+  function automatic int span(logic [PTR_W:0] head, logic [PTR_W:0] tail);
+    int slots = int'(head[PTR_W-1:0]) - int'(tail[PTR_W-1:0]);
+    return (head[PTR_W] != tail[PTR_W]) ? slots + DEPTH : slots;
+  endfunction
+
+  int held;
+  int released;
+  int blocks;
+  assign held = span(write_ptr, read_ptr);
+  assign released = span(release_ptr, read_ptr);
+  assign blocks = span(info_write, info_read);
+
+  a_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(write_ptr[PTR_W-1:0]) < DEPTH && 32'(release_ptr[PTR_W-1:0]) < DEPTH &&
+      32'(read_ptr[PTR_W-1:0]) < DEPTH && 32'(info_write[PTR_W-1:0]) < DEPTH &&
+      32'(info_read[PTR_W-1:0]) < DEPTH)
+  else $error("tmx_post_mx: queue pointer past the last slot");
 
   a_queue_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(held) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) held >= 0 && held <= DEPTH)
   else $error("tmx_post_mx: %0d segments held in a queue of %0d", held, DEPTH);
 
   // The queue RAM returns undefined data for a read of the slot written in
@@ -203,11 +216,11 @@ module tmx_post_mx_sva #(
   else $error("tmx_post_mx: queue accessed while asleep");
 
   a_release_order :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) released <= held)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) released >= 0 && released <= held)
   else $error("tmx_post_mx: release pointer outside the queue");
 
   a_info_depth :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(blocks) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) blocks >= 0 && blocks <= DEPTH)
   else $error("tmx_post_mx: %0d block exponents held", blocks);
 
   a_record_full :

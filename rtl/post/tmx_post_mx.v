@@ -42,9 +42,9 @@ module tmx_post_mx #(
   localparam integer COUNT_W = $clog2(SEG + 1);
   localparam integer KEY_W = 9;
   localparam integer BLOCK_SEGS = 32 / SEG;
-  localparam integer DEPTH = (BLOCK_SEGS + 4 <= 4) ? 4 : (BLOCK_SEGS + 4 <= 8) ? 8 :
-      (BLOCK_SEGS + 4 <= 16) ? 16 : 32;
+  localparam integer DEPTH = BLOCK_SEGS + 3;
   localparam integer PTR_W = $clog2(DEPTH);
+  localparam [PTR_W-1:0] LAST_SLOT = DEPTH[PTR_W-1:0] - 1'b1;
   localparam integer SLOT_W = SEG * (32 + KEY_W) + META_W + 1;
   localparam integer INFO_W = 9;
 
@@ -137,11 +137,27 @@ module tmx_post_mx #(
     end
   endfunction
 
-  // Segment queue, written at stage 17. The shipped build's queue is 8 words
-  // of 680 bits, which the RAM wrapper places on eleven fakeregfile_64x64
-  // macros side by side. The layout build's queue is under 4,096 bits and
-  // stays in flops. The block-end marks live in flops beside it, because the
-  // reader needs the head's mark in the cycle it reads.
+  // Queue pointers are a slot and a lap bit, because the depth is not a
+  // power of two
+  function automatic [PTR_W:0] next_ptr;
+    input [PTR_W:0] ptr;
+    begin
+      if (ptr[PTR_W-1:0] == LAST_SLOT) begin
+        next_ptr = {!ptr[PTR_W], {PTR_W{1'b0}}};
+      end else begin
+        next_ptr = ptr + 1'b1;
+      end
+    end
+  endfunction
+
+  // Segment queue, written at stage 17. A block's segments stay three cycles
+  // after its last one is written, while its maximum is formed and released,
+  // and the reader then takes one a cycle, so BLOCK_SEGS + 3 slots keep the
+  // full rate without writing and reading one slot in a cycle. We keep
+  // exactly that depth because the shipped build's 5 words of 680 bits (3,400
+  // bits) then stay in flops, where 8 words took eleven 64-bit register-file
+  // macros for 5,440 bits. The block-end marks live in flops beside the queue,
+  // because the reader needs the head's mark in the cycle it reads.
   reg [DEPTH-1:0] end_reg;
   reg [PTR_W:0] write_ptr_reg;
   reg [PTR_W:0] release_ptr_reg;
@@ -191,7 +207,7 @@ module tmx_post_mx #(
     end else if (advance) begin
       valid_17_reg <= s_valid;
       if (s_valid) begin
-        write_ptr_reg <= write_ptr_reg + 1'b1;
+        write_ptr_reg <= next_ptr(write_ptr_reg);
       end
     end
   end
@@ -199,7 +215,7 @@ module tmx_post_mx #(
   always @(posedge clk) begin
     if (write) begin
       parts_17_reg <= parts;
-      ptr_17_reg <= write_ptr_reg + 1'b1;
+      ptr_17_reg <= next_ptr(write_ptr_reg);
       special_17_reg <= seg_special;
       first_17_reg <= first || !s_mx;
       end_17_reg <= block_end;
@@ -323,12 +339,12 @@ module tmx_post_mx #(
     end else begin
       if (release_block) begin
         release_ptr_reg <= ptr_18_reg;
-        info_write_reg  <= info_write_reg + 1'b1;
+        info_write_reg  <= next_ptr(info_write_reg);
       end
       if (read) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
+        read_ptr_reg <= next_ptr(read_ptr_reg);
         if (head_end) begin
-          info_read_reg <= info_read_reg + 1'b1;
+          info_read_reg <= next_ptr(info_read_reg);
         end
       end
     end
