@@ -763,7 +763,8 @@ matching code of this list:
    INT8 output; leaky ReLU with INT32 or INT8 output; prior C with a job other
    than GEMM; ``sparse`` with a job other than GEMM and CONV, with ``b_kn``
    set on a GEMM, or with operands other than INT8 × INT8 and the pairs of
-   E4M3 and E5M2.
+   E4M3 and E5M2. This release executes no sparse job, so ``sparse`` set on
+   any job other than FENCE, SEM_WAIT and SEM_SIGNAL is rejected.
 #. ``ERR_SHAPE``: a zero dimension (``M``, ``N`` or ``K``, for attention also
    ``batch``, for CONV the fields listed in its section), ``d_stride`` below
    the row length, which is ``N·esize`` (``C_out·esize`` for CONV) and

@@ -702,19 +702,20 @@ bits in both builds. Every element reads its own column record in every cycle
 so these banks stay in flops (row 17 of the design review).
 
 The MX segment queue of tmx_post_mx holds the segments of the block being
-gathered and of the block being read out. It is a ``tmx_ram_1r1w`` of 8 words
-of 680 bits in the shipped build, placed on eleven ``fakeregfile_64x64``
-macros, and of 16 words of 184 bits in the layout build, which stays in flops.
-Its read data is good only in the cycle after the read, so when the pipeline
-stalls in that cycle the segment is copied into a hold register and served
-from there. The block-end marks sit in flops next to the RAM because the reader
+gathered and of the block being read out. A block's segments stay three
+cycles after its last one is written while its maximum is formed, so
+``BLOCK_SEGS + 3`` slots keep the full rate: 5 words of 680 bits in the
+shipped build (3,400 bits) and 11 words of 172 bits in the layout build, both
+in flops. The depth is not a power of two, so every pointer carries a lap bit
+and wraps at the last slot. The block-end marks sit in flops next to the RAM because the reader
 needs the head's mark in the cycle it reads. The queue never fills, and an
 assertion checks that no slot is written and read in one cycle. tmx_post takes ``sleep``
 from tmx_pmu and passes it to the queue RAM, which is empty whenever the SRAMs
 sleep.
 
-The shipped tmx_post synthesizes to 428,499 cells and eleven
-``fakeregfile_64x64`` macros (``make synth-block SYN_BLOCK=post``), with a
+Before its segment queue moved into flops, the shipped tmx_post synthesized
+to 428,499 cells and eleven ``fakeregfile_64x64`` macros (``make synth-block
+SYN_BLOCK=post``), and it has not been synthesized since, with a
 worst setup slack of 516 ps at the slow corner (``make sta-block
 SYN_BLOCK=post``). The cells split by function as follows, each row summed
 over its 16 instances where it has them.
@@ -1085,15 +1086,12 @@ margin of 20 ps for this reason, and no layout has been run with it yet.
 
 The units that were not laid out are these:
 
-* tmx_cmd (28,041 cells). Its detailed route was killed three times by the
-  machine's memory limit while other jobs shared it (at 9.4 GB, 8.6 GB and
-  9.9 GB, never past its second iteration).
-* tmx_unpack (39,049 cells). Its detailed route needed 13.8 GB and was
-  killed by the memory limit after 93 minutes, in its third iteration with
-  2,221 violations left at 60% of it. tmx_unpack has 5,595 ports, more than
-  the 4,888 pin positions around its floorplan at the flow's default pitch
-  of two tracks, so ``make pnr`` places its pins one track apart.
-* tmx_spm at 8 KB (33,728 cells and 8 macros), not reached.
+* tmx_seq (24,725 cells) and tmx_spm at 8 KB (35,899 cells and 8 macros).
+  Both stop in clock tree synthesis, at a hold repair margin of 20 ps and
+  of 5 ps, when hold repair reaches the flow's limit of added buffers. Their
+  ports' 5% minimum input delay is far shorter than the clock tree's delay
+  to the registers and macros that the inputs reach, so nearly 2,000
+  (tmx_seq) and 6,300 (tmx_spm) endpoints start short of hold.
 * tmx_acc is 54,127 cells at ``LANES=1``. The drain buffer's flop banks
   (21,620), the prior C entry flags (7,923) and the bias banks, drain control
   and step pipeline (12,764) scale with the 32-element block edge, not with

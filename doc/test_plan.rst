@@ -959,9 +959,14 @@ Blocks taken as netlists                               Cells    Verilator      W
 ``NETLIST_BLOCKS="csr pmu cmd seq acc_lane"``          99,391   88 s, 1.2 GB   8.0 minutes, 1.8 GB
 ``NETLIST_BLOCKS="csr pmu cmd seq acc_lane unpack"``   138,440  154 s, 1.4 GB  11.7 minutes, 1.8 GB
 ``NETLIST_RTL=dma`` (all but tmx_dma)                  595,893  475 s, 4.4 GB  21.8 minutes, 4.4 GB
+tmx_dma alone (``NETLIST_RTL`` of every other block)   445,512  761 s, 3.9 GB  14.4 minutes, 3.9 GB
 =====================================================  =======  =============  ====================
 
-The whole netlist, with the 513,520 cells of tmx_dma, was not built. At the
+The second run takes the tmx_dma netlist of ``make synth-block
+SYN_BLOCK=dma SYN_LANES=2 SYN_SPM_KB=16`` with ``NETLIST_RTL="top lane
+acc_lane csr cmd seq spm unpack array acc post pmu"``, and passes the same
+two tests in 10 s and 18 s, so every block netlist of the layout build has
+passed a top-level test. The whole netlist at once was not built. At the
 rate of the last row Verilator would need about 8 GB, the limit set per
 build, and the shared machine had only 5 to 7 GB free beside the layouts. To
 see that the gates are what runs, one deliberate test bug was applied to a

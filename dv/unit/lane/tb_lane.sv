@@ -544,6 +544,8 @@ module tb_lane;
       step.a = a_keep;
       step.a_scale = a_scale_keep;
       step.tag = tag_bits;
+      step.tag[T_SPARSE] = 1'b0;
+      step.tag[T_SPZHI] = 1'b0;
       step.tag[T_TJ+:SUB_W] = SUB_W'(n);
       step.tag[T_FMT_A+:FMT_W] = fmt_a;
       step.tag[T_FMT_B+:FMT_W] = fmt_b;
