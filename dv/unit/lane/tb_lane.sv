@@ -48,6 +48,8 @@ module tb_lane;
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (line_tag),
+      .s_line_a2   ({(LANES * LINE_W) {1'b0}}),
+      .s_idx       ({IDX_LINE_W{1'b0}}),
       .s_scale_a   (line_scale_a),
       .s_scale_b   (line_scale_b),
       .m_dec_valid (dec_valid),
@@ -542,6 +544,8 @@ module tb_lane;
       step.a = a_keep;
       step.a_scale = a_scale_keep;
       step.tag = tag_bits;
+      step.tag[T_SPARSE] = 1'b0;
+      step.tag[T_SPZHI] = 1'b0;
       step.tag[T_TJ+:SUB_W] = SUB_W'(n);
       step.tag[T_FMT_A+:FMT_W] = fmt_a;
       step.tag[T_FMT_B+:FMT_W] = fmt_b;
