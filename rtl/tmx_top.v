@@ -215,12 +215,6 @@ module tmx_top #(
   assign pre_half  = 1'b0;
   assign pre_ti    = {SUB_W{1'b0}};
   assign pre_line  = {SLICE_W{1'b0}};
-  assign isw_valid = 1'b0;
-  assign isw_half  = 1'b0;
-  assign isw_grp   = {SUB_W{1'b0}};
-  assign isw_slice = {SSLICE_W{1'b0}};
-  assign isw_data  = {IDX_LINE_W{1'b0}};
-  wire                           unused_isw_ready = isw_ready;
 
   // Scratchpad lines
   wire                           line_valid;
@@ -511,6 +505,12 @@ module tmx_top #(
       .m_ssw_grp       (ssw_grp),
       .m_ssw_slice     (ssw_slice),
       .m_ssw_data      (ssw_data),
+      .m_isw_valid     (isw_valid),
+      .m_isw_ready     (isw_ready),
+      .m_isw_half      (isw_half),
+      .m_isw_grp       (isw_grp),
+      .m_isw_slice     (isw_slice),
+      .m_isw_data      (isw_data),
       .m_pc_valid      (pc_valid),
       .m_pc_ready      (pc_ready),
       .m_pc_row        (pc_row),

@@ -75,6 +75,12 @@ module tmx_dma #(
     m_ssw_grp,
     m_ssw_slice,
     m_ssw_data,
+    m_isw_valid,
+    m_isw_ready,
+    m_isw_half,
+    m_isw_grp,
+    m_isw_slice,
+    m_isw_data,
     m_pc_valid,
     m_pc_ready,
     m_pc_row,
@@ -202,6 +208,12 @@ module tmx_dma #(
   output wire [SUB_W-1:0] m_ssw_grp;
   output wire [SLICE_W-1:0] m_ssw_slice;
   output wire [SCL_LINE_W-1:0] m_ssw_data;
+  output wire m_isw_valid;
+  input wire m_isw_ready;
+  output wire m_isw_half;
+  output wire [SUB_W-1:0] m_isw_grp;
+  output wire [SSLICE_W-1:0] m_isw_slice;
+  output wire [IDX_LINE_W-1:0] m_isw_data;
   output wire m_pc_valid;
   input wire m_pc_ready;
   output wire [BLK_W-1:0] m_pc_row;
@@ -375,6 +387,12 @@ module tmx_dma #(
       .m_ssw_grp       (m_ssw_grp),
       .m_ssw_slice     (m_ssw_slice),
       .m_ssw_data      (m_ssw_data),
+      .m_isw_valid     (m_isw_valid),
+      .m_isw_ready     (m_isw_ready),
+      .m_isw_half      (m_isw_half),
+      .m_isw_grp       (m_isw_grp),
+      .m_isw_slice     (m_isw_slice),
+      .m_isw_data      (m_isw_data),
       .m_pc_valid      (m_pc_valid),
       .m_pc_ready      (m_pc_ready),
       .m_pc_row        (m_pc_row),

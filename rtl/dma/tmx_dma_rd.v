@@ -63,6 +63,12 @@ module tmx_dma_rd #(
     m_ssw_grp,
     m_ssw_slice,
     m_ssw_data,
+    m_isw_valid,
+    m_isw_ready,
+    m_isw_half,
+    m_isw_grp,
+    m_isw_slice,
+    m_isw_data,
     m_pc_valid,
     m_pc_ready,
     m_pc_row,
@@ -147,6 +153,14 @@ module tmx_dma_rd #(
   output wire [SLICE_W-1:0] m_ssw_slice;
   output wire [SCL_LINE_W-1:0] m_ssw_data;
 
+  // Index store writes
+  output wire m_isw_valid;
+  input wire m_isw_ready;
+  output wire m_isw_half;
+  output wire [SUB_W-1:0] m_isw_grp;
+  output wire [SSLICE_W-1:0] m_isw_slice;
+  output wire [IDX_LINE_W-1:0] m_isw_data;
+
   // Prior C lines
   output wire m_pc_valid;
   input wire m_pc_ready;
@@ -201,6 +215,7 @@ module tmx_dma_rd #(
   wire [31:0] ld_stride = ld_cmd_reg[L_STRIDE+:32];
   wire [LFLAGS_W-1:0] ld_flags = ld_cmd_reg[L_FLAGS+:LFLAGS_W];
   wire ld_scale = (ld_kind == LD_SCALE_A) || (ld_kind == LD_SCALE_B);
+  wire ld_index = (ld_kind == LD_INDEX);
   wire ld_prior = (ld_kind == LD_PRIOR);
 
   // A transposed B load reads whole row segments of the tile and goes out
@@ -210,6 +225,11 @@ module tmx_dma_rd #(
   wire ld_trans = (ld_kind == LD_B) && ld_flags[LF_TRANS];
   wire ld_sc_trans = (ld_kind == LD_SCALE_B) && ld_flags[LF_TRANS];
   wire ld_xpose = ld_trans || ld_sc_trans;
+
+  // Index tiles of sparse B take the scale stream and its writer like a
+  // plain scale load, with their own mode bit
+  wire ld_sstream = (ld_scale && !ld_sc_trans) || ld_index;
+  wire ld_tag = ld_scale || ld_index;
   reg tr_khalf_reg;
   wire tr_two_halves = (ld_cmd_reg[L_ROWS+:LROWS_W] > 10'd256);
   wire tr_last = tr_khalf_reg || !tr_two_halves;
@@ -239,7 +259,7 @@ module tmx_dma_rd #(
 
   // Read mode. Rows at most 64 bytes apart are read as one span when the
   // span yields at most two lines per beat. Otherwise each row is read alone.
-  // Scale rows may be closer than a line, because the scale stream reserves
+  // Scale and index rows may be closer than a line, because the scale stream reserves
   // its beats at issue and can take them at any pace.
   wire ld_empty = (ld_rows == {LROWS_W{1'b0}}) || (ld_bytes == {LBYTES_W{1'b0}});
   wire [7:0] rows_m1 = ld_rows[7:0] - 8'd1;
@@ -253,12 +273,12 @@ module tmx_dma_rd #(
       (ld_stride <= 32'd96);
   wire span = (rows_m1 == 8'd0) ||
       ((ld_stride >= {20'd0, ld_bytes}) && ({1'b0, ld_stride} <= gap_limit) &&
-       ((ld_scale && !ld_sc_trans) || ({1'b0, ld_stride} >= row_lines)) && tr_span);
+       (ld_sstream || ({1'b0, ld_stride} >= row_lines)) && tr_span);
   wire [20:0] span_rows = {13'd0, rows_m1} * {8'd0, ld_stride[12:0]};
   wire [20:0] span_len = {15'd0, ld_addr[5:0]} + span_rows + {9'd0, ld_bytes};
   wire [15:0] span_beats = {1'b0, span_len[20:6]} + {15'd0, span_len[5:0] != 6'd0};
 
-  wire [2:0] ld_mode = (ld_scale && !ld_sc_trans) ?
+  wire [2:0] ld_mode = ld_index ? 3'b110 : (ld_scale && !ld_sc_trans) ?
       {1'b0, ld_kind == LD_SCALE_B, ld_flags[LF_PAIR]} :
       {1'b0, ld_prior && ld_flags[LF_C16], ld_prior || ld_xpose};
 
@@ -284,14 +304,14 @@ module tmx_dma_rd #(
   assign route_to[SA] = (ld_kind == LD_A);
   assign route_to[SB] = (ld_kind == LD_B) || ld_sc_trans;
   assign route_to[SP] = (ld_kind == LD_PARAM) || ld_prior;
-  assign route_to[SS] = ld_scale && !ld_sc_trans;
+  assign route_to[SS] = ld_sstream;
   wire route_drop = ld_killed || ld_empty || (route_to == {STREAMS{1'b0}});
   wire tr_room;
   wire scale_tag_room;
   reg scale_tag_sent_reg;
   wire route_go = |(route_to & (ld_conv ? conv_room : route_room)) &&
       (!ld_xpose || (tr_room && !tr_shape_hold)) &&
-      (!ld_scale || scale_tag_sent_reg || scale_tag_room);
+      (!ld_tag || scale_tag_sent_reg || scale_tag_room);
   wire ld_take = ld_valid_reg && (route_drop || (route_go && (!ld_xpose || tr_last) && part_last));
   wire part_next = ld_valid_reg && !route_drop && route_go && !part_last;
   wire [STREAMS-1:0] route_push = (ld_valid_reg && !route_drop && !ld_conv && route_go) ?
@@ -300,7 +320,7 @@ module tmx_dma_rd #(
 
   // The scale tag goes with a load's first part, because the scale writer
   // takes no line of the load before it
-  wire scale_tag_push = ld_valid_reg && !route_drop && ld_scale && route_go && !scale_tag_sent_reg;
+  wire scale_tag_push = ld_valid_reg && !route_drop && ld_tag && route_go && !scale_tag_sent_reg;
   always @(posedge clk) begin
     if (!rst_n || flush || ld_take) begin
       scale_tag_sent_reg <= 1'b0;
@@ -681,6 +701,12 @@ module tmx_dma_rd #(
       .m_ssw_grp       (m_ssw_grp),
       .m_ssw_slice     (m_ssw_slice),
       .m_ssw_data      (m_ssw_data),
+      .m_isw_valid     (m_isw_valid),
+      .m_isw_ready     (m_isw_ready),
+      .m_isw_half      (m_isw_half),
+      .m_isw_grp       (m_isw_grp),
+      .m_isw_slice     (m_isw_slice),
+      .m_isw_data      (m_isw_data),
       .m_pc_valid      (m_pc_valid),
       .m_pc_ready      (m_pc_ready),
       .m_pc_row        (m_pc_row),

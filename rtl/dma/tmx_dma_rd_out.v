@@ -55,6 +55,12 @@ module tmx_dma_rd_out #(
     m_ssw_grp,
     m_ssw_slice,
     m_ssw_data,
+    m_isw_valid,
+    m_isw_ready,
+    m_isw_half,
+    m_isw_grp,
+    m_isw_slice,
+    m_isw_data,
     m_pc_valid,
     m_pc_ready,
     m_pc_row,
@@ -130,6 +136,14 @@ module tmx_dma_rd_out #(
   output wire [SUB_W-1:0] m_ssw_grp;
   output wire [SLICE_W-1:0] m_ssw_slice;
   output wire [SCL_LINE_W-1:0] m_ssw_data;
+
+  // Index store writes
+  output wire m_isw_valid;
+  input wire m_isw_ready;
+  output wire m_isw_half;
+  output wire [SUB_W-1:0] m_isw_grp;
+  output wire [SSLICE_W-1:0] m_isw_slice;
+  output wire [IDX_LINE_W-1:0] m_isw_data;
 
   // Prior C lines
   output wire m_pc_valid;
@@ -352,6 +366,12 @@ module tmx_dma_rd_out #(
       .m_ssw_grp       (m_ssw_grp),
       .m_ssw_slice     (m_ssw_slice),
       .m_ssw_data      (m_ssw_data),
+      .m_isw_valid     (m_isw_valid),
+      .m_isw_ready     (m_isw_ready),
+      .m_isw_half      (m_isw_half),
+      .m_isw_grp       (m_isw_grp),
+      .m_isw_slice     (m_isw_slice),
+      .m_isw_data      (m_isw_data),
       .m_ld_sdone_valid(m_ld_sdone_valid),
       .m_ld_sdone_half (m_ld_sdone_half)
   );

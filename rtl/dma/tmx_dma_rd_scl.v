@@ -1,10 +1,9 @@
-// Scale store writer. Each realigned line of the scale stream holds the scale
-// bytes of one row, and we gather LANES rows into one of two group buffers
-// while the other goes out on the ssw port, one scale store line per K slice.
+// Scale and index store writer. Each realigned line of the scale stream holds
+// the scale or index bytes of one row, and we gather LANES rows into one of
+// two group buffers while the other goes out, one scale store line per K
+// slice on the ssw port or one index line per sparse slice on the isw port.
 // Rows of the group that the command does not reach and bytes past its row
-// length are written as zeros. A transposed B-scale load instead brings one
-// line per K block with the bytes of the group's LANES columns, which we
-// scatter into the same buffer layout. The last line of a command pulses sdone.
+// length are written as zeros. The last line of a command pulses sdone.
 module tmx_dma_rd_scl #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -26,6 +25,12 @@ module tmx_dma_rd_scl #(
     m_ssw_grp,
     m_ssw_slice,
     m_ssw_data,
+    m_isw_valid,
+    m_isw_ready,
+    m_isw_half,
+    m_isw_grp,
+    m_isw_slice,
+    m_isw_data,
     m_ld_sdone_valid,
     m_ld_sdone_half
 );
@@ -51,6 +56,12 @@ module tmx_dma_rd_scl #(
   output wire [SUB_W-1:0] m_ssw_grp;
   output wire [SLICE_W-1:0] m_ssw_slice;
   output reg [SCL_LINE_W-1:0] m_ssw_data;
+  output wire m_isw_valid;
+  input wire m_isw_ready;
+  output wire m_isw_half;
+  output wire [SUB_W-1:0] m_isw_grp;
+  output wire [SSLICE_W-1:0] m_isw_slice;
+  output reg [IDX_LINE_W-1:0] m_isw_data;
   output reg m_ld_sdone_valid;
   output reg m_ld_sdone_half;
 
@@ -66,22 +77,23 @@ module tmx_dma_rd_scl #(
   localparam integer E_MODE = E_HALF + 1;
   localparam integer M_PAIR = 0;
   localparam integer M_OPB = 1;
-  localparam integer M_TRANS = 2;
+  localparam integer M_INDEX = 2;
 
-  // Scale bytes of one row in a chunk, two per slice at most
+  // A row holds at most two scale bytes per slice, or 8 index bytes per
+  // sparse slice, which is twice as wide
   localparam integer ROW_W = 16 * SLICES;
+  localparam integer IROW_W = SPIDX_W * SSLICES;
+  localparam integer BUF_W = (IROW_W > ROW_W) ? IROW_W : ROW_W;
   localparam integer LAST_SLICE = SLICES - 1;
+  localparam integer LAST_SSLICE = SSLICES - 1;
 
-  // Transposed rows are numbered {group, K block}
-  localparam integer BLOCKS = 2 * SLICES;
-  localparam integer BLOCK_W = $clog2(BLOCKS);
-
-  reg [ROW_W*LANES-1:0] rows_reg[0:1];
+  reg [BUF_W*LANES-1:0] rows_reg[0:1];
   reg [LANES-1:0] loaded_reg[0:1];
   reg [1:0] full_reg;
   reg [1:0] half_reg;
   reg [1:0] op_reg;
   reg [1:0] pair_reg;
+  reg [1:0] index_reg;
   reg [1:0] end_reg;
   reg [SUB_W-1:0] grp_reg[0:1];
   reg [JOB_W-1:0] job_reg[0:1];
@@ -99,45 +111,45 @@ module tmx_dma_rd_scl #(
 
   // Fill
   wire [7:0] head_row = s_data[E_ROW+:8];
-  wire head_trans = s_data[E_MODE+M_TRANS];
   wire [LANE_W-1:0] head_lane = head_row[LANE_W-1:0];
-  wire [BLOCK_W-1:0] head_block = head_row[BLOCK_W-1:0];
-  wire [SUB_W-1:0] head_grp = head_trans ? head_row[BLOCK_W+:SUB_W] : head_row[LANE_W+:SUB_W];
+  wire [SUB_W-1:0] head_grp = head_row[LANE_W+:SUB_W];
   wire unused_row = ^head_row;
-  wire head_first = head_trans ? (head_block == {BLOCK_W{1'b0}}) : (s_data[E_SLICE+:7] == 7'd0);
-  wire head_close = s_data[E_LAST] ||
-      (!head_trans && s_data[E_ROWEND] && (head_lane == LANES[LANE_W-1:0] - 1'b1));
+  wire head_first = (s_data[E_SLICE+:7] == 7'd0);
+  wire head_close = s_data[E_LAST] || (s_data[E_ROWEND] && (head_lane == LANES[LANE_W-1:0] - 1'b1));
   wire can_fill = !full_reg[fill_sel_reg];
-
-  // A transposed group ends where the next one begins, so its buffer closes
-  // when the first block of the next group arrives, and that line waits
-  wire head_break = s_valid && !head_killed && can_fill && head_trans && head_first &&
-      (loaded_reg[fill_sel_reg] != {LANES{1'b0}});
-  wire fill = s_valid && !head_killed && can_fill && !head_break;
-  assign s_pop = s_valid && (head_killed || (can_fill && !head_break));
+  wire fill = s_valid && !head_killed && can_fill;
+  assign s_pop = s_valid && (head_killed || can_fill);
 
   // Emit
   wire emit_full = full_reg[emit_sel_reg];
+  wire emit_index = index_reg[emit_sel_reg];
   wire emit_drop = emit_full && emit_killed && !shown_reg;
-  assign m_ssw_valid = emit_full && !emit_drop;
-  wire emit_take = m_ssw_valid && m_ssw_ready;
-  wire emit_done = emit_take && (slice_reg == LAST_SLICE[SLICE_W-1:0]);
+  wire emit_valid = emit_full && !emit_drop;
+  assign m_ssw_valid = emit_valid && !emit_index;
+  assign m_isw_valid = emit_valid && emit_index;
+  wire emit_take = (m_ssw_valid && m_ssw_ready) || (m_isw_valid && m_isw_ready);
+  wire emit_end = emit_index ? (slice_reg == LAST_SSLICE[SLICE_W-1:0]) :
+      (slice_reg == LAST_SLICE[SLICE_W-1:0]);
+  wire emit_done = emit_take && emit_end;
   wire emit_free = emit_done || emit_drop;
 
   assign m_ssw_half  = half_reg[emit_sel_reg];
   assign m_ssw_op    = op_reg[emit_sel_reg];
   assign m_ssw_grp   = grp_reg[emit_sel_reg];
   assign m_ssw_slice = slice_reg;
+  assign m_isw_half  = half_reg[emit_sel_reg];
+  assign m_isw_grp   = grp_reg[emit_sel_reg];
+  assign m_isw_slice = slice_reg[SSLICE_W-1:0];
 
-  // Line of the current slice: the slice's first block in the low byte of
-  // each row, its second block in the high byte for FP4 pairs
-  reg [ROW_W-1:0] row_bytes;
+  // Scale line of the current slice: the slice's first block in the low
+  // byte of each row, its second block in the high byte for FP4 pairs
+  reg [BUF_W-1:0] row_bytes;
   integer lane;
   integer slice;
   always @* begin
     m_ssw_data = {SCL_LINE_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      row_bytes = rows_reg[emit_sel_reg][ROW_W*lane+:ROW_W];
+      row_bytes = rows_reg[emit_sel_reg][BUF_W*lane+:BUF_W];
       for (slice = 0; slice < SLICES; slice = slice + 1) begin
         if (loaded_reg[emit_sel_reg][lane] && (slice_reg == slice[SLICE_W-1:0])) begin
           if (pair_reg[emit_sel_reg]) begin
@@ -145,6 +157,22 @@ module tmx_dma_rd_scl #(
           end else begin
             m_ssw_data[16*lane+:8] = row_bytes[8*slice+:8];
           end
+        end
+      end
+    end
+  end
+
+  // Index line of the current sparse slice, 8 bytes of each column
+  reg [BUF_W-1:0] index_bytes;
+  integer column;
+  integer sslice;
+  always @* begin
+    m_isw_data = {IDX_LINE_W{1'b0}};
+    for (column = 0; column < LANES; column = column + 1) begin
+      index_bytes = rows_reg[emit_sel_reg][BUF_W*column+:BUF_W];
+      for (sslice = 0; sslice < SSLICES; sslice = sslice + 1) begin
+        if (loaded_reg[emit_sel_reg][column] && (slice_reg == sslice[SLICE_W-1:0])) begin
+          m_isw_data[SPIDX_W*column+:SPIDX_W] = index_bytes[SPIDX_W*sslice+:SPIDX_W];
         end
       end
     end
@@ -158,6 +186,7 @@ module tmx_dma_rd_scl #(
       half_reg         <= 2'b00;
       op_reg           <= 2'b00;
       pair_reg         <= 2'b00;
+      index_reg        <= 2'b00;
       end_reg          <= 2'b00;
       fill_sel_reg     <= 1'b0;
       emit_sel_reg     <= 1'b0;
@@ -171,7 +200,7 @@ module tmx_dma_rd_scl #(
         job_reg[b]    <= {JOB_W{1'b0}};
       end
     end else begin
-      shown_reg <= m_ssw_valid && !m_ssw_ready;
+      shown_reg <= emit_valid && !emit_take;
       m_ld_sdone_valid <= emit_done && end_reg[emit_sel_reg] && !emit_killed;
       m_ld_sdone_half <= half_reg[emit_sel_reg];
 
@@ -186,39 +215,30 @@ module tmx_dma_rd_scl #(
       end
 
       if (fill && head_first) begin
-        if (head_trans) begin
-          loaded_reg[fill_sel_reg] <= {LANES{1'b1}};
-        end else begin
-          loaded_reg[fill_sel_reg][head_lane] <= 1'b1;
-        end
-        half_reg[fill_sel_reg] <= s_data[E_HALF];
-        op_reg[fill_sel_reg]   <= s_data[E_MODE+M_OPB];
-        pair_reg[fill_sel_reg] <= s_data[E_MODE+M_PAIR];
-        grp_reg[fill_sel_reg]  <= head_grp;
-        job_reg[fill_sel_reg]  <= s_data[E_JOB+:JOB_W];
+        loaded_reg[fill_sel_reg][head_lane] <= 1'b1;
+        half_reg[fill_sel_reg]  <= s_data[E_HALF];
+        op_reg[fill_sel_reg]    <= s_data[E_MODE+M_OPB];
+        pair_reg[fill_sel_reg]  <= s_data[E_MODE+M_PAIR];
+        index_reg[fill_sel_reg] <= s_data[E_MODE+M_INDEX];
+        grp_reg[fill_sel_reg]   <= head_grp;
+        job_reg[fill_sel_reg]   <= s_data[E_JOB+:JOB_W];
       end
-      if ((fill && head_close) || head_break) begin
+      if (fill && head_close) begin
         full_reg[fill_sel_reg] <= 1'b1;
-        end_reg[fill_sel_reg]  <= fill && s_data[E_LAST];
+        end_reg[fill_sel_reg]  <= s_data[E_LAST];
         fill_sel_reg           <= !fill_sel_reg;
       end
     end
   end
 
-  // Row bytes need no reset, the loaded marks cover them. The first block
-  // of a transposed group clears the blocks after it.
+  // Row bytes need no reset, the loaded marks cover them. The realigner
+  // zero-fills each line past its row, so the bytes past a short index row
+  // arrive as zeros.
   integer row;
-  integer block;
   always @(posedge clk) begin
     for (row = 0; row < LANES; row = row + 1) begin
-      if (fill && !head_trans && head_first && (head_lane == row[LANE_W-1:0])) begin
-        rows_reg[fill_sel_reg][ROW_W*row+:ROW_W] <= s_data[E_DATA+:ROW_W];
-      end
-      for (block = 0; block < BLOCKS; block = block + 1) begin
-        if (fill && head_trans && (head_first || (head_block == block[BLOCK_W-1:0]))) begin
-          rows_reg[fill_sel_reg][ROW_W*row+8*block+:8] <=
-              (head_block == block[BLOCK_W-1:0]) ? s_data[E_DATA+8*row+:8] : 8'd0;
-        end
+      if (fill && head_first && (head_lane == row[LANE_W-1:0])) begin
+        rows_reg[fill_sel_reg][BUF_W*row+:BUF_W] <= s_data[E_DATA+:BUF_W];
       end
     end
   end
