@@ -569,6 +569,33 @@ tmx_load_ref #(LANES, SPM_KB) reference;
         if (tap == 8) want = 256'hDB_DA_D9;
         compare(lines, 0, tap, want, "im2col");
       end
+
+      // 2:4 index tile of three column-strided columns with a short row:
+      // the first column holds the index byte 0x0D of the interface
+      // example, and column c sits at bits 64*(c mod LANES) of the line of
+      // group c div LANES, given in parts of 256 bits
+      begin
+        int parts = (IDX_LINE_W + 255) / 256;
+        bit [7:0] index_bytes[3][3] = '{'{8'h0D, 8'h4E, 8'h93}, '{8'hE4, 8'h00, 8'hFF},
+                                        '{8'h1B, 8'h72, 8'hA5}};
+        for (int column = 0; column < 3; column++)
+        for (int b = 0; b < 3; b++)
+        image.write_byte(40'hA000 + 40'(5 * column + b), index_bytes[column][b]);
+        value = command(LD_INDEX, 40'hA000, 3, 3, 5, '0);
+        lines_of(value, memory, lines);
+        count(lines, ((3 + LANES - 1) / LANES) * SSLICES * parts, "index");
+        for (int group = 0; group < (3 + LANES - 1) / LANES; group++)
+        for (int k = 0; k < SSLICES; k++)
+        for (int part = 0; part < parts; part++) begin
+          want = '0;
+          for (int column = group * LANES; column < group * LANES + LANES && column < 3; column++) begin
+            int at = 64 * (column % LANES) - 256 * part;
+            if (k == 0 && at >= 0 && at < 256)
+              for (int b = 0; b < 3; b++) want[at+8*b+:8] = index_bytes[column][b];
+          end
+          compare(lines, group, k * parts + part, want, "index");
+        end
+      end
     endfunction
 
     virtual function int run(tmx_model model, int jobs);

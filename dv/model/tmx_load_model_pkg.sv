@@ -9,8 +9,11 @@ package tmx_load_model_pkg;
   endclass
 
   // One written unit of a load. The row is the destination row (scratchpad
-  // and prior C), the row group (scale store) or the column (parameters), and
-  // the slice is the K slice, the C line or 0 for a parameter record.
+  // and prior C), the row group (scale and index store) or the column
+  // (parameters), and the slice is the K slice, the C line or 0 for a
+  // parameter record. An index line is wider than 256 bits in the shipped
+  // build, so it is given as parts of 256 bits: part p of the line of sparse
+  // slice k has slice k * IDX_PARTS + p.
   typedef struct {
     int row;
     int slice;
@@ -251,7 +254,7 @@ package tmx_load_model_pkg;
     endfunction
 
     function string check_command(command_t c);
-      if (c.kind > LD_SCALE_B) return "unknown load kind";
+      if (c.kind > LD_INDEX) return "unknown load kind";
       if (c.rows == 0) return "zero rows";
       if (c.bytes == 0) return "zero bytes per row";
       if (conv(c) && trans(c)) return "LF_CONV and LF_TRANS together";
@@ -266,6 +269,8 @@ package tmx_load_model_pkg;
         return "LF_NIBBLE on an im2col or transposed load";
       if (c.kind == LD_PARAM && (c.rows != 1 || c.bytes % 16 != 0))
         return "parameter load that is not one row of whole records";
+      if (c.kind == LD_INDEX && c.bytes > CHUNK_BYTES / 8)
+        return "index row longer than the index tile of a chunk";
       return "";
     endfunction
 
@@ -349,6 +354,37 @@ package tmx_load_model_pkg;
       end
     endfunction
 
+    // Index store lines: line {g, k} holds index bytes 8k to 8k+7 of column
+    // c of group g at bits SPIDX_W*(c mod LANES), zero past the row's length
+    // and for columns past the tile's rows. Every sparse slice of the chunk
+    // is written.
+    localparam int IDX_PARTS = (IDX_LINE_W + 255) / 256;
+
+    function void index_lines(command_t c, tmx_load_source memory, ref tmx_load_line_t lines[$]);
+      int groups = (c.rows + LANES - 1) / LANES;
+      for (int group = 0; group < groups; group++) begin
+        for (int k = 0; k < SSLICES; k++) begin
+          bit [IDX_LINE_W-1:0] full = '0;
+          for (int i = 0; i < LANES; i++) begin
+            int column = group * LANES + i;
+            if (column >= c.rows) break;
+            for (int b = 0; b < SPIDX_W / 8; b++)
+            full[SPIDX_W*i+8*b+:8] = row_byte(c, memory, column, (SPIDX_W / 8) * k + b);
+          end
+          for (int part = 0; part < IDX_PARTS; part++) begin
+            tmx_load_line_t line;
+            line.row   = group;
+            line.slice = k * IDX_PARTS + part;
+            line.data  = '0;
+            for (int bit_index = 0; bit_index < 256; bit_index++)
+            if (256 * part + bit_index < IDX_LINE_W)
+              line.data[bit_index] = full[256*part+bit_index];
+            lines.push_back(line);
+          end
+        end
+      end
+    endfunction
+
     // Parameter records, one per 16 bytes, numbered row after row
     function void record_lines(command_t c, tmx_load_source memory, ref tmx_load_line_t lines[$]);
       int records = c.bytes / 16;
@@ -379,6 +415,7 @@ package tmx_load_model_pkg;
         if (trans(c)) trans_lines(c, memory, lines);
         else tile_lines(c, memory, lines);
         LD_PARAM: record_lines(c, memory, lines);
+        LD_INDEX: index_lines(c, memory, lines);
         default: scale_lines(c, memory, lines);
       endcase
       return "";

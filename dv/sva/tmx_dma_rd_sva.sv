@@ -173,15 +173,20 @@ module tmx_dma_rd_sva #(
                    (ld_bytes >= 12'd1) && (ld_bytes <= CHUNK_BYTES))
   else $error("tile load larger than the scratchpad tile");
   a_ld_kind :
-  assert property (s_ld_valid |-> ld_kind <= 3'd5)
+  assert property (s_ld_valid |-> ld_kind <= 3'd6)
   else $error("unknown load kind");
   a_ld_scale :
-  assert property (s_ld_valid && (ld_kind >= 3'd4) && !ld_flags[3] |->
+  assert property (s_ld_valid && ((ld_kind == 3'd4) || (ld_kind == 3'd5)) && !ld_flags[3] |->
                    (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= (ld_flags[1] ? 2 * SLICES : SLICES)))
   else $error("scale load larger than the scale store of one tile");
+  a_ld_index :
+  assert property (s_ld_valid && (ld_kind == 3'd6) |->
+                   (ld_rows >= 10'd1) && (ld_rows <= BLK) && (ld_bytes >= 12'd1) &&
+                   (ld_bytes <= CHUNK_BYTES / 8) && (ld_flags == 4'd0))
+  else $error("index load larger than the index tile of a chunk, or with flags");
   a_ld_scale_trans :
-  assert property (s_ld_valid && (ld_kind >= 3'd4) && ld_flags[3] |->
+  assert property (s_ld_valid && ((ld_kind == 3'd4) || (ld_kind == 3'd5)) && ld_flags[3] |->
                    (ld_kind == 3'd5) && (ld_rows >= 10'd1) &&
                    (ld_rows <= (ld_flags[1] ? 2 * SLICES : SLICES)) && (ld_bytes >= 12'd1) &&
                    (ld_bytes <= BLK))
@@ -453,50 +458,84 @@ bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (
     .out_room       (out_room)
 );
 
-// Scale writer: the K blocks of a transposed group fill one buffer in order
+// Scale and index writer: a buffer takes rows of one group and one kind,
+// and the index port holds its line until it is taken
 module tmx_dma_rd_scl_sva #(
-    parameter integer SUB_W = 4
+    parameter integer SUB_W = 4,
+    parameter integer SSLICE_W = 2,
+    parameter integer IDX_LINE_W = 512
 ) (
     input wire clk,
     input wire rst_n,
     input wire flush,
     input wire fill,
-    input wire head_trans,
     input wire head_first,
-    input wire head_break,
     input wire started,
     input wire [SUB_W-1:0] fill_grp,
-    input wire [SUB_W-1:0] head_grp
+    input wire [SUB_W-1:0] head_grp,
+    input wire fill_index,
+    input wire head_index,
+    input wire m_isw_valid,
+    input wire m_isw_ready,
+    input wire m_isw_half,
+    input wire [SUB_W-1:0] m_isw_grp,
+    input wire [SSLICE_W-1:0] m_isw_slice,
+    input wire [IDX_LINE_W-1:0] m_isw_data,
+    input wire m_ssw_valid
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || flush);
 
-  a_trans_group :
-  assert property (fill && head_trans && !head_first |-> started && (fill_grp == head_grp))
-  else $error("transposed scale block joins a buffer of another group");
-  a_trans_break :
-  assert property (head_break |-> head_trans && head_first && started && !fill)
-  else $error("scale buffer closed without the next group's first block");
-  c_trans_break :
-  cover property (head_break);
+  a_fill_group :
+  assert property (fill && head_first && started |-> (fill_grp == head_grp) &&
+                   (fill_index == head_index))
+  else $error("row joins a buffer of another group or kind");
+  a_isw_stable :
+  assert property (m_isw_valid && !m_isw_ready |=> m_isw_valid && $stable(
+      m_isw_data
+  ) && $stable(
+      m_isw_half
+  ) && $stable(
+      m_isw_grp
+  ) && $stable(
+      m_isw_slice
+  ))
+  else $error("index line changed before it was taken");
+  a_isw_known :
+  assert property (m_isw_valid |-> !$isunknown(m_isw_data))
+  else $error("index line with unknown bits");
+  a_isw_one_port :
+  assert property (!(m_isw_valid && m_ssw_valid))
+  else $error("scale and index lines offered together");
+  c_isw_refused :
+  cover property (m_isw_valid && !m_isw_ready);
 
 endmodule
 
 bind tmx_dma_rd_scl tmx_dma_rd_scl_sva #(
-    .SUB_W(SUB_W)
+    .SUB_W(SUB_W),
+    .SSLICE_W(SSLICE_W),
+    .IDX_LINE_W(IDX_LINE_W)
 ) u_tmx_dma_rd_scl_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .fill      (fill),
-    .head_trans(head_trans),
-    .head_first(head_first),
-    .head_break(head_break),
-    .started   (loaded_reg[fill_sel_reg] != {LANES{1'b0}}),
-    .fill_grp  (grp_reg[fill_sel_reg]),
-    .head_grp  (head_grp)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .fill       (fill),
+    .head_first (head_first),
+    .started    (loaded_reg[fill_sel_reg] != {LANES{1'b0}}),
+    .fill_grp   (grp_reg[fill_sel_reg]),
+    .head_grp   (head_grp),
+    .fill_index (index_reg[fill_sel_reg]),
+    .head_index (s_data[E_MODE+M_INDEX]),
+    .m_isw_valid(m_isw_valid),
+    .m_isw_ready(m_isw_ready),
+    .m_isw_half (m_isw_half),
+    .m_isw_grp  (m_isw_grp),
+    .m_isw_slice(m_isw_slice),
+    .m_isw_data (m_isw_data),
+    .m_ssw_valid(m_ssw_valid)
 );
 
 // Line queue occupancy

@@ -7,6 +7,7 @@ localparam int KIND_PARAM = 2;
 localparam int KIND_PRIOR = 3;
 localparam int KIND_SCALE_A = 4;
 localparam int KIND_SCALE_B = 5;
+localparam int KIND_INDEX = 6;
 
 class ld_load;
   int seq;
@@ -109,6 +110,10 @@ class ld_load;
     return kind == KIND_SCALE_A || kind == KIND_SCALE_B;
   endfunction
 
+  function bit is_index();
+    return kind == KIND_INDEX;
+  endfunction
+
   function bit rows_written(int first, int last);
     for (int r = first; r <= last; r++)
     for (int l = 0; l < lines(); l++) if (!written.exists(r * 64 + l)) return 0;
@@ -131,7 +136,10 @@ class dma_load;
   ld_load active_param[2];
   ld_load active_scale[4];
   ld_load active_prior;
+  ld_load active_index[2];
   int slices;
+  int sslices;
+  int idx_line_w;
 
   // Descriptor reads
   addr_t dsc_queue[$];
@@ -147,6 +155,8 @@ class dma_load;
   // port is always ready
   int compute_period = 0;
   int ssw_ready_pct = 70;
+  int isw_ready_pct = 70;
+  int isw_refusals;
   int pc_ready_pct = 70;
   int dsc_valid_pct = 20;
 
@@ -227,6 +237,7 @@ class dma_load;
   // Expected lines, records and readable beats come from the reference
   // checker, which models the load commands from their specification
   function int scale_groups(ld_load load);
+    if (load.is_index()) return (load.rows + lanes - 1) / lanes;
     if (load.tr_scale) return (load.bytes + lanes - 1) / lanes;
     return (load.rows + lanes - 1) / lanes;
   endfunction
@@ -302,6 +313,7 @@ class dma_load;
   function bit target_free(ld_load load);
     if (load.kind == KIND_PARAM) return active_param[load.half] == null;
     if (load.kind == KIND_PRIOR) return active_prior == null;
+    if (load.is_index()) return active_index[load.half] == null;
     if (load.is_scale()) return active_scale[2*load.half+load.kind-KIND_SCALE_A] == null;
     return active[target(load)] == null;
   endfunction
@@ -309,6 +321,7 @@ class dma_load;
   function void set_active(ld_load load, ld_load value);
     if (load.kind == KIND_PARAM) active_param[load.half] = value;
     else if (load.kind == KIND_PRIOR) active_prior = value;
+    else if (load.is_index()) active_index[load.half] = value;
     else if (load.is_scale()) active_scale[2*load.half+load.kind-KIND_SCALE_A] = value;
     else active[target(load)] = value;
   endfunction
@@ -318,6 +331,7 @@ class dma_load;
     vif.ld_cmd <= 0;
     vif.spw_ready <= 0;
     vif.ssw_ready <= 0;
+    vif.isw_ready <= 0;
     vif.pc_ready <= 0;
     vif.dsc_valid <= 0;
     vif.dsc_addr <= 0;
@@ -330,6 +344,8 @@ class dma_load;
     active_param[1] = null;
     for (int t = 0; t < 4; t++) active_scale[t] = null;
     active_prior = null;
+    active_index[0] = null;
+    active_index[1] = null;
     cmd_index = loads.size();
   endfunction
 
@@ -559,13 +575,56 @@ class dma_load;
         end
       end
     end
+    // Index store lines, each checked as parts of 256 bits
+    if (vif.isw_valid && !vif.isw_ready) isw_refusals++;
+    if (vif.isw_valid && vif.isw_ready) begin
+      ld_load load = active_index[vif.isw_half];
+      int group = vif.isw_grp;
+      int slice = int'(vif.isw_slice) & ((1 << $clog2(sslices)) - 1);
+      lines_seen++;
+      last_line_cycle = cycle;
+      if (load == null) begin
+        fail($sformatf(
+             "index line half %0d group %0d slice %0d with no load", vif.isw_half, group, slice));
+      end else if (group >= scale_groups(load) || slice >= sslices) begin
+        fail($sformatf(
+             "job %0d index line group %0d slice %0d outside %0d rows",
+             load.job,
+             group,
+             slice,
+             load.rows
+             ));
+      end else if (load.written.exists(group * 64 + slice)) begin
+        fail($sformatf(
+             "job %0d index line group %0d slice %0d written twice", load.job, group, slice));
+      end else begin
+        int parts = (idx_line_w + 255) / 256;
+        for (int part = 0; part < parts; part++) begin
+          bit [255:0] got = 0;
+          string text;
+          for (int b = 0; b < 256 && 256 * part + b < idx_line_w; b++)
+          got[b] = vif.isw_data[256*part+b];
+          text = reference.check_line(load.ref_load, group, slice * parts + part, got);
+          if (text != "")
+            fail($sformatf("job %0d index line, reference: %s", load.job, text));
+        end
+        load.written[group*64+slice] = 1;
+        if (stopped_for(load, late_line_limit)) begin
+          late_lines++;
+          if (late_lines == 1)
+            fail($sformatf("index line of stopped job %0d written late in the drain", load.job));
+        end
+      end
+    end
+
     if (vif.sdone_valid) begin
       ld_load load = null;
       reports++;
-      // Scale commands finish in command order, so the oldest active one of
-      // the half is the one reported
-      for (int op = 0; op < 2; op++) begin
-        ld_load candidate = active_scale[2*vif.sdone_half+op];
+      // Scale and index commands finish in command order, so the oldest
+      // active one of the half is the one reported
+      for (int op = 0; op < 3; op++) begin
+        ld_load candidate = (op == 2) ? active_index[vif.sdone_half] :
+            active_scale[2*vif.sdone_half+op];
         if (candidate != null && (load == null || candidate.seq < load.seq ||
                                   (candidate.seq == load.seq && candidate.cmd_order < load.cmd_order)))
           load = candidate;
@@ -576,7 +635,7 @@ class dma_load;
         fail($sformatf("scale done for idle half %0d", vif.sdone_half));
       end else begin
         for (int g = 0; g < scale_groups(load); g++)
-        for (int l = 0; l < slices; l++)
+        for (int l = 0; l < (load.is_index() ? sslices : slices); l++)
         if (!load.written.exists(g * 64 + l)) begin
           fail($sformatf(
                "job %0d: scale done before group %0d slice %0d was written", load.job, g, l));
@@ -651,6 +710,7 @@ class dma_load;
     if (compute_period > 0) ready = (cycle % compute_period == 0) ? 4'b1100 : 4'b1111;
     vif.spw_ready <= ready;
     vif.ssw_ready <= chance(ssw_ready_pct);
+    vif.isw_ready <= chance(isw_ready_pct);
     vif.pc_ready  <= chance(pc_ready_pct);
 
     if (!(vif.ld_valid && !vif.ld_ready)) begin

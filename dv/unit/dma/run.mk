@@ -47,7 +47,10 @@ TESTS := \
 	unit:xf_trans_ragged4:1 unit:xf_trans_ragged8:1 unit:xf_trans_ragged16:1 layout:xf_trans_ragged4:2 \
 	layout:xf_trans_ragged8:2 layout:xf_trans_ragged16:2 unit:xf_trans_rready:1 unit:xf_trans_rready16:1 \
 	unit:xf_conv_s2_d2:1 layout:xf_conv_s2_d2:2 unit:xf_conv_rate_s2:1 \
-	unit:xf_conv_tap:1 unit:xf_conv_tap:2 layout:xf_conv_tap:3
+	unit:xf_conv_tap:1 unit:xf_conv_tap:2 layout:xf_conv_tap:3 \
+	unit:sp_index:1 unit:sp_index:2 layout:sp_index:3 unit:sp_index_stall:1 layout:sp_index_stall:2 \
+	unit:sp_index_slverr:1 unit:sp_index_decerr:2 layout:sp_index_slverr:3 unit:sp_index_abort:1 \
+	unit:sp_index_abort:2 layout:sp_index_abort:3 unit:sp_index_rate:1
 
 .PHONY: run build
 

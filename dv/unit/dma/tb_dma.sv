@@ -7,6 +7,7 @@
 `include "dma_sem.svh"
 `include "dma_unit_tests.svh"
 `include "dma_xfer_tests.svh"
+`include "dma_sparse_tests.svh"
 
 module tb_dma #(
     parameter integer LANES  = 8,
@@ -91,6 +92,12 @@ module tb_dma #(
       .m_ssw_grp       (bus.ssw_grp[SUB_W-1:0]),
       .m_ssw_slice     (bus.ssw_slice[SLICE_W-1:0]),
       .m_ssw_data      (bus.ssw_data[SCL_LINE_W-1:0]),
+      .m_isw_valid     (bus.isw_valid),
+      .m_isw_ready     (bus.isw_ready),
+      .m_isw_half      (bus.isw_half),
+      .m_isw_grp       (bus.isw_grp[SUB_W-1:0]),
+      .m_isw_slice     (bus.isw_slice[SSLICE_W-1:0]),
+      .m_isw_data      (bus.isw_data[IDX_LINE_W-1:0]),
       .m_pc_valid      (bus.pc_valid),
       .m_pc_ready      (bus.pc_ready),
       .m_pc_row        (bus.pc_row[BLK_W-1:0]),
@@ -135,7 +142,7 @@ module tb_dma #(
   dma_store store;
   sem_tests sem;
   dma_load load;
-  xfer_tests tests;
+  sparse_tests tests;
   tmx_load_model_pkg::tmx_load_ref #(LANES, SPM_KB) load_model;
 
   initial begin
@@ -150,6 +157,8 @@ module tb_dma #(
     load.reference = new(load_model, mem);
     store.load = load;
     load.slices = SLICES;
+    load.sslices = SSLICES;
+    load.idx_line_w = IDX_LINE_W;
     load.trace = $test$plusargs("trace");
     tests = new(bus, mem, store, load);
     tests.blk = BLK;
@@ -247,6 +256,12 @@ module tb_dma #(
       "xf_conv_s2_d2": tests.test_conv_s2_d2();
       "xf_conv_rate_s2": tests.test_conv_rate_s2(64);
       "xf_conv_tap": tests.test_conv_tap(16);
+      "sp_index": tests.test_index();
+      "sp_index_stall": tests.test_index_stall();
+      "sp_index_slverr": tests.test_index_error(2'b10);
+      "sp_index_decerr": tests.test_index_error(2'b11);
+      "sp_index_abort": tests.test_index_abort();
+      "sp_index_rate": tests.test_index_rate();
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",

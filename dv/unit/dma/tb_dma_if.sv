@@ -10,6 +10,8 @@ interface tb_dma_if (
   localparam integer PARAM_W = 128;
   localparam integer SCL_LINE_W = 128;
   localparam integer SUB_W = 4;
+  localparam integer SSLICE_W = 2;
+  localparam integer IDX_LINE_W = 512;
   localparam integer PC_LINE_W = 4;
   localparam integer SOUT_W = 32;
   localparam integer SOUT_CNT_W = 3;
@@ -91,6 +93,12 @@ interface tb_dma_if (
   logic [SUB_W-1:0] ssw_grp;
   logic [SLICE_W-1:0] ssw_slice;
   logic [SCL_LINE_W-1:0] ssw_data;
+  logic isw_valid;
+  logic isw_ready;
+  logic isw_half;
+  logic [SUB_W-1:0] isw_grp;
+  logic [SSLICE_W-1:0] isw_slice;
+  logic [IDX_LINE_W-1:0] isw_data;
   logic pc_valid;
   logic pc_ready;
   logic [BLK_W-1:0] pc_row;
