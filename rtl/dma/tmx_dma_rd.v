@@ -230,6 +230,7 @@ module tmx_dma_rd #(
   // plain scale load, with their own mode bit
   wire ld_sstream = (ld_scale && !ld_sc_trans) || ld_index;
   wire ld_tag = ld_scale || ld_index;
+
   reg tr_khalf_reg;
   wire tr_two_halves = (ld_cmd_reg[L_ROWS+:LROWS_W] > 10'd256);
   wire tr_last = tr_khalf_reg || !tr_two_halves;
@@ -259,8 +260,8 @@ module tmx_dma_rd #(
 
   // Read mode. Rows at most 64 bytes apart are read as one span when the
   // span yields at most two lines per beat. Otherwise each row is read alone.
-  // Scale and index rows may be closer than a line, because the scale stream reserves
-  // its beats at issue and can take them at any pace.
+  // Scale and index rows may be closer than a line, because the scale
+  // stream reserves its beats at issue and can take them at any pace.
   wire ld_empty = (ld_rows == {LROWS_W{1'b0}}) || (ld_bytes == {LBYTES_W{1'b0}});
   wire [7:0] rows_m1 = ld_rows[7:0] - 8'd1;
   wire [6:0] lines_m1 = ld_bytes[LBYTES_W-1:5] - {6'd0, ld_bytes[4:0] == 5'd0};
