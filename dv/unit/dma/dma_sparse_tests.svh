@@ -213,6 +213,47 @@ class sparse_tests extends xfer_tests;
     return 0;
   endfunction
 
+  // Reset while index tiles load, then sparse jobs from the first cycle
+  // after reset
+  task test_index_reset();
+    longint start;
+    sparse_jobs(0, 6);
+    pick_index_victim();
+    start = store.cycle;
+    while (!index_read_open()) begin
+      @(posedge vif.clk);
+      if (store.cycle - start > watchdog) begin
+        store.fail("no index read was ever outstanding");
+        return;
+      end
+    end
+    $display("[%0d] reset with index reads outstanding", store.cycle);
+    vif.rst_n <= 0;
+    wait_cycles(1);
+    store.abandon();
+    load.abandon();
+    wait_cycles(3);
+    mem.writes.delete();
+    mem.acked.delete();
+    store.blocks.delete();
+    load.loads.delete();
+    load.dsc_queue.delete();
+    load.dsc_sent.delete();
+    load.dsc_index = 0;
+    load.dsc_done = 0;
+    load.cmd_index = 0;
+    store.cmd_index = 0;
+    store.data_index = 0;
+    store.oldest_seq = 0;
+    store.next_seq = 0;
+    store.cmd_valid_pct = 100;
+    load.ld_valid_pct = 100;
+    sparse_jobs(0, 2);
+    vif.rst_n <= 1;
+    wait_done("index after reset");
+    finish_checks("index reset");
+  endtask
+
   // Load rate of packed 128-column index tiles at 120 cycles of read latency
   // and three beats in four, with the index store always ready
   task test_index_rate();

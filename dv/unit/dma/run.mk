@@ -50,7 +50,8 @@ TESTS := \
 	unit:xf_conv_tap:1 unit:xf_conv_tap:2 layout:xf_conv_tap:3 \
 	unit:sp_index:1 unit:sp_index:2 layout:sp_index:3 unit:sp_index_stall:1 layout:sp_index_stall:2 \
 	unit:sp_index_slverr:1 unit:sp_index_decerr:2 layout:sp_index_slverr:3 unit:sp_index_abort:1 \
-	unit:sp_index_abort:2 layout:sp_index_abort:3 unit:sp_index_rate:1
+	unit:sp_index_abort:2 layout:sp_index_abort:3 unit:sp_index_rate:1 unit:sp_index_reset:1 \
+	layout:sp_index_reset:2
 
 .PHONY: run build
 

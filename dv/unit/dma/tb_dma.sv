@@ -262,6 +262,7 @@ module tb_dma #(
       "sp_index_decerr": tests.test_index_error(2'b11);
       "sp_index_abort": tests.test_index_abort();
       "sp_index_rate": tests.test_index_rate();
+      "sp_index_reset": tests.test_index_reset();
       default: store.fail({"unknown test ", name});
     endcase
     $display("%s: %0d loads, %0d lines, %0d reports, %0d descriptors, peak %0d reads in flight",
