@@ -588,9 +588,10 @@ tmx_load_ref #(LANES, SPM_KB) reference;
         for (int k = 0; k < SSLICES; k++)
         for (int part = 0; part < parts; part++) begin
           want = '0;
-          for (int column = group * LANES; column < group * LANES + LANES && column < 3; column++) begin
-            int at = 64 * (column % LANES) - 256 * part;
-            if (k == 0 && at >= 0 && at < 256)
+          for (int lane = 0; lane < LANES; lane++) begin
+            int column = group * LANES + lane;
+            int at = 64 * lane - 256 * part;
+            if (column < 3 && k == 0 && at >= 0 && at < 256)
               for (int b = 0; b < 3; b++) want[at+8*b+:8] = index_bytes[column][b];
           end
           compare(lines, group, k * parts + part, want, "index");

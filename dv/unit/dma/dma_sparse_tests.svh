@@ -174,7 +174,8 @@ class sparse_tests extends xfer_tests;
       end
     end
     wait_cycles($urandom_range(3));
-    $display("[%0d] abort with %0d scale stream reads outstanding", store.cycle, scale_reads_open());
+    $display("[%0d] abort with %0d scale stream reads outstanding", store.cycle,
+             scale_reads_open());
     store.draining = 1;
     store.drain_cycle = store.cycle + 1;
     store.drain_seq = store.oldest_seq;
