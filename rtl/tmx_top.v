@@ -211,10 +211,6 @@ module tmx_top #(
   wire [  SSLICE_W-1:0] isw_slice;
   wire [IDX_LINE_W-1:0] isw_data;
 
-  assign pre_valid = 1'b0;
-  assign pre_half  = 1'b0;
-  assign pre_ti    = {SUB_W{1'b0}};
-  assign pre_line  = {SLICE_W{1'b0}};
   assign isw_valid = 1'b0;
   assign isw_half  = 1'b0;
   assign isw_grp   = {SUB_W{1'b0}};
@@ -428,6 +424,10 @@ module tmx_top #(
       .m_step_aload    (step_aload),
       .m_step_k        (step_k),
       .m_step_tag      (step_tag),
+      .m_pre_valid     (pre_valid),
+      .m_pre_half      (pre_half),
+      .m_pre_ti        (pre_ti),
+      .m_pre_line      (pre_line),
       .m_blk_valid     (blk_valid),
       .m_blk_par       (blk_par),
       .m_blk_info      (blk_info),

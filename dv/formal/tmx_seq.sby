@@ -13,8 +13,8 @@ depth 12
 smtbmc yices
 
 [script]
-layout: read_slang -D FORMAL -G LANES=2 -G SPM_KB=16 --top tmx_seq tmx_fifo.v tmx_seq.v tmx_seq_load.v tmx_seq_step.v tmx_seq_conv.v tmx_seq_sva.sv
-ship: read_slang -D FORMAL -G LANES=8 -G SPM_KB=128 --top tmx_seq tmx_fifo.v tmx_seq.v tmx_seq_load.v tmx_seq_step.v tmx_seq_conv.v tmx_seq_sva.sv
+layout: read_slang -D FORMAL -G LANES=2 -G SPM_KB=16 --top tmx_seq tmx_fifo.v tmx_seq.v tmx_seq_load.v tmx_seq_addr.v tmx_seq_step.v tmx_seq_conv.v tmx_seq_sva.sv
+ship: read_slang -D FORMAL -G LANES=8 -G SPM_KB=128 --top tmx_seq tmx_fifo.v tmx_seq.v tmx_seq_load.v tmx_seq_addr.v tmx_seq_step.v tmx_seq_conv.v tmx_seq_sva.sv
 prep -top tmx_seq
 flatten
 memory_map
@@ -26,6 +26,7 @@ rtl/include/tmx_dec.vh
 rtl/lib/tmx_fifo.v
 rtl/seq/tmx_seq.v
 rtl/seq/tmx_seq_load.v
+rtl/seq/tmx_seq_addr.v
 rtl/seq/tmx_seq_step.v
 rtl/seq/tmx_seq_conv.v
 dv/sva/tmx_seq_sva.sv

@@ -37,6 +37,10 @@ module tmx_seq_sva #(
     m_step_aload,
     m_step_k,
     m_step_tag,
+    m_pre_valid,
+    m_pre_half,
+    m_pre_ti,
+    m_pre_line,
     m_blk_valid,
     m_blk_par,
     m_blk_info,
@@ -55,6 +59,7 @@ module tmx_seq_sva #(
     prm_done_reg,
     chunk_held,
     mx_half_reg,
+    sparse_half_reg,
     s_count,
     prior_half_reg,
     prior_done_reg,
@@ -104,6 +109,10 @@ module tmx_seq_sva #(
   input logic m_step_aload;
   input logic [SLICE_W-1:0] m_step_k;
   input logic [TAG_W-1:0] m_step_tag;
+  input logic m_pre_valid;
+  input logic m_pre_half;
+  input logic [SUB_W-1:0] m_pre_ti;
+  input logic [SLICE_W-1:0] m_pre_line;
   input logic m_blk_valid;
   input logic m_blk_par;
   input logic [PJOB_W-1:0] m_blk_info;
@@ -122,6 +131,7 @@ module tmx_seq_sva #(
   input logic [1:0] prm_done_reg;
   input logic [1:0] chunk_held;
   input logic [1:0] mx_half_reg;
+  input logic [1:0] sparse_half_reg;
   input logic [3:0] s_count;
   input logic prior_half_reg;
   input logic [1:0] prior_done_reg;
@@ -143,12 +153,14 @@ module tmx_seq_sva #(
   wire ld_scale_a = m_ld_valid && (ld_kind == LD_SCALE_A);
   wire ld_scale_b = m_ld_valid && (ld_kind == LD_SCALE_B);
   wire ld_prior = m_ld_valid && (ld_kind == LD_PRIOR);
+  wire ld_index = m_ld_valid && (ld_kind == LD_INDEX);
 
   wire [SUB_W-1:0] step_ti = m_step_tag[T_TI+:SUB_W];
   wire [SUB_W-1:0] step_tj = m_step_tag[T_TJ+:SUB_W];
   wire step_par = m_step_tag[T_PAR];
   wire step_final = m_step_tag[T_FINAL];
   wire [FMT_W-1:0] step_fmt_a = m_step_tag[T_FMT_A+:FMT_W];
+  wire step_sparse = m_step_tag[T_SPARSE];
 
   function automatic logic fmt_is_mx(logic [FMT_W-1:0] fmt);
     return (fmt == FMT_MXE4M3) || (fmt == FMT_MXE5M2) || (fmt == FMT_MXFP4);
@@ -175,6 +187,7 @@ module tmx_seq_sva #(
   logic late_sh;
   logic [1:0] sa_sent_sh;
   logic [1:0] sb_sent_sh;
+  logic [1:0] idx_sent_sh;
   logic [1:0][1:0] s_count_sh;
 
   always_ff @(posedge clk) begin
@@ -195,6 +208,7 @@ module tmx_seq_sva #(
       drain_slot_sh <= '0;
       sa_sent_sh <= '0;
       sb_sent_sh <= '0;
+      idx_sent_sh <= '0;
       s_count_sh[0] <= '0;
       s_count_sh[1] <= '0;
     end else begin
@@ -206,10 +220,12 @@ module tmx_seq_sva #(
           a_groups_sh[h] <= '0;
           sa_sent_sh[h]  <= 1'b0;
           sb_sent_sh[h]  <= 1'b0;
+          idx_sent_sh[h] <= 1'b0;
           s_count_sh[h]  <= '0;
         end else begin
           if (ld_take && ld_scale_a && ld_half == h[0]) sa_sent_sh[h] <= 1'b1;
           if (ld_take && ld_scale_b && ld_half == h[0]) sb_sent_sh[h] <= 1'b1;
+          if (ld_take && ld_index && ld_half == h[0]) idx_sent_sh[h] <= 1'b1;
           if (s_ld_sdone_valid && s_ld_sdone_half == h[0]) s_count_sh[h] <= s_count_sh[h] + 1'b1;
           if (ld_take && ld_tile_a && ld_half == h[0]) a_sent_sh[h] <= 1'b1;
           if (ld_take && ld_tile_b && ld_half == h[0]) b_sent_sh[h] <= 1'b1;
@@ -264,8 +280,9 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !ld_scale_b ||
                    (!half_free_reg[ld_half] && sa_sent_sh[ld_half] && !sb_sent_sh[ld_half]));
 
-  wire [1:0] scales_sent_0 = 2'(sa_sent_sh[0]) + 2'(sb_sent_sh[0]);
-  wire [1:0] scales_sent_1 = 2'(sa_sent_sh[1]) + 2'(sb_sent_sh[1]);
+  // A sparse half's index tile reports on the scale-done event too
+  wire [1:0] scales_sent_0 = 2'(sa_sent_sh[0]) + 2'(sb_sent_sh[0]) + 2'(idx_sent_sh[0]);
+  wire [1:0] scales_sent_1 = 2'(sa_sent_sh[1]) + 2'(sb_sent_sh[1]) + 2'(idx_sent_sh[1]);
 
   a_scale_count_bound :
   assert property (@(posedge clk) !live || ((s_count_sh[0] <= scales_sent_0) && (s_count_sh[1] <= scales_sent_1)));
@@ -275,10 +292,131 @@ module tmx_seq_sva #(
                    (s_count == {s_count_sh[1], s_count_sh[0]}));
 
   a_scale_free_clear :
-  assert property (@(posedge clk) !live || ((half_free_reg & (sa_sent_sh | sb_sent_sh)) == 2'b00));
+  assert property (@(posedge clk) !live || ((half_free_reg & (sa_sent_sh | sb_sent_sh | idx_sent_sh)) == 2'b00));
 
   a_scale_after_b :
-  assert property (@(posedge clk) !live || (((sa_sent_sh & ~b_sent_sh) | (sb_sent_sh & ~sa_sent_sh)) == 2'b00));
+  assert property (@(posedge clk) !live ||
+                   (((sa_sent_sh & ~b_sent_sh) | (sb_sent_sh & ~sa_sent_sh) | (idx_sent_sh & ~b_sent_sh)) == 2'b00));
+
+  // 2:4 sparse B. The index tile goes to an owned sparse half after its B
+  // tile, once per chunk, and a sparse step finds it reported complete.
+  a_index_order :
+  assert property (@(posedge clk) !live || !ld_index ||
+                   (!half_free_reg[ld_half] && sparse_half_reg[ld_half] && b_sent_sh[ld_half] &&
+                    !idx_sent_sh[ld_half]));
+
+  a_index_sparse_only :
+  assert property (@(posedge clk) !live || (((sa_sent_sh | sb_sent_sh) & ~mx_half_reg) == 2'b00) &&
+                   ((idx_sent_sh & ~sparse_half_reg) == 2'b00));
+
+  a_mx_sparse_apart :
+  assert property (@(posedge clk) !live || ((mx_half_reg & sparse_half_reg) == 2'b00));
+
+  a_step_index :
+  assert property (@(posedge clk) !live || !m_step_valid || !step_sparse ||
+                   (idx_sent_sh[m_step_half] && (s_count_sh[m_step_half] == 2'd1) &&
+                    b_done_sh[m_step_half]));
+
+  a_step_sparse_half :
+  assert property (@(posedge clk) !live || !m_step_valid || (step_sparse == sparse_half_reg[m_step_half]));
+
+  wire [1:0] held_sparse = {u_step.sparse_reg[1], u_step.sparse_reg[0]};
+
+  a_sparse_held :
+  assert property (@(posedge clk) !live || (((held_sparse ^ sparse_half_reg) & chunk_held) == 2'b00));
+
+  // A sparse job is GEMM with Bt weights or CONV, INT8 x INT8 or FP8 x FP8
+  wire [FMT_W-1:0] in_fmt_a = s_job_data[J_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] in_fmt_b = s_job_data[J_FMT_B+:FMT_W];
+  wire [3:0] in_opcode = s_job_data[J_OPCODE+:4];
+  wire in_fp8_a = (in_fmt_a == FMT_E4M3) || (in_fmt_a == FMT_E5M2);
+  wire in_fp8_b = (in_fmt_b == FMT_E4M3) || (in_fmt_b == FMT_E5M2);
+  wire sparse_job_ok = ((in_opcode == OP_GEMM) || (in_opcode == OP_CONV)) && !s_job_data[J_BKN] &&
+      (((in_fmt_a == FMT_INT8) && (in_fmt_b == FMT_INT8)) || (in_fp8_a && in_fp8_b));
+
+  // Sparse A pre-read. The lower A line of a sparse sweep is read in a cycle
+  // of its own, after A row group ti of the half is in and before the
+  // sweep's first step, which then reads the upper line. No other pre-read
+  // and no A-load step comes in between, so the scratchpad still holds the
+  // lower line when the step's lines go out.
+  logic pre_pend_sh;
+  logic pre_half_sh;
+  logic [SUB_W-1:0] pre_ti_sh;
+  logic [SLICE_W-1:0] pre_line_sh;
+  wire step_aload_valid = m_step_valid && m_step_aload;
+  wire [GROUP_W-1:0] pre_groups = m_pre_half ? a_groups_sh[1] : a_groups_sh[0];
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      pre_pend_sh <= 1'b0;
+    end else if (m_pre_valid) begin
+      pre_pend_sh <= 1'b1;
+      pre_half_sh <= m_pre_half;
+      pre_ti_sh <= m_pre_ti;
+      pre_line_sh <= m_pre_line;
+    end else if (step_aload_valid) begin
+      pre_pend_sh <= 1'b0;
+    end
+  end
+
+  a_pre_alone :
+  assert property (@(posedge clk) !live || !m_pre_valid || (!step_aload_valid && !pre_pend_sh));
+
+  a_pre_semaphore :
+  assert property (@(posedge clk) !live || !m_pre_valid ||
+                   (chunk_held[m_pre_half] && sparse_half_reg[m_pre_half] && a_sent_sh[m_pre_half] &&
+                    (pre_groups > {1'b0, m_pre_ti}) && !m_pre_line[0] &&
+                    (int'(m_pre_line) < SLICES)));
+
+  a_pre_step :
+  assert property (@(posedge clk) !live || !step_aload_valid || ((step_sparse == pre_pend_sh) &&
+                   (!step_sparse || ((pre_half_sh == m_step_half) && (pre_ti_sh == step_ti) &&
+                    (pre_line_sh == {m_step_k[SLICE_W-2:0], 1'b0})))));
+
+  // The walker's pre-read state agrees with the shadow
+  wire [SLICE_W-1:0] walk_pre_line = {u_step.pre_k_reg, 1'b0};
+
+  a_pre_sent_matches :
+  assert property (@(posedge clk) !live ||
+                   (pre_pend_sh == ((u_step.pre_sent_reg && !m_pre_valid) ||
+                                    (step_aload_valid && step_sparse))));
+
+  a_pre_valid_sent :
+  assert property (@(posedge clk) !live || !m_pre_valid || u_step.pre_sent_reg);
+
+  a_pre_walker :
+  assert property (@(posedge clk) !live || !u_step.pre_sent_reg ||
+                   ((u_step.tj_reg == '0) && !u_step.khalf_reg && u_step.held_reg[u_step.half_reg] &&
+                    held_sparse[u_step.half_reg] && (u_step.pre_half_reg == u_step.half_reg) &&
+                    (u_step.pre_ti_reg == u_step.ti_reg) &&
+                    (u_step.pre_k_reg == u_step.k_reg[SSLICE_W-1:0]) &&
+                    (int'(u_step.k_reg) < SSLICES)));
+
+  wire [SLICE_W-1:0] held_k_last_0 = u_step.k_last_reg[0];
+  wire [SLICE_W-1:0] held_k_last_1 = u_step.k_last_reg[1];
+  wire [1:0] held_wide = {u_step.wide_reg[1], u_step.wide_reg[0]};
+
+  a_sparse_k_last :
+  assert property (@(posedge clk) !live ||
+                   ((!chunk_held[0] || !held_sparse[0] || ((int'(held_k_last_0) < SSLICES) && !held_wide[0])) &&
+                    (!chunk_held[1] || !held_sparse[1] || ((int'(held_k_last_1) < SSLICES) && !held_wide[1]))));
+
+  a_khalf_wide :
+  assert property (@(posedge clk) !live || !u_step.khalf_reg ||
+                   (u_step.active && held_wide[u_step.half_reg]));
+
+  a_walk_idle_origin :
+  assert property (@(posedge clk) !live || u_step.active ||
+                   ((u_step.k_reg == '0) && (u_step.ti_reg == '0) && (u_step.tj_reg == '0) && !u_step.khalf_reg));
+
+  a_walk_k_bound :
+  assert property (@(posedge clk) !live || !u_step.active ||
+                   (u_step.k_reg <= (u_step.half_reg ? held_k_last_1 : held_k_last_0)));
+
+  a_pre_shadow :
+  assert property (@(posedge clk) !live || !pre_pend_sh || step_aload_valid ||
+                   ((pre_half_sh == u_step.pre_half_reg) && (pre_ti_sh == u_step.pre_ti_reg) &&
+                    (pre_line_sh == walk_pre_line)));
 
   a_step_mx_half :
   assert property (@(posedge clk) !live || !m_step_valid ||
@@ -344,7 +482,7 @@ module tmx_seq_sva #(
   wire other_half = !ld_half;
   wire [SUB_W-1:0] other_ti_last = other_half ? u_step.ti_last_reg[1] : u_step.ti_last_reg[0];
   wire other_b_side = b_done_sh[other_half] &&
-      (!mx_half_reg[other_half] || (s_count_sh[other_half] == 2'd2));
+      (s_count_sh[other_half] == {mx_half_reg[other_half], sparse_half_reg[other_half]});
 
   a_load_a_after_other :
   assert property (@(posedge clk) !live || !ld_tile_a || half_free_reg[other_half] ||
@@ -365,7 +503,8 @@ module tmx_seq_sva #(
   wire scale_b_next = u_load.state_reg == u_load.LS_SCALE_B;
   wire prior_next = u_load.state_reg == u_load.LS_PRIOR;
   wire record_next = u_load.state_reg == u_load.LS_RECORD;
-  wire chunk_open = load_b_next || scale_a_next || scale_b_next || prior_next || record_next;
+  wire index_next = u_load.state_reg == u_load.LS_INDEX;
+  wire chunk_open = load_b_next || scale_a_next || scale_b_next || prior_next || record_next || index_next;
   wire load_half = u_load.half_reg;
 
   a_load_b_state :
@@ -387,10 +526,17 @@ module tmx_seq_sva #(
                     !sb_sent_sh[load_half] && !(ld_scale_b && (ld_half == load_half)) &&
                     (sa_sent_sh[load_half] || (ld_scale_a && (ld_half == load_half)))));
 
+  a_index_state :
+  assert property (@(posedge clk) !live || !index_next ||
+                   (u_load.sparse_reg && sparse_half_reg[load_half] && !half_free_reg[load_half] &&
+                    !idx_sent_sh[load_half] && !(ld_index && (ld_half == load_half)) &&
+                    (b_sent_sh[load_half] || (ld_tile_b && (ld_half == load_half)))));
+
   a_prior_state :
   assert property (@(posedge clk) !live || !prior_next ||
                    (!half_free_reg[load_half] && (u_load.mx_reg ? (sb_sent_sh[load_half] ||
-                    (ld_scale_b && (ld_half == load_half))) : (b_sent_sh[load_half] ||
+                    (ld_scale_b && (ld_half == load_half))) : u_load.sparse_reg ? (idx_sent_sh[load_half] ||
+                    (ld_index && (ld_half == load_half))) : (b_sent_sh[load_half] ||
                     (ld_tile_b && (ld_half == load_half))))));
 
   // A job waiting for its extension record stays in its first chunk, and
@@ -399,10 +545,10 @@ module tmx_seq_sva #(
       (u_load.batch_reg == '0);
   wire first_chunk_state = (u_load.state_reg == u_load.LS_PARAM) || (u_load.state_reg == u_load.LS_CHUNK) ||
       (u_load.state_reg == u_load.LS_LOAD_B) || (u_load.state_reg == u_load.LS_SCALE_A) ||
-      (u_load.state_reg == u_load.LS_RECORD);
+      (u_load.state_reg == u_load.LS_RECORD) || (u_load.state_reg == u_load.LS_INDEX);
 
   a_load_state_range :
-  assert property (@(posedge clk) !live || (u_load.state_reg <= u_load.LS_RECORD));
+  assert property (@(posedge clk) !live || (u_load.state_reg <= u_load.LS_INDEX));
 
   a_record_wait_walk :
   assert property (@(posedge clk) !live || !u_load.ext_wait_reg ||
@@ -424,11 +570,14 @@ module tmx_seq_sva #(
 
   a_record_state :
   assert property (@(posedge clk) !live || !record_next ||
-                   (!u_load.mx_reg && !mx_half_reg[load_half] && !half_free_reg[load_half] &&
+                   (!u_load.mx_reg && !mx_half_reg[load_half] && !u_load.sparse_reg && !half_free_reg[load_half] &&
                     (b_sent_sh[load_half] || (ld_tile_b && (ld_half == load_half)))));
 
   a_load_mx_half :
   assert property (@(posedge clk) !live || !chunk_open || (mx_half_reg[load_half] == u_load.mx_reg));
+
+  a_load_sparse_half :
+  assert property (@(posedge clk) !live || !chunk_open || (sparse_half_reg[load_half] == u_load.sparse_reg));
 
   a_no_scale_plain :
   assert property (@(posedge clk) !live || !(ld_scale_a || ld_scale_b) || mx_half_reg[ld_half]);
@@ -440,10 +589,12 @@ module tmx_seq_sva #(
     wire left = !half_free_reg[h] && !(chunk_open && (load_half == h[0]));
     wire b_in = b_sent_sh[h] || (ld_tile_b && (ld_half == h[0]));
     wire sb_in = sb_sent_sh[h] || (ld_scale_b && (ld_half == h[0]));
+    wire idx_in = idx_sent_sh[h] || (ld_index && (ld_half == h[0]));
 
     a_chunk_loads_sent :
     assert property (@(posedge clk) !live || !left ||
-                     (a_sent_sh[h] && b_in && (!mx_half_reg[h] || (sa_sent_sh[h] && sb_in))));
+                     (a_sent_sh[h] && b_in && (!mx_half_reg[h] || (sa_sent_sh[h] && sb_in)) &&
+                      (!sparse_half_reg[h] || idx_in)));
   end
 
   // An MX step finds both scale loads of its half taken
@@ -702,6 +853,10 @@ module tmx_seq_sva #(
   assert property (@(posedge clk) !live || !load_active ||
                    (u_load.mx_reg == fmt_is_mx(u_load.fmt_a_reg)));
 
+  a_load_sparse_fmt :
+  assert property (@(posedge clk) !live || !load_active || !u_load.sparse_reg ||
+                   (!u_load.mx_reg && !u_load.wide_reg && !u_load.fp4_reg && !u_load.trans_reg));
+
   // Step and block shape, stall causes and the command handshakes, written
   // as single expressions so that the proof takes them too
   a_block_shape :
@@ -745,7 +900,9 @@ module tmx_seq_sva #(
                     (!m_step_tag[T_KHALF] || fmt_is_wide(step_fmt_a)) &&
                     (m_step_tag[T_ROWM+:LANES] != '0) && (m_step_tag[T_COLM+:LANES] != '0) &&
                     (!m_step_tag[T_ROWEND] || step_final) &&
-                    (!m_step_tag[T_BLKEND] || m_step_tag[T_ROWEND])));
+                    (!m_step_tag[T_BLKEND] || m_step_tag[T_ROWEND]) &&
+                    (!m_step_tag[T_SPZHI] || step_sparse) &&
+                    (!step_sparse || ((int'(m_step_k) < SSLICES) && !m_step_tag[T_KHALF]))));
 
   a_st_stable :
   assert property (@(posedge clk) !live || !st_held_reg || (m_st_valid && (m_st_cmd == st_cmd_last_reg)));
@@ -820,6 +977,9 @@ module tmx_seq_sva #(
   m_pc_done_expected :
   assume property (@(posedge clk) !live || !s_pc_done || prior_pend_sh);
 
+  m_sparse_job :
+  assume property (@(posedge clk) !live || !s_job_valid || !s_job_data[J_SPARSE] || sparse_job_ok);
+
   m_sdone_expected :
   assume property (@(posedge clk) !live || !s_ld_sdone_valid ||
                    (s_ld_sdone_half ? (s_count_sh[1] < scales_sent_1) : (s_count_sh[0] < scales_sent_0)));
@@ -848,6 +1008,9 @@ module tmx_seq_sva #(
   // The entry reports of a load reach the walker no later than its cdone
   a_pc_done_expected :
   assert property (@(posedge clk) !live || !s_pc_done || prior_pend_sh);
+
+  a_sparse_job :
+  assert property (@(posedge clk) !live || !s_job_valid || !s_job_data[J_SPARSE] || sparse_job_ok);
 
   a_sdone_expected :
   assert property (@(posedge clk) !live || !s_ld_sdone_valid ||
@@ -969,6 +1132,7 @@ module tmx_seq_sva #(
   int job_fmt;
   int job_fmt_d;
   bit job_bkn;
+  bit job_sparse;
   bit [JOB_W-1:0] job_id;
 
   always_ff @(posedge clk) begin
@@ -1001,6 +1165,7 @@ module tmx_seq_sva #(
       job_fmt <= int'(s_job_data[J_FMT_A+:FMT_W]);
       job_fmt_d <= int'(s_job_data[J_FMT_D+:FMT_W]);
       job_bkn <= s_job_data[J_BKN];
+      job_sparse <= s_job_data[J_SPARSE];
     end
   end
 
@@ -1101,6 +1266,26 @@ module tmx_seq_sva #(
       (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == k_rows) &&
       (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == col_bytes(walk_cols, job_fmt)) &&
       (u64_t'(m_ld_cmd[L_STRIDE+:32]) == job_b_stride));
+
+  // Sparse B: the value tile keeps two bytes of every group of four K
+  // positions of the chunk and the index tile one byte per eight, both in
+  // the Bt address form of weights with the job's own strides
+  wire u64_t sb_weights = (sb_batch + walk_bj * job_sb_blk + walk_c * job_sb_chunk) & addr_mask;
+
+  a_load_sparse_b_shape :
+  assert property (@(posedge clk) disable iff (!live)
+      (ld_tile_b && job_sparse && ld_this_job) |->
+      (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == walk_cols) &&
+      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == 2 * ((k_rows + 3) / 4)) &&
+      (u64_t'(m_ld_cmd[L_STRIDE+:32]) == job_b_stride) && !m_ld_cmd[L_FLAGS+LF_NIBBLE]);
+
+  a_load_index :
+  assert property (@(posedge clk) disable iff (!live)
+      (ld_index && ld_this_job) |-> job_sparse && (ld_addr == sb_weights) &&
+      (u64_t'(m_ld_cmd[L_ROWS+:LROWS_W]) == walk_cols) &&
+      (u64_t'(m_ld_cmd[L_BYTES+:LBYTES_W]) == (k_rows + 7) / 8) &&
+      (u64_t'(m_ld_cmd[L_STRIDE+:32]) == job_sb_stride) && (m_ld_cmd[L_FLAGS+:LFLAGS_W] == '0) &&
+      (m_ld_cmd[LCMD_W-1:L_CV_B] == '0));
 
   a_load_trans_scale_shape :
   assert property (@(posedge clk) disable iff (!live)

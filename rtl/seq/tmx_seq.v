@@ -1,9 +1,10 @@
 // Loop-nest sequencer. The load walker cuts each GEMM job into blocks and K
 // chunks and sends their tile loads, and the compute walker issues the steps
 // of every loaded chunk. The two meet in the per-half semaphores kept here
-// (B side complete, with both scale loads for MX jobs, and A row groups), in
-// the parameter parities shared with tmx_post, in the prior C handshake and in
-// the job tracker that reports jobs done in order.
+// (B side complete, with both scale loads for MX jobs or the index tile of a
+// sparse B, and A row groups), in the parameter parities shared with
+// tmx_post, in the prior C handshake and in the job tracker that reports jobs
+// done in order.
 module tmx_seq #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -40,6 +41,10 @@ module tmx_seq #(
     m_step_aload,
     m_step_k,
     m_step_tag,
+    m_pre_valid,
+    m_pre_half,
+    m_pre_ti,
+    m_pre_line,
     m_blk_valid,
     m_blk_par,
     m_blk_info,
@@ -98,6 +103,10 @@ module tmx_seq #(
   output wire m_step_aload;
   output wire [SLICE_W-1:0] m_step_k;
   output wire [TAG_W-1:0] m_step_tag;
+  output wire m_pre_valid;
+  output wire m_pre_half;
+  output wire [SUB_W-1:0] m_pre_ti;
+  output wire [SLICE_W-1:0] m_pre_line;
 
   output wire m_blk_valid;
   output wire m_blk_par;
@@ -136,6 +145,8 @@ module tmx_seq #(
   wire chunk_need_prm;
   wire chunk_wide;
   wire chunk_mx;
+  wire chunk_sparse;
+  wire chunk_spzhi;
   wire chunk_need_prior;
   wire [SUB_W-1:0] chunk_ti_last;
   wire [SUB_W-1:0] chunk_tj_last;
@@ -150,18 +161,23 @@ module tmx_seq #(
   reg [1:0] half_free_reg;
   reg [1:0] b_done_reg;
   reg [1:0] mx_half_reg;
+  reg [1:0] sparse_half_reg;
   reg [1:0] s_count_reg[0:1];
   reg [GROUP_W-1:0] a_groups_reg[0:1];
   wire [2*GROUP_W-1:0] a_groups = {a_groups_reg[1], a_groups_reg[0]};
   wire [3:0] s_count = {s_count_reg[1], s_count_reg[0]};
 
-  // An MX half needs its B tile and both scale loads before the B side is complete
+  // The B side of a half is complete with its B tile and every load of the
+  // scale stream: both scale tiles of an MX job, the index tile of a sparse
+  // B, none otherwise. Scale and index tiles report on the same scale-done
+  // event, so the count needed is 2, 1 or 0, written {mx, sparse}.
   wire [1:0] b_side;
   reg [1:0] record_half_reg;
   wire [1:0] record_hold = record_half_reg & {2{ext_wait}};
+  wire [3:0] s_need = {mx_half_reg[1], sparse_half_reg[1], mx_half_reg[0], sparse_half_reg[0]};
 
-  assign b_side[0] = b_done_reg[0] && (!mx_half_reg[0] || (s_count[1:0] == 2'd2));
-  assign b_side[1] = b_done_reg[1] && (!mx_half_reg[1] || (s_count[3:2] == 2'd2));
+  assign b_side[0] = b_done_reg[0] && (s_count[1:0] == s_need[1:0]);
+  assign b_side[1] = b_done_reg[1] && (s_count[3:2] == s_need[3:2]);
 
   // The load walker sends the next chunk once the other half has its B side
   // and at least half of its A row groups. At a job start that keeps the next
@@ -195,6 +211,7 @@ module tmx_seq #(
       half_free_reg <= 2'b11;
       b_done_reg <= 2'b00;
       mx_half_reg <= 2'b00;
+      sparse_half_reg <= 2'b00;
       for (h = 0; h < 2; h = h + 1) begin
         s_count_reg[h]  <= 2'd0;
         a_groups_reg[h] <= {GROUP_W{1'b0}};
@@ -210,8 +227,9 @@ module tmx_seq #(
         end else begin
           if (half_acquire && (chunk_half == h[0])) begin
             half_free_reg[h] <= 1'b0;
-            mx_half_reg[h]   <= chunk_mx;
-            ti_last_reg[h]   <= chunk_ti_last;
+            mx_half_reg[h] <= chunk_mx;
+            sparse_half_reg[h] <= chunk_sparse;
+            ti_last_reg[h] <= chunk_ti_last;
           end
           if (s_ld_bdone_valid && (s_ld_bdone_half == h[0])) begin
             b_done_reg[h] <= 1'b1;
@@ -409,11 +427,13 @@ module tmx_seq #(
       .chunk_need_prm  (chunk_need_prm),
       .chunk_wide      (chunk_wide),
       .chunk_mx        (chunk_mx),
+      .chunk_sparse    (chunk_sparse),
       .chunk_need_prior(chunk_need_prior),
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
       .chunk_k_short   (chunk_k_short),
+      .chunk_spzhi     (chunk_spzhi),
       .chunk_row_mask  (chunk_row_mask),
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),
@@ -442,11 +462,13 @@ module tmx_seq #(
       .chunk_par       (chunk_par),
       .chunk_need_prm  (chunk_need_prm),
       .chunk_wide      (chunk_wide),
+      .chunk_sparse    (chunk_sparse),
       .chunk_need_prior(chunk_need_prior),
       .chunk_ti_last   (chunk_ti_last),
       .chunk_tj_last   (chunk_tj_last),
       .chunk_k_last    (chunk_k_last),
       .chunk_k_short   (chunk_k_short),
+      .chunk_spzhi     (chunk_spzhi),
       .chunk_row_mask  (chunk_row_mask),
       .chunk_col_mask  (chunk_col_mask),
       .chunk_first     (chunk_first),
@@ -466,6 +488,10 @@ module tmx_seq #(
       .m_step_aload    (m_step_aload),
       .m_step_k        (m_step_k),
       .m_step_tag      (m_step_tag),
+      .m_pre_valid     (m_pre_valid),
+      .m_pre_half      (m_pre_half),
+      .m_pre_ti        (m_pre_ti),
+      .m_pre_line      (m_pre_line),
       .release_valid   (release_valid),
       .release_half    (release_half),
       .stall_load      (stall_load),

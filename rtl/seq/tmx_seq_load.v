@@ -1,19 +1,18 @@
 // Load walker of the sequencer. It takes one GEMM, convolution or attention
 // job at a time and walks its blocks in (batch, block row, block column) order
-// with the K chunks innermost. Per
-// block it claims the parameter parity, announces the block to tmx_post and
-// queues the store command, and per chunk it claims the next scratchpad half
-// and sends the A and B tile loads, then the two scale loads of MX jobs. A
-// prior C job sends the block's LD_PRIOR after the loads of its first chunk,
-// once compute has left the first chunk of every earlier block (prior_ok), so
-// the lines overlap the previous block's last chunk. The walker runs ahead
-// of compute by at most one chunk, because a half is claimed only after
-// compute has released it. A convolution is a GEMM over batch*OH*OW output
-// pixels whose A loads carry the im2col position kept by tmx_seq_conv, and B
-// stored K x N (b_kn and ATTN_PV) is loaded with transposing commands. A job
-// taken before its extension record is in sends its first chunk's A and B
-// loads and waits for its second take before anything that reads a record
-// field.
+// with the K chunks innermost. Per block it claims the parameter parity,
+// announces the block to tmx_post and queues the store command, and per chunk
+// it claims the next scratchpad half and sends the A and B tile loads, then
+// the two scale loads of MX jobs or the index tile of a 2:4 sparse B. A prior
+// C job sends the block's LD_PRIOR after the loads of its first chunk, once
+// compute has left the first chunk of every earlier block (prior_ok), so the
+// lines overlap the previous block's last chunk. The walker runs ahead of
+// compute by at most one chunk, because a half is claimed only after compute
+// has released it. A convolution is a GEMM over batch*OH*OW output pixels
+// whose A loads carry the im2col position kept by tmx_seq_conv, and B stored
+// K x N (b_kn and ATTN_PV) is loaded with transposing commands. A job taken
+// before its extension record is in sends its first chunk's A and B loads and
+// waits for its second take before anything that reads a record field.
 module tmx_seq_load #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -52,11 +51,13 @@ module tmx_seq_load #(
     chunk_need_prm,
     chunk_wide,
     chunk_mx,
+    chunk_sparse,
     chunk_need_prior,
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
     chunk_k_short,
+    chunk_spzhi,
     chunk_row_mask,
     chunk_col_mask,
     chunk_first,
@@ -91,23 +92,17 @@ module tmx_seq_load #(
   localparam [LS_W-1:0] LS_SCALE_B = 4'd6;
   localparam [LS_W-1:0] LS_PRIOR = 4'd7;
   localparam [LS_W-1:0] LS_RECORD = 4'd8;
+  localparam [LS_W-1:0] LS_INDEX = 4'd9;
 
   localparam integer BLK_LAST = BLK - 1;
   localparam integer CHUNK_LAST = CHUNK_BYTES - 1;
-  localparam integer PARAM_BYTES = 16 * BLK;
 
-  localparam [AXI_AW-1:0] CHUNK_STEP = {{(AXI_AW - 32) {1'b0}}, CHUNK_BYTES[31:0]};
-  localparam [AXI_AW-1:0] PARAM_STEP = {{(AXI_AW - 32) {1'b0}}, PARAM_BYTES[31:0]};
-  localparam [AXI_AW-1:0] BLK_STEP = {{(AXI_AW - 32) {1'b0}}, BLK[31:0]};
-  localparam [AXI_AW-1:0] SOUT_STEP = {{(AXI_AW - 32) {1'b0}}, SOUT_BYTES[31:0]};
   localparam integer SCL_CHUNK = CHUNK_BYTES / 32;
-  localparam [AXI_AW-1:0] SCL_STEP8 = {{(AXI_AW - 32) {1'b0}}, SCL_CHUNK[31:0]};
   localparam [SCL_W-1:0] SCL_FULL8 = SCL_CHUNK[SCL_W-1:0] - 1'b1;
   localparam [SCL_W-1:0] SCL_FULL4 = 2 * SCL_CHUNK[SCL_W-1:0] - 1'b1;
   localparam [BLK_W-1:0] BLK_M1 = BLK_LAST[BLK_W-1:0];
   localparam [CHUNK_SH-1:0] CHUNK_M1 = CHUNK_LAST[CHUNK_SH-1:0];
   localparam integer KROWS_W = CHUNK_SH + 1;  // K elements of a chunk less one, FP4 included
-  localparam [AXI_AW-1:0] BLK_HALF = BLK_STEP >> 1;
 
   input wire clk;
   input wire rst_n;
@@ -149,11 +144,13 @@ module tmx_seq_load #(
   output wire chunk_need_prm;
   output wire chunk_wide;
   output wire chunk_mx;
+  output wire chunk_sparse;
   output wire chunk_need_prior;
   output wire [SUB_W-1:0] chunk_ti_last;
   output wire [SUB_W-1:0] chunk_tj_last;
   output wire [SLICE_W-1:0] chunk_k_last;
   output wire chunk_k_short;
+  output wire chunk_spzhi;
   output wire [LANES-1:0] chunk_row_mask;
   output wire [LANES-1:0] chunk_col_mask;
   output wire chunk_first;
@@ -174,12 +171,11 @@ module tmx_seq_load #(
   wire [DIM_W-1:0] in_n1 = s_job_data[J_N+:DIM_W] - 1'b1;
   wire [KDIM_W-1:0] in_k1 = s_job_data[J_K+:KDIM_W] - 1'b1;
   wire [3:0] in_opcode = s_job_data[J_OPCODE+:4];
-  wire [31:0] in_b_stride = s_job_data[J_B_STRIDE+:32];
-  wire [31:0] in_sb_stride = s_job_data[J_SB_STRIDE+:32];
   wire in_conv = in_opcode == OP_CONV;
   wire in_attn = (in_opcode == OP_ATTN_QK) || (in_opcode == OP_ATTN_PV);
   wire in_plain_b = in_opcode == OP_ATTN_QK;
   wire in_trans = (in_opcode == OP_ATTN_PV) || s_job_data[J_BKN];
+  wire in_sparse = s_job_data[J_SPARSE];
 
   // Both operands have the same element size, so fmt_a decides the chunking
   wire in_fp4 = (in_fmt_a == FMT_FP4) || (in_fmt_a == FMT_MXFP4);
@@ -188,13 +184,13 @@ module tmx_seq_load #(
   wire in_mx_out = (in_fmt_d == OUT_MXE4M3) || (in_fmt_d == OUT_MXE5M2) || (in_fmt_d == OUT_MXFP4);
 
   // Jobs that tmx_cmd offers before their extension record is in, the same
-  // rule as its decode (an MX operand, float output or leaky ReLU) without
-  // convolutions
+  // rule as its decode (an MX operand, a sparse B, float output or leaky
+  // ReLU) without convolutions
   wire [FMT_W-1:0] in_fmt_b = s_job_data[J_FMT_B+:FMT_W];
   wire in_mx_b = (in_fmt_b == FMT_MXE4M3) || (in_fmt_b == FMT_MXE5M2) || (in_fmt_b == FMT_MXFP4);
   wire in_int_out = (in_fmt_d == OUT_INT32) || (in_fmt_d == OUT_INT8);
   wire in_early = !in_conv &&
-      (in_mx || in_mx_b || !in_int_out || (s_job_data[J_ACT+:3] == ACT_LEAKY));
+      (in_mx || in_mx_b || in_sparse || !in_int_out || (s_job_data[J_ACT+:3] == ACT_LEAKY));
 
   // K bytes of a row less one
   reg [KB_W-1:0] in_kb1;
@@ -216,25 +212,6 @@ module tmx_seq_load #(
   wire [KROWS_W-1:0] in_krows_tail = in_fp4 ? in_k1[CHUNK_SH:0] :
       in_wide ? {2'b00, in_k1[CHUNK_SH-2:0]} : {1'b0, in_k1[CHUNK_SH-1:0]};
 
-  // Chunk and block column steps of B and its scales. Plain keys (ATTN_QK)
-  // are a Bt array with BLK*b_stride between block columns, and a K x N
-  // operand moves by a chunk of rows and by a block of columns.
-  wire [AXI_AW-1:0] in_b_stride_ext = {{(AXI_AW - 32) {1'b0}}, in_b_stride};
-  wire [AXI_AW-1:0] in_sb_stride_ext = {{(AXI_AW - 32) {1'b0}}, in_sb_stride};
-  wire [AXI_AW-1:0] in_trans_chunk = in_fp4 ? (in_b_stride_ext << (CHUNK_SH + 1)) :
-      in_wide ? (in_b_stride_ext << (CHUNK_SH - 1)) : (in_b_stride_ext << CHUNK_SH);
-  wire [AXI_AW-1:0] in_trans_blk = in_fp4 ? BLK_HALF : in_wide ? (BLK_STEP << 1) : BLK_STEP;
-  wire [AXI_AW-1:0] in_trans_schunk = in_fp4 ? (in_sb_stride_ext << (CHUNK_SH + 1 - MX_SH)) :
-      (in_sb_stride_ext << (CHUNK_SH - MX_SH));
-  wire [AXI_AW-1:0] in_b_chunk_step = in_trans ? in_trans_chunk : in_plain_b ? CHUNK_STEP :
-      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_B_CHKSTR+:32]};
-  wire [AXI_AW-1:0] in_b_blk_step = in_trans ? in_trans_blk : in_plain_b ? (in_b_stride_ext << BLK_W) :
-      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_B_BLKSTR+:32]};
-  wire [AXI_AW-1:0] in_sb_chunk_step = in_trans ? in_trans_schunk :
-      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_SB_CHKSTR+:32]};
-  wire [AXI_AW-1:0] in_sb_blk_step = in_trans ? BLK_STEP :
-      {{(AXI_AW - 32) {1'b0}}, s_job_data[J_SB_BLKSTR+:32]};
-
   reg [LS_W-1:0] state_reg;
   reg ext_wait_reg;
   reg announce_due_reg;
@@ -255,35 +232,12 @@ module tmx_seq_load #(
   reg fp4_reg;
   reg wide_reg;
   reg mx_reg;
+  reg sparse_reg;
   reg mx_out_reg;
   reg nibble_reg;
   reg conv_reg;
   reg trans_reg;
   reg [1:0] esize_sh_reg;
-  reg [31:0] a_stride_reg;
-  reg [31:0] b_stride_reg;
-  reg [31:0] d_stride_reg;
-  reg [AXI_AW-1:0] b_blk_step_reg;
-  reg [AXI_AW-1:0] b_chunk_step_reg;
-  reg [31:0] c_stride_reg;
-  reg [31:0] sa_stride_reg;
-  reg [31:0] sb_stride_reg;
-  reg [AXI_AW-1:0] sb_blk_step_reg;
-  reg [AXI_AW-1:0] sb_chunk_step_reg;
-  reg [31:0] sd_stride_reg;
-  reg [31:0] a_bstr_reg;
-  reg [31:0] b_bstr_reg;
-  reg [31:0] d_bstr_reg;
-  reg [31:0] sa_bstr_reg;
-  reg [31:0] sb_bstr_reg;
-  reg [31:0] sd_bstr_reg;
-  reg [AXI_AW-1:0] a_base_reg;
-  reg [AXI_AW-1:0] b_base_reg;
-  reg [AXI_AW-1:0] d_base_reg;
-  reg [AXI_AW-1:0] p_base_reg;
-  reg [AXI_AW-1:0] sa_base_reg;
-  reg [AXI_AW-1:0] sb_base_reg;
-  reg [AXI_AW-1:0] sd_base_reg;
 
   reg [BATCH_W-1:0] batch_last_reg;
   reg [BI_W-1:0] bi_last_reg;
@@ -302,21 +256,6 @@ module tmx_seq_load #(
   reg half_reg;
   reg par_reg;
 
-  reg [AXI_AW-1:0] a_row_reg;
-  reg [AXI_AW-1:0] a_addr_reg;
-  reg [AXI_AW-1:0] b_blk_reg;
-  reg [AXI_AW-1:0] b_addr_reg;
-  reg [AXI_AW-1:0] d_row_reg;
-  reg [AXI_AW-1:0] d_addr_reg;
-  reg [AXI_AW-1:0] p_addr_reg;
-  reg [AXI_AW-1:0] c_row_reg;
-  reg [AXI_AW-1:0] c_addr_reg;
-  reg [AXI_AW-1:0] sa_row_reg;
-  reg [AXI_AW-1:0] sa_addr_reg;
-  reg [AXI_AW-1:0] sb_blk_reg;
-  reg [AXI_AW-1:0] sb_addr_reg;
-  reg [AXI_AW-1:0] sd_row_reg;
-  reg [AXI_AW-1:0] sd_addr_reg;
 
   reg ld_valid_reg;
   reg [LCMD_W-1:0] ld_cmd_reg;
@@ -362,45 +301,27 @@ module tmx_seq_load #(
   wire load_b_go = (state_reg == LS_LOAD_B) && ld_free;
   wire scale_a_go = (state_reg == LS_SCALE_A) && ld_free && record_in;
   wire scale_b_go = (state_reg == LS_SCALE_B) && ld_free;
+  wire index_go = (state_reg == LS_INDEX) && ld_free && record_in;
   wire prior_go = (state_reg == LS_PRIOR) && ld_free && prior_ok;
   wire record_go = (state_reg == LS_RECORD) && record_in;
-  wire ld_go = param_go || chunk_go || load_b_go || scale_a_go || scale_b_go || prior_go;
+  wire ld_go = param_go || chunk_go || load_b_go || scale_a_go || scale_b_go || index_go || prior_go;
 
-  // The chunk ends with its last command (B, the B scales or the prior C). A
-  // job still waiting for its record ends its first chunk only once the
-  // record is in, because the block's store command and announcement carry
-  // record fields and the record registers would otherwise step past garbage.
+  // The chunk ends with its last command (B, the B scales, the indices or the
+  // prior C). A job still waiting for its record ends its first chunk only
+  // once the record is in, because the block's store command and announcement
+  // carry record fields and the record registers would otherwise step past
+  // garbage.
   wire prior_here = prior_reg && c_is_first;
-  wire chunk_done = (load_b_go && !mx_reg && !prior_here && record_in) ||
-      (scale_b_go && !prior_here) || (record_go && !prior_here) || prior_go;
-  wire [LS_W-1:0] after_b = mx_reg ? LS_SCALE_A : !record_in ? LS_RECORD : LS_PRIOR;
+  wire chunk_done = (load_b_go && !mx_reg && !sparse_reg && !prior_here && record_in) ||
+      (scale_b_go && !prior_here) || (index_go && !prior_here) || (record_go && !prior_here) ||
+      prior_go;
+  wire [LS_W-1:0] after_b = mx_reg ? LS_SCALE_A : sparse_reg ? LS_INDEX :
+      !record_in ? LS_RECORD : LS_PRIOR;
 
   assign s_job_ready = rst_n && !flush && (((state_reg == LS_IDLE) && job_slot_open) || ext_wait_reg);
 
   // Address steps
   wire job_end = bi_is_last && bj_is_last && batch_is_last;
-  wire [AXI_AW-1:0] a_block_step = {{(AXI_AW - 32) {1'b0}}, a_stride_reg} << BLK_W;
-  wire [AXI_AW-1:0] d_block_step = {{(AXI_AW - 32) {1'b0}}, d_stride_reg} << BLK_W;
-  wire [AXI_AW-1:0] c_block_step = {{(AXI_AW - 32) {1'b0}}, c_stride_reg} << BLK_W;
-  wire [AXI_AW-1:0] sa_block_step = {{(AXI_AW - 32) {1'b0}}, sa_stride_reg} << BLK_W;
-  wire [AXI_AW-1:0] sd_block_step = {{(AXI_AW - 32) {1'b0}}, sd_stride_reg} << BLK_W;
-  wire [AXI_AW-1:0] a_row_next = a_row_reg + a_block_step;
-  wire [AXI_AW-1:0] d_row_next = d_row_reg + d_block_step;
-  wire [AXI_AW-1:0] c_row_next = c_row_reg + c_block_step;
-  wire [AXI_AW-1:0] sa_row_next = sa_row_reg + sa_block_step;
-  wire [AXI_AW-1:0] sd_row_next = sd_row_reg + sd_block_step;
-  wire [AXI_AW-1:0] b_blk_next = b_blk_reg + b_blk_step_reg;
-  wire [AXI_AW-1:0] sb_blk_next = sb_blk_reg + sb_blk_step_reg;
-  wire [AXI_AW-1:0] a_batch_next = a_base_reg + {{(AXI_AW - 32) {1'b0}}, a_bstr_reg};
-  wire [AXI_AW-1:0] b_batch_next = b_base_reg + {{(AXI_AW - 32) {1'b0}}, b_bstr_reg};
-  wire [AXI_AW-1:0] d_batch_next = d_base_reg + {{(AXI_AW - 32) {1'b0}}, d_bstr_reg};
-  wire [AXI_AW-1:0] sa_batch_next = sa_base_reg + {{(AXI_AW - 32) {1'b0}}, sa_bstr_reg};
-  wire [AXI_AW-1:0] sb_batch_next = sb_base_reg + {{(AXI_AW - 32) {1'b0}}, sb_bstr_reg};
-  wire [AXI_AW-1:0] sd_batch_next = sd_base_reg + {{(AXI_AW - 32) {1'b0}}, sd_bstr_reg};
-  wire [AXI_AW-1:0] d_col_step = (fmt_d_reg == OUT_MXFP4) ? (BLK_STEP >> 1) : (BLK_STEP << esize_sh_reg);
-  wire [AXI_AW-1:0] c_col_step = (acc_reg == ACC_FP16) ? (BLK_STEP << 1) : (BLK_STEP << 2);
-  wire [AXI_AW-1:0] sa_chunk_step = fp4_reg ? (SCL_STEP8 << 1) : SCL_STEP8;
-
   // Walker
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -449,6 +370,11 @@ module tmx_seq_load #(
             state_reg <= LS_PRIOR;
           end
         end
+        LS_INDEX: begin
+          if (index_go && !chunk_done) begin
+            state_reg <= LS_PRIOR;
+          end
+        end
         default: ;
       endcase
 
@@ -494,23 +420,6 @@ module tmx_seq_load #(
       clamp_lo_f_reg <= s_job_data[J_CLAMP_LO_F+:32];
       clamp_hi_f_reg <= s_job_data[J_CLAMP_HI_F+:32];
       leaky_reg <= s_job_data[J_LEAKY+:32];
-      sa_stride_reg <= s_job_data[J_SA_STRIDE+:32];
-      sb_stride_reg <= in_sb_stride;
-      sb_blk_step_reg <= in_sb_blk_step;
-      sb_chunk_step_reg <= in_sb_chunk_step;
-      sd_stride_reg <= s_job_data[J_SD_STRIDE+:32];
-      sa_bstr_reg <= s_job_data[J_SA_BSTR+:32];
-      sb_bstr_reg <= s_job_data[J_SB_BSTR+:32];
-      sd_bstr_reg <= s_job_data[J_SD_BSTR+:32];
-      sa_base_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
-      sb_base_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
-      sd_base_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
-      sa_row_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
-      sa_addr_reg <= s_job_data[J_SA_ADDR+:AXI_AW];
-      sb_blk_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
-      sb_addr_reg <= s_job_data[J_SB_ADDR+:AXI_AW];
-      sd_row_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
-      sd_addr_reg <= s_job_data[J_SD_ADDR+:AXI_AW];
 
       if (job_start) begin
         job_reg <= in_job;
@@ -527,6 +436,7 @@ module tmx_seq_load #(
         fp4_reg <= in_fp4;
         wide_reg <= in_wide;
         mx_reg <= in_mx;
+        sparse_reg <= in_sparse;
         mx_out_reg <= in_mx_out;
         nibble_reg <= in_fp4 && !in_k1[0];
         conv_reg <= in_conv;
@@ -536,19 +446,6 @@ module tmx_seq_load #(
           OUT_FP16, OUT_BF16: esize_sh_reg <= 2'd1;
           default: esize_sh_reg <= 2'd0;
         endcase
-        a_stride_reg <= s_job_data[J_A_STRIDE+:32];
-        b_stride_reg <= s_job_data[J_B_STRIDE+:32];
-        d_stride_reg <= s_job_data[J_D_STRIDE+:32];
-        b_blk_step_reg <= in_b_blk_step;
-        b_chunk_step_reg <= in_b_chunk_step;
-        c_stride_reg <= s_job_data[J_C_STRIDE+:32];
-        a_bstr_reg <= s_job_data[J_A_BSTR+:32];
-        b_bstr_reg <= s_job_data[J_B_BSTR+:32];
-        d_bstr_reg <= s_job_data[J_D_BSTR+:32];
-        a_base_reg <= s_job_data[J_A_ADDR+:AXI_AW];
-        b_base_reg <= s_job_data[J_B_ADDR+:AXI_AW];
-        d_base_reg <= s_job_data[J_D_ADDR+:AXI_AW];
-        p_base_reg <= s_job_data[J_P_ADDR+:AXI_AW];
 
         batch_last_reg <= in_attn ? s_job_data[J_BATCH+:BATCH_W] - 1'b1 : {BATCH_W{1'b0}};
         bi_last_reg <= in_m1[MDIM_W-1:BLK_W];
@@ -564,82 +461,84 @@ module tmx_seq_load #(
         bi_reg <= {BI_W{1'b0}};
         bj_reg <= {BJ_W{1'b0}};
         c_reg <= {CHUNK_W{1'b0}};
-        a_row_reg <= s_job_data[J_A_ADDR+:AXI_AW];
-        a_addr_reg <= s_job_data[J_A_ADDR+:AXI_AW];
-        b_blk_reg <= s_job_data[J_B_ADDR+:AXI_AW];
-        b_addr_reg <= s_job_data[J_B_ADDR+:AXI_AW];
-        d_row_reg <= s_job_data[J_D_ADDR+:AXI_AW];
-        d_addr_reg <= s_job_data[J_D_ADDR+:AXI_AW];
-        p_addr_reg <= s_job_data[J_P_ADDR+:AXI_AW];
-        c_row_reg <= s_job_data[J_C_ADDR+:AXI_AW];
-        c_addr_reg <= s_job_data[J_C_ADDR+:AXI_AW];
       end
     end else if (chunk_done) begin
       if (!c_is_last) begin
         c_reg <= c_reg + 1'b1;
-        a_addr_reg <= a_addr_reg + CHUNK_STEP;
-        b_addr_reg <= b_addr_reg + b_chunk_step_reg;
-        sa_addr_reg <= sa_addr_reg + sa_chunk_step;
-        sb_addr_reg <= sb_addr_reg + sb_chunk_step_reg;
       end else if (!bj_is_last) begin
-        c_reg <= {CHUNK_W{1'b0}};
+        c_reg  <= {CHUNK_W{1'b0}};
         bj_reg <= bj_reg + 1'b1;
-        a_addr_reg <= a_row_reg;
-        b_blk_reg <= b_blk_next;
-        b_addr_reg <= b_blk_next;
-        d_addr_reg <= d_addr_reg + d_col_step;
-        p_addr_reg <= p_addr_reg + PARAM_STEP;
-        c_addr_reg <= c_addr_reg + c_col_step;
-        sa_addr_reg <= sa_row_reg;
-        sb_blk_reg <= sb_blk_next;
-        sb_addr_reg <= sb_blk_next;
-        sd_addr_reg <= sd_addr_reg + SOUT_STEP;
       end else if (!bi_is_last) begin
-        c_reg <= {CHUNK_W{1'b0}};
+        c_reg  <= {CHUNK_W{1'b0}};
         bj_reg <= {BJ_W{1'b0}};
         bi_reg <= bi_reg + 1'b1;
-        a_row_reg <= a_row_next;
-        a_addr_reg <= a_row_next;
-        b_blk_reg <= b_base_reg;
-        b_addr_reg <= b_base_reg;
-        d_row_reg <= d_row_next;
-        d_addr_reg <= d_row_next;
-        p_addr_reg <= p_base_reg;
-        c_row_reg <= c_row_next;
-        c_addr_reg <= c_row_next;
-        sa_row_reg <= sa_row_next;
-        sa_addr_reg <= sa_row_next;
-        sb_blk_reg <= sb_base_reg;
-        sb_addr_reg <= sb_base_reg;
-        sd_row_reg <= sd_row_next;
-        sd_addr_reg <= sd_row_next;
       end else if (!batch_is_last) begin
         c_reg <= {CHUNK_W{1'b0}};
         bj_reg <= {BJ_W{1'b0}};
         bi_reg <= {BI_W{1'b0}};
         batch_reg <= batch_reg + 1'b1;
-        a_base_reg <= a_batch_next;
-        a_row_reg <= a_batch_next;
-        a_addr_reg <= a_batch_next;
-        b_base_reg <= b_batch_next;
-        b_blk_reg <= b_batch_next;
-        b_addr_reg <= b_batch_next;
-        d_base_reg <= d_batch_next;
-        d_row_reg <= d_batch_next;
-        d_addr_reg <= d_batch_next;
-        p_addr_reg <= p_base_reg;
-        sa_base_reg <= sa_batch_next;
-        sa_row_reg <= sa_batch_next;
-        sa_addr_reg <= sa_batch_next;
-        sb_base_reg <= sb_batch_next;
-        sb_blk_reg <= sb_batch_next;
-        sb_addr_reg <= sb_batch_next;
-        sd_base_reg <= sd_batch_next;
-        sd_row_reg <= sd_batch_next;
-        sd_addr_reg <= sd_batch_next;
       end
     end
   end
+
+  // Addresses
+  wire [AXI_AW-1:0] a_addr;
+  wire [AXI_AW-1:0] a_base;
+  wire [31:0] a_stride;
+  wire [AXI_AW-1:0] b_addr;
+  wire [31:0] b_stride;
+  wire [AXI_AW-1:0] c_addr;
+  wire [31:0] c_stride;
+  wire [AXI_AW-1:0] d_addr;
+  wire [31:0] d_stride;
+  wire [AXI_AW-1:0] p_addr;
+  wire [AXI_AW-1:0] sa_addr;
+  wire [AXI_AW-1:0] sa_base;
+  wire [31:0] sa_stride;
+  wire [AXI_AW-1:0] sb_addr;
+  wire [31:0] sb_stride;
+  wire [AXI_AW-1:0] sd_addr;
+  wire [31:0] sd_stride;
+
+  tmx_seq_addr #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB)
+  ) u_addr (
+      .clk          (clk),
+      .job_start    (job_start),
+      .record_take  (record_take),
+      .s_job_data   (s_job_data),
+      .in_fp4       (in_fp4),
+      .in_wide      (in_wide),
+      .in_trans     (in_trans),
+      .in_plain_b   (in_plain_b),
+      .fp4          (fp4_reg),
+      .esize_sh     (esize_sh_reg),
+      .out_mxfp4    (fmt_d_reg == OUT_MXFP4),
+      .c16          (acc_reg == ACC_FP16),
+      .chunk_done   (chunk_done),
+      .c_is_last    (c_is_last),
+      .bj_is_last   (bj_is_last),
+      .bi_is_last   (bi_is_last),
+      .batch_is_last(batch_is_last),
+      .a_addr       (a_addr),
+      .a_base       (a_base),
+      .a_stride     (a_stride),
+      .b_addr       (b_addr),
+      .b_stride     (b_stride),
+      .c_addr       (c_addr),
+      .c_stride     (c_stride),
+      .d_addr       (d_addr),
+      .d_stride     (d_stride),
+      .p_addr       (p_addr),
+      .sa_addr      (sa_addr),
+      .sa_base      (sa_base),
+      .sa_stride    (sa_stride),
+      .sb_addr      (sb_addr),
+      .sb_stride    (sb_stride),
+      .sd_addr      (sd_addr),
+      .sd_stride    (sd_stride)
+  );
 
   // Convolution position
   wire [CV_W-1:0] cv_data;
@@ -677,6 +576,13 @@ module tmx_seq_load #(
       wide_reg ? {1'b0, cols, 1'b0} : {2'b00, cols};
   wire [LBYTES_W-1:0] b_col_field = {{(LBYTES_W - ROWS_W - 2) {1'b0}}, b_col_bytes};
 
+  // A sparse chunk of Kc dense positions keeps two values of every group of
+  // four, the partial last group included, and one index byte per eight
+  wire [CHUNK_SH-2:0] value_pairs = {1'b0, bytes_m1[CHUNK_SH-1:2]} + 1'b1;
+  wire [CHUNK_SH-3:0] index_bytes = {1'b0, bytes_m1[CHUNK_SH-1:3]} + 1'b1;
+  wire [LBYTES_W-1:0] value_field = {{(LBYTES_W - CHUNK_SH) {1'b0}}, value_pairs, 1'b0};
+  wire [LBYTES_W-1:0] index_field = {{(LBYTES_W - CHUNK_SH + 2) {1'b0}}, index_bytes};
+
   // A transposed load also names the element width (0 FP4, 1 8-bit, 2 16-bit)
   // and the column count of the tile, which the transposer needs
   wire [1:0] trans_width = fp4_reg ? 2'd0 : wide_reg ? 2'd2 : 2'd1;
@@ -691,48 +597,50 @@ module tmx_seq_load #(
       LS_PARAM: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_PARAM;
         ld_cmd_next[L_HALF] = par_reg;
-        ld_cmd_next[L_ADDR+:AXI_AW] = p_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = p_addr;
         ld_cmd_next[L_ROWS+:LROWS_W] = {{(LROWS_W - 1) {1'b0}}, 1'b1};
         ld_cmd_next[L_BYTES+:LBYTES_W] = param_bytes;
       end
       LS_CHUNK: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_A;
-        ld_cmd_next[L_ADDR+:AXI_AW] = conv_reg ? a_base_reg : a_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = conv_reg ? a_base : a_addr;
         ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
-        ld_cmd_next[L_STRIDE+:32] = a_stride_reg;
+        ld_cmd_next[L_STRIDE+:32] = a_stride;
         ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last;
         ld_cmd_next[L_FLAGS+LF_CONV] = conv_reg;
         ld_cmd_next[LCMD_W-1:L_CV_B] = conv_reg ? cv_data : {CV_W{1'b0}};
       end
       LS_LOAD_B: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_B;
-        ld_cmd_next[L_ADDR+:AXI_AW] = b_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = b_addr;
         ld_cmd_next[L_ROWS+:LROWS_W] = trans_reg ? krows_field : cols_field;
-        ld_cmd_next[L_STRIDE+:32] = b_stride_reg;
+        ld_cmd_next[L_STRIDE+:32] = b_stride;
         ld_cmd_next[L_FLAGS+LF_NIBBLE] = nibble_reg && c_is_last && !trans_reg;
         ld_cmd_next[L_FLAGS+LF_TRANS] = trans_reg;
         if (trans_reg) begin
           ld_cmd_next[L_BYTES+:LBYTES_W] = b_col_field;
           ld_cmd_next[L_CV_PIX+:2] = trans_width;
           ld_cmd_next[L_CV_CBYTES+:CVB_W] = cols_cv_field;
+        end else if (sparse_reg) begin
+          ld_cmd_next[L_BYTES+:LBYTES_W] = value_field;
         end
       end
       LS_SCALE_A: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_SCALE_A;
-        ld_cmd_next[L_ADDR+:AXI_AW] = conv_reg ? sa_base_reg : sa_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = conv_reg ? sa_base : sa_addr;
         ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
         ld_cmd_next[L_BYTES+:LBYTES_W] = scl_field;
-        ld_cmd_next[L_STRIDE+:32] = sa_stride_reg;
+        ld_cmd_next[L_STRIDE+:32] = sa_stride;
         ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
         ld_cmd_next[L_FLAGS+LF_CONV] = conv_reg;
         ld_cmd_next[LCMD_W-1:L_CV_B] = conv_reg ? cv_scale : {CV_W{1'b0}};
       end
       LS_SCALE_B: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_SCALE_B;
-        ld_cmd_next[L_ADDR+:AXI_AW] = sb_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = sb_addr;
         ld_cmd_next[L_ROWS+:LROWS_W] = trans_reg ? scl_rows_field : cols_field;
         ld_cmd_next[L_BYTES+:LBYTES_W] = trans_reg ? cols_bytes_field : scl_field;
-        ld_cmd_next[L_STRIDE+:32] = sb_stride_reg;
+        ld_cmd_next[L_STRIDE+:32] = sb_stride;
         ld_cmd_next[L_FLAGS+LF_PAIR] = fp4_reg;
         ld_cmd_next[L_FLAGS+LF_TRANS] = trans_reg;
         if (trans_reg) begin
@@ -740,12 +648,19 @@ module tmx_seq_load #(
           ld_cmd_next[L_CV_CBYTES+:CVB_W] = cols_cv_field;
         end
       end
+      LS_INDEX: begin
+        ld_cmd_next[L_KIND+:LK_W] = LD_INDEX;
+        ld_cmd_next[L_ADDR+:AXI_AW] = sb_addr;
+        ld_cmd_next[L_ROWS+:LROWS_W] = cols_field;
+        ld_cmd_next[L_BYTES+:LBYTES_W] = index_field;
+        ld_cmd_next[L_STRIDE+:32] = sb_stride;
+      end
       default: begin
         ld_cmd_next[L_KIND+:LK_W] = LD_PRIOR;
-        ld_cmd_next[L_ADDR+:AXI_AW] = c_addr_reg;
+        ld_cmd_next[L_ADDR+:AXI_AW] = c_addr;
         ld_cmd_next[L_ROWS+:LROWS_W] = rows_field;
         ld_cmd_next[L_BYTES+:LBYTES_W] = prior_bytes;
-        ld_cmd_next[L_STRIDE+:32] = c_stride_reg;
+        ld_cmd_next[L_STRIDE+:32] = c_stride;
         ld_cmd_next[L_FLAGS+LF_C16] = acc_reg == ACC_FP16;
       end
     endcase
@@ -777,13 +692,13 @@ module tmx_seq_load #(
   wire [$clog2(STORE_DEPTH):0] store_count;
 
   assign store_cmd[S_JOB+:JOB_W] = job_reg;
-  assign store_cmd[S_ADDR+:AXI_AW] = d_addr_reg;
+  assign store_cmd[S_ADDR+:AXI_AW] = d_addr;
   assign store_cmd[S_ROWS+:LROWS_W] = rows_field;
   assign store_cmd[S_BYTES+:LBYTES_W] = {{(LBYTES_W - ROWS_W - 2) {1'b0}}, store_bytes};
-  assign store_cmd[S_STRIDE+:32] = d_stride_reg;
+  assign store_cmd[S_STRIDE+:32] = d_stride;
   assign store_cmd[S_SCALE] = mx_out_reg;
-  assign store_cmd[S_SADDR+:AXI_AW] = sd_addr_reg;
-  assign store_cmd[S_SSTRIDE+:32] = sd_stride_reg;
+  assign store_cmd[S_SADDR+:AXI_AW] = sd_addr;
+  assign store_cmd[S_SSTRIDE+:32] = sd_stride;
 
   tmx_fifo #(
       .WIDTH(SCMD_W),
@@ -862,11 +777,18 @@ module tmx_seq_load #(
   assign chunk_need_prm = need_prm_reg;
   assign chunk_wide = wide_reg;
   assign chunk_mx = mx_reg;
+  assign chunk_sparse = sparse_reg;
   assign chunk_need_prior = prior_here;
   assign chunk_ti_last = rows_m1[BLK_W-1:LANE_W];
   assign chunk_tj_last = cols_m1[BLK_W-1:LANE_W];
-  assign chunk_k_last = bytes_m1[CHUNK_SH-1:LINE_SH];
   assign chunk_k_short = wide_reg && !bytes_m1[LINE_SH-1];
+
+  // A sparse slice spans two dense slices, so the last one is half the dense
+  // last slice, and its upper A line lies past K when the dense one is even
+  wire [SLICE_W-1:0] dense_k_last = bytes_m1[CHUNK_SH-1:LINE_SH];
+
+  assign chunk_k_last = sparse_reg ? (dense_k_last >> 1) : dense_k_last;
+  assign chunk_spzhi = sparse_reg && !dense_k_last[0];
   assign chunk_first = c_is_first;
   assign chunk_last = c_is_last;
 

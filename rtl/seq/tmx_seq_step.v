@@ -5,7 +5,9 @@
 // also waits until the accumulator reports that entry's C written. A sweep
 // over tj that is shorter than the accumulator read-to-write distance is
 // padded with idle cycles, so two updates of one entry are never closer than
-// MIN_GAP cycles.
+// MIN_GAP cycles. A 2:4 sparse sweep reads two A lines per row, and we send
+// the lower one as a pre-read in a cycle before its first step, when no
+// other step reads the A banks.
 module tmx_seq_step #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -23,11 +25,13 @@ module tmx_seq_step #(
     chunk_par,
     chunk_need_prm,
     chunk_wide,
+    chunk_sparse,
     chunk_need_prior,
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
     chunk_k_short,
+    chunk_spzhi,
     chunk_row_mask,
     chunk_col_mask,
     chunk_first,
@@ -47,6 +51,10 @@ module tmx_seq_step #(
     m_step_aload,
     m_step_k,
     m_step_tag,
+    m_pre_valid,
+    m_pre_half,
+    m_pre_ti,
+    m_pre_line,
     release_valid,
     release_half,
     stall_load,
@@ -80,11 +88,13 @@ module tmx_seq_step #(
   input wire chunk_par;
   input wire chunk_need_prm;
   input wire chunk_wide;
+  input wire chunk_sparse;
   input wire chunk_need_prior;
   input wire [SUB_W-1:0] chunk_ti_last;
   input wire [SUB_W-1:0] chunk_tj_last;
   input wire [SLICE_W-1:0] chunk_k_last;
   input wire chunk_k_short;
+  input wire chunk_spzhi;
   input wire [LANES-1:0] chunk_row_mask;
   input wire [LANES-1:0] chunk_col_mask;
   input wire chunk_first;
@@ -107,6 +117,11 @@ module tmx_seq_step #(
   output wire [SLICE_W-1:0] m_step_k;
   output wire [TAG_W-1:0] m_step_tag;
 
+  output wire m_pre_valid;
+  output wire m_pre_half;
+  output wire [SUB_W-1:0] m_pre_ti;
+  output wire [SLICE_W-1:0] m_pre_line;
+
   output wire release_valid;
   output wire release_half;
   output wire stall_load;
@@ -124,6 +139,8 @@ module tmx_seq_step #(
   reg par_reg[0:1];
   reg need_prm_reg[0:1];
   reg wide_reg[0:1];
+  reg sparse_reg[0:1];
+  reg spzhi_reg[0:1];
   reg need_prior_reg[0:1];
   reg [SUB_W-1:0] ti_last_reg[0:1];
   reg [SUB_W-1:0] tj_last_reg[0:1];
@@ -144,6 +161,8 @@ module tmx_seq_step #(
       par_reg[chunk_half] <= chunk_par;
       need_prm_reg[chunk_half] <= chunk_need_prm;
       wide_reg[chunk_half] <= chunk_wide;
+      sparse_reg[chunk_half] <= chunk_sparse;
+      spzhi_reg[chunk_half] <= chunk_spzhi;
       need_prior_reg[chunk_half] <= chunk_need_prior;
       ti_last_reg[chunk_half] <= chunk_ti_last;
       tj_last_reg[chunk_half] <= chunk_tj_last;
@@ -222,7 +241,9 @@ module tmx_seq_step #(
   wire row_open = last_update && (tj_reg == {SUB_W{1'b0}});
   wire drain_ok = !row_open || !busy_reg[drain_slot_reg];
   wire inputs_ok = load_ok && prm_ok && prior_ok;
-  wire issue = active && inputs_ok && gap_ok && drain_ok && !record_hold[half_reg];
+  wire pre_ok;
+  wire ready_ok = inputs_ok && pre_ok;
+  wire issue = active && ready_ok && gap_ok && drain_ok && !record_hold[half_reg];
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
   wire short_sweep = cur_tj_last < GAP_LIMIT;
@@ -274,6 +295,58 @@ module tmx_seq_step #(
     end
   end
 
+  // Sparse pre-read. It goes out in the cycle after the walker reaches the
+  // first step of a sparse sweep, or together with the last step of the sweep
+  // before, and the first step issues no earlier than that. Neither cycle
+  // carries an A-load step: the step before a sweep is either not its first
+  // or, for a one-column sweep, is followed by gap cycles.
+  wire aload_here = tj_reg == {SUB_W{1'b0}};
+  wire cur_sparse = sparse_reg[half_reg];
+  wire next_half = (slice_end && ti_end) ? !half_reg : half_reg;
+  wire [SUB_W-1:0] next_ti = !slice_end ? ti_reg : ti_end ? {SUB_W{1'b0}} : ti_reg + 1'b1;
+  wire [SSLICE_W-1:0] next_k = k_end ? {SSLICE_W{1'b0}} : k_reg[SSLICE_W-1:0] + 1'b1;
+  wire [GROUP_W-1:0] next_groups = next_half ? a_groups[GROUP_W+:GROUP_W] : a_groups[0+:GROUP_W];
+
+  reg pre_sent_reg;
+  reg pre_valid_reg;
+  reg pre_half_reg;
+  reg [SUB_W-1:0] pre_ti_reg;
+  reg [SSLICE_W-1:0] pre_k_reg;
+
+  wire pre_ahead = issue && tj_end && !aload_here && khalf_end && held_reg[next_half] &&
+      sparse_reg[next_half] && (next_groups > {1'b0, next_ti});
+  wire pre_here = active && aload_here && cur_sparse && !pre_sent_reg && (groups > {1'b0, ti_reg});
+  wire pre_issue = pre_ahead || pre_here;
+
+  assign pre_ok = !(aload_here && cur_sparse) || pre_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pre_sent_reg  <= 1'b0;
+      pre_valid_reg <= 1'b0;
+    end else begin
+      pre_valid_reg <= pre_issue;
+      if (pre_issue) begin
+        pre_sent_reg <= 1'b1;
+      end else if (issue && aload_here) begin
+        pre_sent_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pre_issue) begin
+      pre_half_reg <= pre_ahead ? next_half : half_reg;
+      pre_ti_reg <= pre_ahead ? next_ti : ti_reg;
+      pre_k_reg <= pre_ahead ? next_k : k_reg[SSLICE_W-1:0];
+    end
+  end
+
+  assign m_pre_valid = pre_valid_reg;
+  assign m_pre_half = pre_half_reg;
+  assign m_pre_ti = pre_ti_reg;
+  assign m_pre_line = {pre_k_reg, 1'b0};
+
   // Drain row slots, taken by the first final step of a sub-tile row
   wire [DRAIN_ROWS-1:0] busy_set = (issue && row_open) ?
       ({{(DRAIN_ROWS - 1) {1'b0}}, 1'b1} << drain_slot_reg) : {DRAIN_ROWS{1'b0}};
@@ -311,6 +384,8 @@ module tmx_seq_step #(
     tag[T_BLKEND] = last_update && tj_end && ti_end;
     tag[T_PAR] = cur_par;
     tag[T_KHALF] = khalf_reg;
+    tag[T_SPARSE] = cur_sparse;
+    tag[T_SPZHI] = cur_sparse && k_end && spzhi_reg[half_reg];
     tag[T_JOB+:JOB_W] = job_reg[half_reg];
   end
 
@@ -341,9 +416,9 @@ module tmx_seq_step #(
       // Waiting for a job's extension record is not a load stall, because
       // the job counts as reaching the sequencer when its record is taken.
       stall_load_reg <= !step_valid_reg &&
-          (active ? (!inputs_ok && !(record_hold[half_reg] && record_wait)) :
+          (active ? (!ready_ok && !(record_hold[half_reg] && record_wait)) :
            (load_busy && !record_wait));
-      stall_drain_reg <= active && gap_ok && inputs_ok && !drain_ok;
+      stall_drain_reg <= active && gap_ok && ready_ok && !drain_ok;
     end
   end
 
@@ -351,7 +426,7 @@ module tmx_seq_step #(
   always @(posedge clk) begin
     if (issue) begin
       step_half_reg <= half_reg;
-      step_aload_reg <= tj_reg == {SUB_W{1'b0}};
+      step_aload_reg <= aload_here;
       step_k_reg <= k_reg;
       step_tag_reg <= tag;
     end
