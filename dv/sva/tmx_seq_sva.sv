@@ -334,12 +334,10 @@ module tmx_seq_sva #(
   wire sparse_job_ok = ((in_opcode == OP_GEMM) || (in_opcode == OP_CONV)) && !s_job_data[J_BKN] &&
       (((in_fmt_a == FMT_INT8) && (in_fmt_b == FMT_INT8)) || (in_fp8_a && in_fp8_b));
 
-  // Sparse A pre-read. The lower A line of a sparse sweep is read in a cycle
-  // of its own, after A row group ti of the half is in and before the
-  // sweep's first step, which then reads the upper line. No other pre-read
-  // and no A-load step comes in between, so the scratchpad still holds the
-  // lower line when the step's lines go out.
-  logic pre_pend_sh;
+  // Sparse A pre-read. The lower A line of a sparse sweep is read in the
+  // cycle before the sweep's first step, which then reads the upper line,
+  // after A row group ti of the half is in. No A-load step shares that cycle.
+  logic pre_last_sh;
   logic pre_half_sh;
   logic [SUB_W-1:0] pre_ti_sh;
   logic [SLICE_W-1:0] pre_line_sh;
@@ -348,19 +346,17 @@ module tmx_seq_sva #(
 
   always_ff @(posedge clk) begin
     if (!live) begin
-      pre_pend_sh <= 1'b0;
-    end else if (m_pre_valid) begin
-      pre_pend_sh <= 1'b1;
+      pre_last_sh <= 1'b0;
+    end else begin
+      pre_last_sh <= m_pre_valid;
       pre_half_sh <= m_pre_half;
       pre_ti_sh <= m_pre_ti;
       pre_line_sh <= m_pre_line;
-    end else if (step_aload_valid) begin
-      pre_pend_sh <= 1'b0;
     end
   end
 
   a_pre_alone :
-  assert property (@(posedge clk) !live || !m_pre_valid || (!step_aload_valid && !pre_pend_sh));
+  assert property (@(posedge clk) !live || !m_pre_valid || !step_aload_valid);
 
   a_pre_semaphore :
   assert property (@(posedge clk) !live || !m_pre_valid ||
@@ -369,27 +365,18 @@ module tmx_seq_sva #(
                     (int'(m_pre_line) < SLICES)));
 
   a_pre_step :
-  assert property (@(posedge clk) !live || !step_aload_valid || ((step_sparse == pre_pend_sh) &&
-                   (!step_sparse || ((pre_half_sh == m_step_half) && (pre_ti_sh == step_ti) &&
+  assert property (@(posedge clk) !live || ((pre_last_sh == (step_aload_valid && step_sparse)) &&
+                   (!pre_last_sh || ((pre_half_sh == m_step_half) && (pre_ti_sh == step_ti) &&
                     (pre_line_sh == {m_step_k[SLICE_W-2:0], 1'b0})))));
 
-  // The walker's pre-read state agrees with the shadow
-  wire [SLICE_W-1:0] walk_pre_line = {u_step.pre_k_reg, 1'b0};
-
-  a_pre_sent_matches :
-  assert property (@(posedge clk) !live ||
-                   (pre_pend_sh == ((u_step.pre_sent_reg && !m_pre_valid) ||
-                                    (step_aload_valid && step_sparse))));
-
-  a_pre_valid_sent :
-  assert property (@(posedge clk) !live || !m_pre_valid || u_step.pre_sent_reg);
+  // A pre-read goes out with its step certain to issue: the walker stands at
+  // the sweep's first step and issues it in the same cycle
 
   a_pre_walker :
-  assert property (@(posedge clk) !live || !u_step.pre_sent_reg ||
-                   ((u_step.tj_reg == '0) && !u_step.khalf_reg && u_step.held_reg[u_step.half_reg] &&
-                    held_sparse[u_step.half_reg] && (u_step.pre_half_reg == u_step.half_reg) &&
-                    (u_step.pre_ti_reg == u_step.ti_reg) &&
-                    (u_step.pre_k_reg == u_step.k_reg[SSLICE_W-1:0]) &&
+  assert property (@(posedge clk) !live || !m_pre_valid ||
+                   (u_step.issue && (u_step.tj_reg == '0) && !u_step.khalf_reg &&
+                    held_sparse[u_step.half_reg] && (m_pre_half == u_step.half_reg) &&
+                    (m_pre_ti == u_step.ti_reg) && (m_pre_line == {u_step.k_reg[SLICE_W-2:0], 1'b0}) &&
                     (int'(u_step.k_reg) < SSLICES)));
 
   wire [SLICE_W-1:0] held_k_last_0 = u_step.k_last_reg[0];
@@ -412,11 +399,6 @@ module tmx_seq_sva #(
   a_walk_k_bound :
   assert property (@(posedge clk) !live || !u_step.active ||
                    (u_step.k_reg <= (u_step.half_reg ? held_k_last_1 : held_k_last_0)));
-
-  a_pre_shadow :
-  assert property (@(posedge clk) !live || !pre_pend_sh || step_aload_valid ||
-                   ((pre_half_sh == u_step.pre_half_reg) && (pre_ti_sh == u_step.pre_ti_reg) &&
-                    (pre_line_sh == walk_pre_line)));
 
   a_step_mx_half :
   assert property (@(posedge clk) !live || !m_step_valid ||
@@ -948,6 +930,13 @@ module tmx_seq_sva #(
 
   c_both_halves_released :
   cover property (@(posedge clk) live && release_valid && release_half && !a_sent_sh[0]);
+
+  c_sparse_aload :
+  cover property (@(posedge clk) live && step_aload_valid && step_sparse && pre_last_sh);
+
+  c_sparse_after_dense :
+  cover property (@(posedge clk) live && m_step_valid && step_sparse && sparse_half_reg[m_step_half] &&
+                  !sparse_half_reg[!m_step_half] && chunk_held[!m_step_half]);
 
   c_load_while_computing :
   cover property (@(posedge clk) live && ld_take && ld_tile_a && m_step_valid &&

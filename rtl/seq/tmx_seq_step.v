@@ -6,7 +6,7 @@
 // over tj that is shorter than the accumulator read-to-write distance is
 // padded with idle cycles, so two updates of one entry are never closer than
 // MIN_GAP cycles. A 2:4 sparse sweep reads two A lines per row, and we send
-// the lower one as a pre-read in a cycle before its first step, when no
+// the lower one as a pre-read in the cycle before its first step, when no
 // other step reads the A banks.
 module tmx_seq_step #(
     parameter integer LANES  = 8,
@@ -242,8 +242,7 @@ module tmx_seq_step #(
   wire drain_ok = !row_open || !busy_reg[drain_slot_reg];
   wire inputs_ok = load_ok && prm_ok && prior_ok;
   wire pre_ok;
-  wire ready_ok = inputs_ok && pre_ok;
-  wire issue = active && ready_ok && gap_ok && drain_ok && !record_hold[half_reg];
+  wire issue = active && inputs_ok && pre_ok && gap_ok && drain_ok && !record_hold[half_reg];
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
   wire short_sweep = cur_tj_last < GAP_LIMIT;
@@ -295,48 +294,56 @@ module tmx_seq_step #(
     end
   end
 
-  // Sparse pre-read. It goes out in the cycle after the walker reaches the
-  // first step of a sparse sweep, or together with the last step of the sweep
-  // before, and the first step issues no earlier than that. Neither cycle
-  // carries an A-load step: the step before a sweep is either not its first
-  // or, for a one-column sweep, is followed by gap cycles.
+  // Sparse pre-read. It goes out exactly one cycle ahead of the first step
+  // of a sparse sweep, so it is sent only once that step is certain to issue
+  // in the next cycle. Every issue condition, once met, stays met until the
+  // step issues. Inside a chunk of wide sweeps the pre-read goes with the
+  // last step of the sweep before and costs nothing. Elsewhere (the first
+  // sweep of a chunk, after a wait) the walker sends it when the first step
+  // could issue, which adds one idle cycle, and after a narrow sweep it sends
+  // it in the last gap cycle.
   wire aload_here = tj_reg == {SUB_W{1'b0}};
   wire cur_sparse = sparse_reg[half_reg];
-  wire next_half = (slice_end && ti_end) ? !half_reg : half_reg;
-  wire [SUB_W-1:0] next_ti = !slice_end ? ti_reg : ti_end ? {SUB_W{1'b0}} : ti_reg + 1'b1;
+  wire [SUB_W-1:0] next_ti = k_end ? ti_reg + 1'b1 : ti_reg;
   wire [SSLICE_W-1:0] next_k = k_end ? {SSLICE_W{1'b0}} : k_reg[SSLICE_W-1:0] + 1'b1;
-  wire [GROUP_W-1:0] next_groups = next_half ? a_groups[GROUP_W+:GROUP_W] : a_groups[0+:GROUP_W];
+  wire [SLICE_W-1:0] next_k_full = {{(SLICE_W - SSLICE_W) {1'b0}}, next_k};
+  wire next_first = first_reg[half_reg] && k_end;
+  wire next_last = last_reg[half_reg] && (next_k_full == k_last_reg[half_reg]);
+  wire [DRAIN_W-1:0] next_slot = drain_slot_reg + {{(DRAIN_W - 1) {1'b0}}, last_update};
+  wire next_prior_ok = !need_prior_reg[half_reg] || !next_first || cur_prior_done;
+  wire next_drain_ok = !next_last || !busy_reg[next_slot];
+  wire next_ok = !(ti_end && k_end) && !short_sweep && (groups > {1'b0, next_ti}) && next_prior_ok &&
+      next_drain_ok;
+  wire gap_due = gap_reg <= {{(GAP_W - 1) {1'b0}}, 1'b1};
 
-  reg pre_sent_reg;
+  // A C written flag can be cleared before its entry's first update issues,
+  // so a sparse first update of a prior C block sends its pre-read only once
+  // all of the block's C is in, which no later event takes back
+  wire pre_prior_ok = !need_prior_reg[half_reg] || !first_update || cur_prior_done;
+
   reg pre_valid_reg;
-  reg pre_half_reg;
   reg [SUB_W-1:0] pre_ti_reg;
   reg [SSLICE_W-1:0] pre_k_reg;
+  reg pre_half_reg;
 
-  wire pre_ahead = issue && tj_end && !aload_here && khalf_end && held_reg[next_half] &&
-      sparse_reg[next_half] && (next_groups > {1'b0, next_ti});
-  wire pre_here = active && aload_here && cur_sparse && !pre_sent_reg && (groups > {1'b0, ti_reg});
+  wire pre_ahead = issue && tj_end && !aload_here && cur_sparse && next_ok;
+  wire pre_here = active && aload_here && cur_sparse && !pre_valid_reg && inputs_ok && gap_due &&
+      drain_ok && !record_hold[half_reg] && pre_prior_ok;
   wire pre_issue = pre_ahead || pre_here;
 
-  assign pre_ok = !(aload_here && cur_sparse) || pre_sent_reg;
+  assign pre_ok = !(aload_here && cur_sparse) || pre_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      pre_sent_reg  <= 1'b0;
       pre_valid_reg <= 1'b0;
     end else begin
       pre_valid_reg <= pre_issue;
-      if (pre_issue) begin
-        pre_sent_reg <= 1'b1;
-      end else if (issue && aload_here) begin
-        pre_sent_reg <= 1'b0;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (pre_issue) begin
-      pre_half_reg <= pre_ahead ? next_half : half_reg;
+      pre_half_reg <= half_reg;
       pre_ti_reg <= pre_ahead ? next_ti : ti_reg;
       pre_k_reg <= pre_ahead ? next_k : k_reg[SSLICE_W-1:0];
     end
@@ -416,9 +423,9 @@ module tmx_seq_step #(
       // Waiting for a job's extension record is not a load stall, because
       // the job counts as reaching the sequencer when its record is taken.
       stall_load_reg <= !step_valid_reg &&
-          (active ? (!ready_ok && !(record_hold[half_reg] && record_wait)) :
+          (active ? (!inputs_ok && !(record_hold[half_reg] && record_wait)) :
            (load_busy && !record_wait));
-      stall_drain_reg <= active && gap_ok && ready_ok && !drain_ok;
+      stall_drain_reg <= active && gap_ok && inputs_ok && !drain_ok;
     end
   end
 
