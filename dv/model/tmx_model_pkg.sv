@@ -547,6 +547,50 @@ package tmx_model_pkg;
     return group_sum_elems(left, 0, right, 0, terms, group_window(fmt_a), scale_a, scale_b);
   endfunction
 
+  // One group of a 2:4 sparse step. Kept value j multiplies the dense A element
+  // 4(j div 2) plus its 2-bit index, and the pruned A elements never enter.
+  function automatic tmx_gs_t tmx_sparse_group_sum(int fmt_a, int fmt_b, bit [15:0] a[],
+                                                   bit [15:0] v[], bit [63:0] idx, int group);
+    tmx_gs_t result;
+    tmx_elem_t left[];
+    tmx_elem_t right[];
+    int first;
+    int count;
+    result.spc  = SPC_FINITE;
+    result.mant = 0;
+    result.exp  = 0;
+
+    // INT8 takes all 32 kept values in one group
+    if (fmt_a == FMT_INT8) begin
+      first = 0;
+      count = 32;
+    end else begin
+      first = 16 * group;
+      count = 16;
+    end
+
+    if (fmt_a == FMT_INT8) begin
+      for (int j = first; j < first + count; j++) begin
+        int position = 4 * (j / 2) + int'(idx[4*(j/2)+2*(j%2)+:2]);
+        longint x = (position < a.size()) ? longint'($signed(a[position][7:0])) : 0;
+        longint y = (j < v.size()) ? longint'($signed(v[j][7:0])) : 0;
+        result.mant += x * y;
+      end
+      return result;
+    end
+
+    // Selected A terms against the kept values
+    left  = new[count];
+    right = new[count];
+    for (int i = 0; i < count; i++) begin
+      int j = first + i;
+      int position = 4 * (j / 2) + int'(idx[4*(j/2)+2*(j%2)+:2]);
+      left[i]  = elem_decode((position < a.size()) ? a[position] : 16'h0, fmt_a);
+      right[i] = elem_decode((j < v.size()) ? v[j] : 16'h0, fmt_b);
+    end
+    return group_sum_elems(left, 0, right, 0, count, group_window(fmt_a), 8'd127, 8'd127);
+  endfunction
+
   function automatic bit [49:0] tmx_gs_pack(tmx_gs_t g);
     return {2'(g.spc), 12'(g.exp), 36'(g.mant)};
   endfunction
@@ -730,6 +774,137 @@ package tmx_model_pkg;
     return 1;
   endfunction
 
+  function automatic int sparse_selfcheck();
+    int errors = 0;
+    bit [15:0] a[];
+    bit [15:0] v[];
+    tmx_gs_t g;
+    tmx_gs_t g1;
+    bit [31:0] acc;
+
+    // INT8, exact over all 32 kept values
+    a = new[64];
+    v = new[32];
+    foreach (a[t]) a[t] = 16'(t);
+    foreach (v[j]) v[j] = 16'h1;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'hDDDD_DDDD_DDDD_DDDD, 0);
+    errors += selfcheck_group("sparse int8 positions 1 and 3", g, SPC_FINITE, 1024, 0);
+    foreach (a[t]) a[t] = 16'(8'(t * 37));
+    foreach (v[j]) v[j] = 16'(8'(j * 91 + 5));
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0123_4567_89AB_CDEF, 0);
+    errors += selfcheck_group("sparse int8 mixed signs", g, SPC_FINITE, 15600, 0);
+    foreach (a[t]) a[t] = 16'h80;
+    foreach (v[j]) v[j] = 16'h80;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0, 0);
+    errors += selfcheck_group("sparse int8 extremes", g, SPC_FINITE, 32 * 16384, 0);
+
+    // Interface example column: values 05 FE 07 00, index byte 0x0D
+    foreach (a[t]) a[t] = 16'h0;
+    foreach (v[j]) v[j] = 16'h0;
+    a[0] = 16'h64;
+    a[1] = 16'h03;
+    a[2] = 16'h64;
+    a[3] = 16'h0A;
+    a[4] = 16'h09;
+    a[5] = 16'h64;
+    v[0] = 16'h05;
+    v[1] = 16'hFE;
+    v[2] = 16'h07;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0D, 0);
+    errors += selfcheck_group("sparse int8 interface example", g, SPC_FINITE, 15 - 20 + 63, 0);
+
+    // Equal indices count the same element twice
+    a[2] = 16'h07;
+    v[0] = 16'h03;
+    v[1] = 16'h05;
+    v[2] = 16'h00;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0A, 0);
+    errors += selfcheck_group("sparse int8 equal indices", g, SPC_FINITE, 56, 0);
+
+    // Positions past a short K select zeros
+    a = new[6];
+    foreach (a[t]) a[t] = 16'h01;
+    v[0] = 16'h01;
+    v[1] = 16'h01;
+    v[2] = 16'h01;
+    v[3] = 16'h01;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'hD4, 0);
+    errors += selfcheck_group("sparse int8 past K", g, SPC_FINITE, 3, 0);
+
+    // All kept values zero
+    a = new[64];
+    foreach (a[t]) a[t] = 16'h7F;
+    foreach (v[j]) v[j] = 16'h0;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0123_4567_89AB_CDEF, 0);
+    errors += selfcheck_group("sparse int8 zero values", g, SPC_FINITE, 0, 0);
+    foreach (a[t]) a[t] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h0123_4567_89AB_CDEF, 0);
+    errors += selfcheck_group("sparse fp8 zero values", g, SPC_FINITE, 0, 0);
+
+    // README example: NaN of A at pruned positions 0 and 2
+    foreach (a[t]) a[t] = 16'h0;
+    a[0] = 16'h7F;
+    a[1] = 16'h40;
+    a[2] = 16'h7F;
+    a[3] = 16'h38;
+    v[0] = 16'h38;
+    v[1] = 16'h00;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hD, 0);
+    errors += selfcheck_group("sparse fp8 NaN pruned", g, SPC_FINITE, 16384, -13);
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h9, 0);
+    errors += selfcheck_group("sparse fp8 NaN kept as zero", g, SPC_NAN, 0, 0);
+
+    // A large pruned element sets no window
+    a[0] = 16'h7E;
+    a[2] = 16'h7E;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hD, 0);
+    errors += selfcheck_group("sparse fp8 pruned maximum", g, SPC_FINITE, 16384, -13);
+
+    // Two FP8 groups on their own halves, lower K first
+    foreach (a[t]) a[t] = 16'h0;
+    foreach (v[j]) v[j] = 16'h0;
+    a[1] = 16'h40;
+    v[0] = 16'h38;
+    a[34] = 16'h48;
+    v[16] = 16'h40;
+    a[63] = 16'h7F;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h0000_0002_0000_0001, 0);
+    errors += selfcheck_group("sparse fp8 group 0", g, SPC_FINITE, 16384, -13);
+    g1 = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h0000_0002_0000_0001, 1);
+    errors += selfcheck_group("sparse fp8 group 1", g1, SPC_FINITE, 16384, -11);
+    acc = tmx_acc_add(ACC_FP32, tmx_acc_add(ACC_FP32, 32'h0, g), g1);
+    errors += selfcheck_expect("sparse fp8 two groups acc", acc, 32'h4120_0000);
+    g1 = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hC000_0002_0000_0001, 1);
+    errors += selfcheck_group("sparse fp8 group 1 NaN kept", g1, SPC_NAN, 0, 0);
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hC000_0002_0000_0001, 0);
+    errors += selfcheck_group("sparse fp8 group 0 beside NaN", g, SPC_FINITE, 16384, -13);
+
+    // Equal FP8 indices
+    v[1] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h5, 0);
+    errors += selfcheck_group("sparse fp8 equal indices", g, SPC_FINITE, 32768, -13);
+
+    // E5M2 infinities of A, pruned and kept
+    foreach (a[t]) a[t] = 16'h0;
+    foreach (v[j]) v[j] = 16'h0;
+    a[0] = 16'h7C;
+    a[1] = 16'h40;
+    a[2] = 16'hFC;
+    v[0] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'hD, 0);
+    errors += selfcheck_group("sparse e5m2 inf pruned", g, SPC_FINITE, 16384, -13);
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'hC, 0);
+    errors += selfcheck_group("sparse e5m2 inf kept", g, SPC_PINF, 0, 0);
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'hE, 0);
+    errors += selfcheck_group("sparse e5m2 -inf kept", g, SPC_NINF, 0, 0);
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'h1, 0);
+    errors += selfcheck_group("sparse e5m2 inf times kept zero", g, SPC_NAN, 0, 0);
+    v[1] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'h8, 0);
+    errors += selfcheck_group("sparse e5m2 opposite infinities", g, SPC_NAN, 0, 0);
+    return errors;
+  endfunction
+
   function automatic int tmx_model_selfcheck();
     int errors = 0;
     bit [15:0] a[];
@@ -889,6 +1064,7 @@ package tmx_model_pkg;
     errors += selfcheck_expect("fp16 bias overflow", tmx_acc_start(ACC_FP16, INIT_BIAS,
                                                                     32'h477F_F000), 32'h7C00);
     errors += selfcheck_expect("zero start", tmx_acc_start(ACC_FP32, INIT_ZERO, 32'h1234_5678), 0);
+    errors += sparse_selfcheck();
     return errors;
   endfunction
 
