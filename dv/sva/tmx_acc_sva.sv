@@ -157,9 +157,13 @@ module tmx_acc_sva (
       (s_gs_valid && final_) |-> (row_filling_reg ? tj == next_tj_reg : tj == '0))
   else $error("tmx_acc: final step of column %0d out of order", tj);
 
-  // Step tags. Two-group (FP4) steps never accumulate in INT32, because
-  // tmx_cmd rejects that pair, and the second adder has no INT32 path.
-  wire two = s_gs_tag[T_FMT_A+:FMT_W] inside {FMT_FP4, FMT_MXFP4};
+  // Step tags. Two-group steps (FP4 and sparse FP8) never accumulate in
+  // INT32, because tmx_cmd rejects those pairs, and the second adder has no
+  // INT32 path.
+  wire [FMT_W-1:0] fmt_a = s_gs_tag[T_FMT_A+:FMT_W];
+  wire [FMT_W-1:0] fmt_b = s_gs_tag[T_FMT_B+:FMT_W];
+  wire sparse = s_gs_tag[T_SPARSE];
+  wire two = fmt_a inside {FMT_FP4, FMT_MXFP4} || (sparse && fmt_a inside {FMT_E4M3, FMT_E5M2});
 
   a_tag :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -170,6 +174,22 @@ module tmx_acc_sva (
       colm != '0 && ((colm & (colm + 1'b1)) == '0) &&
       (!s_gs_tag[T_ROWEND] || final_) && (!s_gs_tag[T_BLKEND] || s_gs_tag[T_ROWEND]))
   else $error("tmx_acc: unsupported or inconsistent step tag %h", s_gs_tag);
+
+  // Sparse steps are INT8 with INT32 accumulation or an FP8 pair with FP32 or
+  // FP16 accumulation
+  a_sparse_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_gs_valid && sparse |->
+      (fmt_a == FMT_INT8 && fmt_b == FMT_INT8 && s_gs_tag[T_ACC+:ACC_W] == ACC_INT32) ||
+      (fmt_a inside {FMT_E4M3, FMT_E5M2} && fmt_b inside {FMT_E4M3, FMT_E5M2} &&
+       s_gs_tag[T_ACC+:ACC_W] inside {ACC_FP32, ACC_FP16}))
+  else $error("tmx_acc: sparse step with formats %0d x %0d and accumulation %0d", fmt_a, fmt_b,
+              s_gs_tag[T_ACC+:ACC_W]);
+
+  a_sparse_zero_high :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      s_gs_valid && s_gs_tag[T_SPZHI] |-> sparse)
+  else $error("tmx_acc: upper-line zero mark on a dense step");
 
   // Forwarding hits at stages 1 and 2. The lanes register the early
   // compare, which must equal the compare of the stages themselves.

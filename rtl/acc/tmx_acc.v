@@ -1,10 +1,11 @@
 // Output-stationary accumulator. Every step reads one sub-tile entry from the
 // 1R1W banks, adds the lanes' group sums in INT32, FP32 or FP16 as its tag
-// says and writes the entry back ten cycles after the read. A write that
-// lands between the read and the first adder is forwarded. The first update
-// of an entry starts from zero, the column bias or the prior C written into
-// the banks beforehand, and the last one goes to the drain buffer. Each entry
-// whose prior C is complete is reported to the sequencer.
+// says and writes the entry back ten cycles after the read. FP4 and sparse
+// FP8 steps bring two group sums, which join in series, lower K first. A
+// write that lands between the read and the first adder is forwarded. The
+// first update of an entry starts from zero, the column bias or the prior C
+// written into the banks beforehand, and the last one goes to the drain
+// buffer. Each entry whose prior C is complete is reported to the sequencer.
 module tmx_acc (
     clk,
     rst_n,
@@ -110,7 +111,8 @@ module tmx_acc (
   wire read_in = !init_in || initsel_in == INIT_PRIOR;
   wire bias_in = initsel_in == INIT_BIAS;
   wire [FMT_W-1:0] fmt_in = s_gs_tag[T_FMT_A+:FMT_W];
-  wire two_in = (fmt_in == FMT_FP4) || (fmt_in == FMT_MXFP4);
+  wire sparse_fp8_in = s_gs_tag[T_SPARSE] && ((fmt_in == FMT_E4M3) || (fmt_in == FMT_E5M2));
+  wire two_in = (fmt_in == FMT_FP4) || (fmt_in == FMT_MXFP4) || sparse_fp8_in;
   wire [ACC_W-1:0] acc_in = s_gs_tag[T_ACC+:ACC_W];
 
   wire [CTL_W-1:0] ctl_in;
@@ -363,7 +365,8 @@ module tmx_acc (
   endgenerate
 
   // Tag fields the accumulator does not use
-  wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_KHALF], s_gs_tag[T_JOB+:JOB_W],
+  wire unused_tag = ^{s_gs_tag[T_FMT_B+:FMT_W], s_gs_tag[T_KHALF], s_gs_tag[T_SPZHI],
+      s_gs_tag[T_JOB+:JOB_W],
       s_prm_data[PARAM_W-1:P_BIAS+32], pc_busy};
 
   // Drain buffer, one free pulse per row slot

@@ -1,9 +1,9 @@
 // One accumulator lane. The group sums are normalized while the entry is
-// read, then slot 0 joins the start value on the first adder and, on FP4
-// steps, slot 1 joins that rounded result on the second adder. Other steps
-// pass the first result through the second adder as an exact-zero group,
-// which rides its pass-through registers, so every step reaches the write
-// stage ten cycles after its read.
+// read, then slot 0 joins the start value on the first adder and, on FP4 and
+// sparse FP8 steps, slot 1 joins that rounded result on the second adder.
+// Other steps pass the first result through the second adder as an
+// exact-zero group, which rides its pass-through registers, so every step
+// reaches the write stage ten cycles after its read.
 module tmx_acc_lane (
     clk,
     load,

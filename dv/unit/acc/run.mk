@@ -75,7 +75,13 @@ TESTS := \
 	one:mixed_narrow:23:36:100 \
 	one:edges:25:16:100 \
 	one:modes:27:27:80 \
-	one:mixed_reset:29:30:50
+	one:mixed_reset:29:30:50 \
+	ship:sparse:41:12:80 \
+	ship:sparse_narrow:42:12:100 \
+	layout:sparse:43:60:60 \
+	layout:sparse_narrow:44:36:100 \
+	one:sparse:43:60:60 \
+	one:sparse_narrow:44:36:100
 
 .PHONY: run build
 .NOTPARALLEL:

@@ -162,6 +162,11 @@ module tb_acc;
   int gen_count[GEN_KINDS];
   int mode_steps[3];
   int two_steps[3];
+  int kind_steps[3][STEP_KINDS];
+  int kind_changes[STEP_KINDS][STEP_KINDS];
+  int last_kind[SUB*SUB];
+  int hold_checks;
+  logic [NLANE-1:0] two_hist[16];
   int init_count[3][3];
   int hit_count[3][3];
   int prior_lines[3];
@@ -302,6 +307,20 @@ module tb_acc;
         b.two = (b.acc != ACC_MODE_INT32) && $urandom_range(0, 1);
         b.bubble_pct = 0;
       end
+      "sparse": begin
+        // Dense, FP4 and sparse steps picked anew for every update
+        b.mix = 1'b1;
+        b.slices = $urandom_range(1, 2 * SLICES);
+      end
+      "sparse_narrow": begin
+        // As mixed_narrow, with the step kind picked anew for every update
+        b.mix = 1'b1;
+        b.cols = $urandom_range(1, 8 * LANES);
+        b.slices = $urandom_range(2, 6);
+        b.acc = index % 3;
+        b.init = (index / 3) % 3;
+        b.bubble_pct = 20;
+      end
       default: begin
       end
     endcase
@@ -389,6 +408,33 @@ module tb_acc;
     if (ti == b.sub_rows(LANES) - 1) exp_free.push_back(b.par);
   endfunction
 
+  function automatic int next_kind(block_t b);
+    if (b.acc == ACC_MODE_INT32) return $urandom_range(0, 1) ? STEP_SPARSE : STEP_DENSE;
+    return $urandom_range(0, STEP_KINDS - 1);
+  endfunction
+
+  function automatic logic [FMT_W-1:0] random_fp8();
+    return $urandom_range(0, 1) ? FMT_E5M2 : FMT_E4M3;
+  endfunction
+
+  // Formats of a mixed block's step. A sparse step may also carry the mark
+  // of an upper A line past K, which the accumulator ignores.
+  function automatic void set_formats(ref logic [TAG_W-1:0] tag, input block_t b, input int kind);
+    bit int_mode = (b.acc == ACC_MODE_INT32);
+    case (kind)
+      STEP_FP4: begin
+        tag[T_FMT_A+:FMT_W] = $urandom_range(0, 1) ? FMT_MXFP4 : FMT_FP4;
+        tag[T_FMT_B+:FMT_W] = tag[T_FMT_A+:FMT_W];
+      end
+      default: begin
+        tag[T_FMT_A+:FMT_W] = int_mode ? FMT_INT8 : random_fp8();
+        tag[T_FMT_B+:FMT_W] = int_mode ? FMT_INT8 : random_fp8();
+      end
+    endcase
+    tag[T_SPARSE] = (kind == STEP_SPARSE);
+    tag[T_SPZHI]  = (kind == STEP_SPARSE) && ($urandom_range(0, 3) == 0);
+  endfunction
+
   // Drivers run on the falling edge
   task automatic idle_cycle();
     gs_valid = 1'b0;
@@ -401,12 +447,18 @@ module tb_acc;
     int rows_here = (b.rows - ti * LANES < LANES) ? b.rows - ti * LANES : LANES;
     int cols_here = (b.cols - tj * LANES < LANES) ? b.cols - tj * LANES : LANES;
     int entry = ti * SUB + tj;
+    int kind = b.two ? STEP_FP4 : STEP_DENSE;
+    bit two;
+
+    if (b.mix) kind = next_kind(b);
+    two = (kind == STEP_FP4) || (kind == STEP_SPARSE && b.acc != ACC_MODE_INT32);
 
     tag = '0;
     for (int i = 0; i < LANES; i++) tag[T_ROWM+i] = (i < rows_here);
     for (int j = 0; j < LANES; j++) tag[T_COLM+j] = (j < cols_here);
     tag[T_FMT_A+:FMT_W] = b.two ? FMT_FP4 : FMT_INT8;
     tag[T_FMT_B+:FMT_W] = b.two ? FMT_FP4 : FMT_INT8;
+    if (b.mix) set_formats(tag, b, kind);
     tag[T_ACC+:ACC_W] = b.acc[ACC_W-1:0];
     tag[T_TJ+:SUB_W] = tj[SUB_W-1:0];
     tag[T_TI+:SUB_W] = ti[SUB_W-1:0];
@@ -436,7 +488,7 @@ module tb_acc;
         g = (b.acc == ACC_MODE_INT32) ? int_gs(b) : next_gs(b, model[idx]);
         data[(l*GS_SLOTS)*GS_W+:GS_W] = tmx_model_pkg::tmx_gs_pack(g);
         model[idx] = add_and_note(b.acc, model[idx], g);
-        if (b.two) begin
+        if (two) begin
           g = (b.acc == ACC_MODE_INT32) ? int_gs(b) : next_gs(b, model[idx]);
           data[(l*GS_SLOTS+1)*GS_W+:GS_W] = tmx_model_pkg::tmx_gs_pack(g);
           model[idx] = add_and_note(b.acc, model[idx], g);
@@ -449,7 +501,10 @@ module tb_acc;
     last_issue[entry] = cycle;
     last_step_cycle   = cycle;
     mode_steps[b.acc]++;
-    if (b.two) two_steps[b.acc]++;
+    if (two) two_steps[b.acc]++;
+    kind_steps[b.acc][kind]++;
+    if (!init && last_kind[entry] != kind) kind_changes[last_kind[entry]][kind]++;
+    last_kind[entry] = kind;
     last_was_final[entry] = final_;
     if (tag[T_ROWEND]) begin
       last_rowend_cycle = cycle;
@@ -738,16 +793,19 @@ module tb_acc;
       if (pc_done && !flush) pc_written[pc_entry] = 1'b1;
       if (gs_valid || prm_valid) last_progress = cycle;
       active_hist[cycle%16] = '0;
+      two_hist[cycle%16] = '0;
       if (gs_valid) begin
         for (int i = 0; i < LANES; i++)
         for (int j = 0; j < LANES; j++)
         active_hist[cycle%16][i*LANES+j] = gs_tag[T_ROWM+i] && gs_tag[T_COLM+j];
         mode_hist[cycle%16] = gs_tag[T_ACC+:ACC_W];
+        if (tag_two(gs_tag)) two_hist[cycle%16] = active_hist[cycle%16];
       end
       if (u_acc.hit_in) hit_count[gs_tag[T_ACC+:ACC_W]][0]++;
       if (stage_hit(1)) hit_count[mode_hist[(cycle-1)%16]][1]++;
       if (stage_hit(2)) hit_count[mode_hist[(cycle-2)%16]][2]++;
       check_toggles();
+      check_second_hold();
       if (u_acc.u_drain.row_valid && u_acc.u_drain.head_pop) queue_meets++;
       if (u_acc.u_drain.row_valid && u_acc.u_drain.complete_reg != '0 && !u_acc.u_drain.head_pop)
         queue_waits++;
@@ -807,6 +865,48 @@ module tb_acc;
       end
     end
   endgenerate
+
+  // The second group's registers load only for two-group steps, so a lane
+  // whose last such step has passed them must hold them through every
+  // single-group step, whatever its slot 1 carries
+  wire [63:0] second_digest[NLANE];
+  logic [63:0] second_prev[NLANE];
+
+  generate
+    for (gi = 0; gi < LANES; gi++) begin : g_second_row
+      for (gj = 0; gj < LANES; gj++) begin : g_second_col
+        assign second_digest[gi*LANES+gj] = fold(
+            {
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mag_1_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.mant_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.u_norm1.exp_2_reg,
+              u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[3],
+              u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[4],
+              u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[5],
+              u_acc.g_row[gi].g_col[gj].u_lane.group1_reg[6]
+            }
+        );
+      end
+    end
+  endgenerate
+
+  function automatic bit tag_two(logic [TAG_W-1:0] tag);
+    logic [FMT_W-1:0] fmt = tag[T_FMT_A+:FMT_W];
+    return fmt inside {FMT_FP4, FMT_MXFP4} || (tag[T_SPARSE] && fmt inside {FMT_E4M3, FMT_E5M2});
+  endfunction
+
+  task automatic check_second_hold();
+    for (int l = 0; l < NLANE; l++) begin
+      bit quiet = 1'b1;
+      for (int d = 1; d <= 8; d++) if (two_hist[(cycle-d)%16][l]) quiet = 1'b0;
+      if (quiet && cycle > 32) begin
+        hold_checks++;
+        if (second_digest[l] !== second_prev[l])
+          fail($sformatf("lane %0d loaded its second group with no two-group step", l));
+      end
+      second_prev[l] = second_digest[l];
+    end
+  endtask
 
   function automatic logic [63:0] fold(logic [1023:0] bits);
     logic [63:0] f = '0;
@@ -945,7 +1045,32 @@ module tb_acc;
         end
       end
     end
-    if (test_name == "mixed_narrow") begin
+    if (hold_checks == 0) begin
+      $display("ERROR: no second-group hold check ran");
+      pass = 0;
+    end
+    if (test_name inside {"sparse", "sparse_narrow"}) begin
+      if (kind_steps[ACC_MODE_INT32][STEP_SPARSE] == 0) begin
+        $display("ERROR: no sparse INT8 step");
+        pass = 0;
+      end
+      for (int m = ACC_MODE_FP32; m <= ACC_MODE_FP16; m++) begin
+        for (int k = 0; k < STEP_KINDS; k++) begin
+          if (kind_steps[m][k] == 0) begin
+            $display("ERROR: no step of kind %0d in mode %0d", k, m);
+            pass = 0;
+          end
+        end
+      end
+      for (int k = 0; k < STEP_KINDS; k++) begin
+        if (k == STEP_SPARSE) continue;
+        if (kind_changes[k][STEP_SPARSE] == 0 || kind_changes[STEP_SPARSE][k] == 0) begin
+          $display("ERROR: no update of one entry between kinds %0d and %0d", k, STEP_SPARSE);
+          pass = 0;
+        end
+      end
+    end
+    if (test_name inside {"mixed_narrow", "sparse_narrow"}) begin
       for (int m = 0; m < 3; m++) begin
         for (int d = 0; d < 3; d++) begin
           if (hit_count[m][d] == 0) begin
@@ -1002,6 +1127,8 @@ module tb_acc;
     $display("%s: steps by mode %0d %0d %0d, two-group %0d %0d %0d, prior lines %0d %0d %0d",
              test_name, mode_steps[0], mode_steps[1], mode_steps[2], two_steps[0], two_steps[1],
              two_steps[2], prior_lines[0], prior_lines[1], prior_lines[2]);
+    $display("%s: steps by mode and kind %p, kind changes on an entry %p, %0d hold checks",
+             test_name, kind_steps, kind_changes, hold_checks);
     $display("%s: %0d prior C blocks beside their steps, %0d first updates ahead of the last line",
              test_name, overlap_blocks, early_inits);
     $display("%s: forwarding by mode and stage %p, group sums by kind %p, %0d toggle checks",
@@ -1028,7 +1155,8 @@ module tb_acc;
     if (!$value$plusargs("blocks=%d", n_blocks)) n_blocks = 6;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
-    float_test = test_name inside {"mixed", "mixed_narrow", "edges", "modes", "mixed_reset"};
+    float_test = test_name inside {"mixed", "mixed_narrow", "edges", "modes", "mixed_reset", "sparse",
+                                   "sparse_narrow"};
 
     model = new[BLK * BLK];
     params_ready = new[n_blocks];

@@ -37,6 +37,13 @@ package tb_acc_pkg;
   localparam int SEEN_UNDERFLOW_LIFT = 8;
   localparam int SEEN_KINDS = 9;
 
+  // Step kinds of a mixed block. A dense step is INT8 or an FP8 pair by the
+  // accumulation mode, and so is a sparse one.
+  localparam int STEP_DENSE = 0;
+  localparam int STEP_FP4 = 1;
+  localparam int STEP_SPARSE = 2;
+  localparam int STEP_KINDS = 3;
+
   // Activation codes of the specification
   localparam int REF_ACT_RELU = 1;
   localparam int REF_ACT_CLAMP = 2;
@@ -54,6 +61,7 @@ package tb_acc_pkg;
     int fmt_d;
     int act;
     bit two;
+    bit mix;
     byte clamp_lo;
     byte clamp_hi;
     int unsigned bias[];
