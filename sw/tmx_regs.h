@@ -30,7 +30,7 @@
 #define TMX_CNT_ZERO_SKIP  0x058u /* RO  lane groups skipped as zero */
 #define TMX_CNT_JOBS       0x05Cu /* RO  jobs retired */
 
-#define TMX_ID_VALUE       0x544D5810u
+#define TMX_ID_VALUE       0x544D5811u
 #define TMX_ID_BLOCK(id)   ((id) >> 8)          /* 0x544D58, "TMX" */
 #define TMX_ID_MAJOR(id)   (((id) >> 4) & 0xFu)
 #define TMX_ID_MINOR(id)   ((id) & 0xFu)

@@ -137,7 +137,7 @@ module tmx_csr #(
   localparam [AXIL_AW-1:0] REG_CNT_ZERO_SKIP = 12'h058;
   localparam [AXIL_AW-1:0] REG_CNT_JOBS = 12'h05C;
 
-  localparam [31:0] ID_VALUE = 32'h544D_5810;  // "TMX", release 1.0
+  localparam [31:0] ID_VALUE = 32'h544D_5811;  // "TMX", release 1.1
   localparam [15:0] IDLE_DELAY_RESET = 16'd256;
   localparam integer IRQ_W = 3;
   localparam integer CNT_W = 32;
