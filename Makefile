@@ -387,10 +387,18 @@ PNR_MAX_CELLS ?= 40000
 PNR_PARAMS_lane := MULTS 8
 PNR_PARAMS_array := LANES 1 MULTS 8
 PNR_PARAMS_spm := SPM_KB 8
+# DMA submodules take the widths of their instances in the layout build
+PNR_PARAMS_dma_rd_tr := ENT_W 287
+PNR_PARAMS_dma_rd_spw := ENT_W 287
+PNR_PARAMS_dma_rd_prm := ENT_W 287
+PNR_PARAMS_dma_rd_pc := ENT_W 287
+PNR_PARAMS_dma_rd_scl := ENT_W 287
 PNR_NICK = tmx_$(PNR_BLOCK)_layout
-# tmx_unpack has 5,595 ports, more than the 4,888 pin slots around its
-# floorplan at the default pitch of two tracks, so its pins go one track apart
+# tmx_unpack (5,595 ports) and tmx_array (3,045 ports at its reduced size)
+# have more ports than pin slots around their floorplans at the default pitch
+# of two tracks, so their pins go one track apart
 PNR_FLOW_unpack := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
+PNR_FLOW_array := $(PNR_FLOW_unpack)
 PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
 	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))" $(PNR_FLOW_$(PNR_BLOCK))
 PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
