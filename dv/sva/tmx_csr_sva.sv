@@ -25,7 +25,9 @@ module tmx_csr_sva (
     ev_abort,
     irq_status,
     irq_enable,
-    irq
+    irq,
+    skip_valid,
+    skip_count
 );
 
   parameter integer LANES = 8;
@@ -59,6 +61,8 @@ module tmx_csr_sva (
   input wire [2:0] irq_status;
   input wire [2:0] irq_enable;
   input wire irq;
+  input wire skip_valid;
+  input wire [7:0] skip_count;
 
   // Reset holds every handshake output low
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
@@ -113,6 +117,10 @@ module tmx_csr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ev_error |=> irq_status[1]);
   assert property (@(posedge clk) disable iff (!rst_n) ev_abort |=> irq_status[2]);
 
+  // At most two skipped groups per lane and step (FP4 and sparse FP8)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   skip_valid |-> int'(skip_count) <= 2 * NLANE);
+
 endmodule
 
 bind tmx_csr tmx_csr_sva #(
@@ -144,5 +152,7 @@ bind tmx_csr tmx_csr_sva #(
     .ev_abort      (ev_abort),
     .irq_status    (irq_status_reg),
     .irq_enable    (irq_enable_reg),
-    .irq           (irq)
+    .irq           (irq),
+    .skip_valid    (skip_valid),
+    .skip_count    (skip_count)
 );
