@@ -46,6 +46,7 @@ module tmx_cmd_sva (
     sig_valid,
     sig_out,
     early_job,
+    ext_needed,
     job_twice,
     launch,
     fetch_job,
@@ -104,6 +105,7 @@ module tmx_cmd_sva (
   input wire sig_valid;
   input wire sig_out;
   input wire early_job;
+  input wire ext_needed;
   input wire job_twice;
   input wire launch;
   input wire [JOB_W-1:0] fetch_job;
@@ -130,12 +132,14 @@ module tmx_cmd_sva (
   wire job_int_out = job_fmt_d inside {OUT_INT32, OUT_INT8};
   wire [3:0] job_opcode = m_job_data[J_OPCODE+:4];
   wire job_gemm = job_opcode == OP_GEMM;
+  wire job_sparse = m_job_data[J_SPARSE];
 
   // Jobs offered before their extension record is in, by the rule that
   // tmx_seq applies to tell them apart
   wire job_early = job_opcode != OP_CONV &&
       (job_fmt_a inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} ||
-       job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} || !job_int_out || job_act == ACT_LEAKY);
+       job_fmt_b inside {FMT_MXE4M3, FMT_MXE5M2, FMT_MXFP4} || !job_int_out || job_act == ACT_LEAKY ||
+       job_sparse);
 
   // Ring order. The shadow counts the jobs in flight from launches,
   // retirements and drains and keeps the ring index that each job's
@@ -218,6 +222,13 @@ module tmx_cmd_sva (
 
   a_halt_at_failure :
   assert property (@(posedge clk) !rst_n || !drain_done || (ring_head == halt_index));
+
+  // A sparse job reaches tmx_seq only as a GEMM with B stored N x K or as a
+  // convolution, with an INT8 or FP8 pair, and always with its record
+  a_sparse_accepted :
+  assert property (@(posedge clk) !rst_n || !m_job_valid || !job_sparse ||
+                   (((job_gemm && !m_job_data[J_BKN]) || (job_opcode == OP_CONV)) &&
+                    (job_int_pair || job_fp8_pair) && ext_needed));
 
 `ifndef FORMAL
   // Jobs in flight
@@ -409,6 +420,7 @@ bind tmx_cmd tmx_cmd_sva #(
     .sig_valid   (u_sig.queued),
     .sig_out     (u_sig.out_reg),
     .early_job   (early_job),
+    .ext_needed  (ext_needed_reg),
     .job_twice   (job_twice_reg),
     .launch      (launch),
     .fetch_job   (fetch_job_reg),

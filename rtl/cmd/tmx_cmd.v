@@ -258,11 +258,12 @@ module tmx_cmd #(
   wire take_dma_err = err_in_window && err_older && !abort_draining && !ctl_abort && !drain_done;
   wire drain_start = ctl_abort || take_dma_err;
 
-  // A job whose record only adds scale, clamp and store-scale fields is offered
-  // to tmx_seq as soon as its descriptor is in, so its A and B loads overlap
-  // the record read. tmx_seq takes such a job twice: first to start the walk,
-  // then after the record has arrived, for the record fields. A convolution
-  // needs the record for its image strides and is offered once, after it.
+  // A job whose record only adds scale, index, clamp and store-scale fields is
+  // offered to tmx_seq as soon as its descriptor is in, so its A and B loads
+  // overlap the record read. tmx_seq takes such a job twice: first to start
+  // the walk, then after the record has arrived, for the record fields. A
+  // convolution needs the record for its image strides and is offered once,
+  // after it.
   wire early_job = dsc_ok && decoded_ext && !decoded_conv;
   wire ext_start = early_job || calc_ext;
   wire rsp_job = (dsc_ok && !decoded_sem_wait && !decoded_conv) || (ext_end && !conv_reg) ||

@@ -43,6 +43,7 @@ module tmx_cmd_decode #(
   wire [1:0] init = desc[D_INIT+:2];
   wire [2:0] act = desc[D_ACT+:3];
   wire b_kn = desc[D_BKN];
+  wire sparse = desc[D_SPARSE];
 
   // GEMM and attention shape
   wire [DIM_W-1:0] dim_m = desc[D_M+:DIM_W];
@@ -104,6 +105,11 @@ module tmx_cmd_decode #(
   wire init_ok = (init == INIT_ZERO) || (init == INIT_BIAS) || ((init == INIT_PRIOR) && is_gemm);
   wire format_ok = (int8_ok || float_ok) && out_known && act_ok && init_ok;
 
+  // Sparse B is held in the N x K weight form only, so a GEMM with B stored
+  // K x N is rejected, while a convolution ignores b_kn
+  wire sparse_job_ok = (is_gemm && !b_kn) || is_conv;
+  wire sparse_ok = !sparse || (sparse_job_ok && (pair_int8 || (a_fp8 && b_fp8)));
+
   // Output row bytes: columns times the element size, two MXFP4 elements per byte
   wire [DIM_W-1:0] cols = is_conv ? conv_cout : dim_n;
   reg [DIM_W+1:0] d_row_bytes;
@@ -132,14 +138,14 @@ module tmx_cmd_decode #(
 
   wire bad_opcode = !OPS_RUN[opcode];
   wire bad_sem = is_sem && (desc[D_A_LO+:2] != 2'b00);
-  // This release executes no 2:4 sparse job
-  wire bad_format = is_compute && (!format_ok || desc[D_SPARSE]);
+  wire bad_format = is_compute && (!format_ok || !sparse_ok);
   wire bad_shape = short_d || (is_gemm && gemm_zero) || (is_attn && attn_zero) ||
       (is_conv && (conv_zero || conv_odd));
 
   assign reject_code = bad_opcode ? ERR_OPCODE : bad_sem ? ERR_SHAPE : bad_format ? ERR_FORMAT :
       (is_compute && bad_shape) ? ERR_SHAPE : ERR_NONE;
-  assign ext_needed = is_compute && (a_mx || b_mx || !out_int || (act == ACT_LEAKY));
+  // A sparse job finds its index tensor in the record
+  assign ext_needed = is_compute && (a_mx || b_mx || !out_int || (act == ACT_LEAKY) || sparse);
   assign fence_job = is_fence;
   assign sem_wait_job = is_sem_wait;
   assign sem_signal_job = is_sem_signal;
@@ -189,7 +195,7 @@ module tmx_cmd_decode #(
   assign job_data[J_CV_CIN+:DIM_W] = is_conv ? conv_cin : {DIM_W{1'b0}};
   assign job_data[J_CV_R+:8*GEO_W] = is_conv ? desc[D_KR+:8*GEO_W] : {(8 * GEO_W) {1'b0}};
   assign job_data[J_CV_IMG+:2*AXI_AW] = {(2 * AXI_AW) {1'b0}};
-  assign job_data[J_SPARSE] = desc[D_SPARSE];
+  assign job_data[J_SPARSE] = sparse && is_compute;
 
   // Reserved bits
   wire unused_fields = ^{desc[7:4], desc[31], desc[DESC_W-1:D_CLAMP_HI+8]};
