@@ -24,4 +24,5 @@ package tmx_tb_pkg;
   `include "tmx_energy_tests.svh"
   `include "tmx_tput_tests.svh"
   `include "tmx_ring_tests.svh"
+  `include "tmx_sparse_tests.svh"
 endpackage

@@ -118,7 +118,7 @@ module tmx_tb_top #(
   endfunction
 
   tmx_env   env;
-  tmx_ring_tests tests;
+  tmx_sparse_tests tests;
 
   initial begin
     string name;

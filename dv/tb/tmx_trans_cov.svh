@@ -7,6 +7,21 @@ class tmx_trans_cov;
   int scale_groups;
   int scale_blocks;
 
+  // Sparse jobs read their index tensor from the model's image
+  tmx_mem image;
+  int pair_code;
+  int acc_code;
+  int pair_acc_code;
+  int output_code;
+  int init_code;
+  int opcode_code;
+  int k_tail_code;
+  int index_code;
+  int first_position;
+  int second_position;
+  int order_code;
+  int value_code;
+
   // Width index (0 for 4-bit, 1 for 8-bit, 2 for 16-bit elements) times 16,
   // plus the 32-byte groups of one block column's row segment. Only the
   // shipped build has more than two groups.
@@ -50,7 +65,53 @@ class tmx_trans_cov;
     cp_blocks: coverpoint scale_blocks {bins one = {1}; bins odd = {2}; bins even = {3};}
   endgroup
 
+  // Sparse jobs by operand pair (INT8, then E4M3 and E5M2 A by B), by
+  // accumulation, and by output within the pair's family (INT8 outputs 0 to
+  // 9, FP8 outputs 2 to 9 as 12 to 19)
+  covergroup cg_sparse_job;
+    cp_pair: coverpoint pair_code {
+      bins int8 = {0}; bins e4m3_e4m3 = {1}; bins e4m3_e5m2 = {2}; bins e5m2_e4m3 = {3};
+      bins e5m2_e5m2 = {4};
+    }
+    cp_pair_acc: coverpoint pair_acc_code {
+      bins int8_int32 = {0 * 4 + 0};
+      bins e4m3_e4m3_fp32 = {1 * 4 + 1}; bins e4m3_e4m3_fp16 = {1 * 4 + 2};
+      bins e4m3_e5m2_fp32 = {2 * 4 + 1}; bins e4m3_e5m2_fp16 = {2 * 4 + 2};
+      bins e5m2_e4m3_fp32 = {3 * 4 + 1}; bins e5m2_e4m3_fp16 = {3 * 4 + 2};
+      bins e5m2_e5m2_fp32 = {4 * 4 + 1}; bins e5m2_e5m2_fp16 = {4 * 4 + 2};
+    }
+    cp_output: coverpoint output_code {
+      bins int8_int32 = {0}; bins int8_int8 = {1}; bins int8_fp32 = {2}; bins int8_fp16 = {3};
+      bins int8_bf16 = {4}; bins int8_e4m3 = {5}; bins int8_e5m2 = {6}; bins int8_mxe4m3 = {7};
+      bins int8_mxe5m2 = {8}; bins int8_mxfp4 = {9};
+      bins fp8_fp32 = {12}; bins fp8_fp16 = {13}; bins fp8_bf16 = {14}; bins fp8_e4m3 = {15};
+      bins fp8_e5m2 = {16}; bins fp8_mxe4m3 = {17}; bins fp8_mxe5m2 = {18}; bins fp8_mxfp4 = {19};
+    }
+    cp_init: coverpoint init_code {bins zero = {0}; bins bias = {1}; bins prior = {2};}
+    cp_opcode: coverpoint opcode_code {bins gemm = {0}; bins conv = {1};}
+    cp_k_tail: coverpoint k_tail_code {bins whole = {0}; bins one = {1}; bins two = {2}; bins three = {3};}
+  endgroup
+
+  // One sample per group of four: the six distinct position pairs, the
+  // four equal pairs, each slot's position, and which values are zero
+  covergroup cg_sparse_group;
+    cp_index: coverpoint index_code {
+      bins pair_01 = {1}; bins pair_02 = {2}; bins pair_03 = {3}; bins pair_12 = {6};
+      bins pair_13 = {7}; bins pair_23 = {11};
+      bins equal_0 = {0}; bins equal_1 = {5}; bins equal_2 = {10}; bins equal_3 = {15};
+    }
+    cp_first: coverpoint first_position {bins p0 = {0}; bins p1 = {1}; bins p2 = {2}; bins p3 = {3};}
+    cp_second: coverpoint second_position {bins p0 = {0}; bins p1 = {1}; bins p2 = {2}; bins p3 = {3};}
+    cp_order: coverpoint order_code {bins ascending = {0}; bins descending = {1};}
+    cp_values: coverpoint value_code {
+      bins both_nonzero = {0}; bins second_only = {1}; bins first_only = {2}; bins both_zero = {3};
+    }
+    cx_first_second: cross cp_first, cp_second;
+  endgroup
+
   function new();
+    cg_sparse_job = new();
+    cg_sparse_group = new();
     cg_trans_shape = new();
     cg_trans_last = new();
     cg_trans_tail = new();
@@ -70,6 +131,7 @@ class tmx_trans_cov;
     int bits;
     int width;
     int unsigned set_rows;
+    if (desc.sparse) sample_sparse(desc, blk, per_chunk);
     if (!(desc.opcode == OP_ATTN_PV || (desc.opcode == OP_GEMM && desc.b_kn))) return;
     bits = tmx_model::element_width(desc.fmt_b);
     width = (bits == 4) ? 0 : (bits == 8) ? 1 : 2;
@@ -93,6 +155,51 @@ class tmx_trans_cov;
           scale_blocks = (blocks == 1) ? 1 : (blocks % 2 == 1) ? 2 : 3;
           cg_trans_scale.sample();
         end
+      end
+    end
+  endfunction
+
+  static function bit zero_value(int fmt, bit [7:0] bits);
+    if (fmt == FMT_INT8) return bits == 0;
+    return bits[6:0] == 0;
+  endfunction
+
+  // The job, then every group of its value and index tensors. Nothing is
+  // sampled without the image, which leaves the bins empty.
+  function void sample_sparse(tmx_desc desc, int blk, int per_chunk);
+    int unsigned groups = (desc.k + 3) / 4;
+    int unsigned value_chunk = per_chunk / 2;
+    int unsigned index_chunk = per_chunk / 8;
+    if (image == null) return;
+    if (desc.fmt_a == FMT_INT8) pair_code = 0;
+    else pair_code = 1 + 2 * (desc.fmt_a == FMT_E5M2) + (desc.fmt_b == FMT_E5M2);
+    acc_code = desc.acc;
+    pair_acc_code = 4 * pair_code + acc_code;
+    output_code = (desc.fmt_a == FMT_INT8) ? desc.fmt_d : 10 + desc.fmt_d;
+    init_code = desc.init;
+    opcode_code = (desc.opcode == OP_CONV);
+    k_tail_code = desc.k % 4;
+    cg_sparse_job.sample();
+    for (int unsigned col = 0; col < desc.n; col++) begin
+      longint unsigned value_row = longint'(col % blk) * desc.b_stride + longint'(col / blk) * desc.b_blk_stride;
+      longint unsigned index_row = longint'(col % blk) * desc.sb_stride + longint'(col / blk) * desc.sb_blk_stride;
+      for (int unsigned q = 0; q < groups; q++) begin
+        int unsigned i = q / 2;
+        int unsigned j = 2 * q;
+        bit [7:0] index_byte = image.read_byte(desc.sb + addr_t'(index_row +
+            longint'(i / index_chunk) * desc.sb_chunk_stride + i % index_chunk));
+        bit [3:0] nibble = q[0] ? index_byte[7:4] : index_byte[3:0];
+        bit [7:0] first_value = image.read_byte(desc.b + addr_t'(value_row +
+            longint'(j / value_chunk) * desc.b_chunk_stride + j % value_chunk));
+        bit [7:0] second_value = image.read_byte(desc.b + addr_t'(value_row +
+            longint'((j + 1) / value_chunk) * desc.b_chunk_stride + (j + 1) % value_chunk));
+        first_position = nibble[1:0];
+        second_position = nibble[3:2];
+        order_code = first_position > second_position;
+        index_code = (first_position < second_position) ? 4 * first_position + second_position :
+            4 * second_position + first_position;
+        value_code = 2 * zero_value(desc.fmt_b, second_value) + zero_value(desc.fmt_b, first_value);
+        cg_sparse_group.sample();
       end
     end
   endfunction
