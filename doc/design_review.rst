@@ -281,3 +281,85 @@ rows continue the numbering of the first review.
        ``un_trans_rate`` and ``un_scale_trans_rate`` (DMA unit testbench) and
        ``load_rate_trans_b`` print the transposed load rates without a
        threshold
+
+Review of 2:4 structured sparsity on B
+--------------------------------------
+
+Sparse B changed the load layout, the step, the lanes and the tags, so the
+plan was reviewed once more by an engineer who had no part in it and who got
+the requirements and the plan with its section on 2:4 sparsity. The rows
+continue the numbering above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 18
+     - Each column first stored its values and indices in one column-strided
+       run. At K = 1024 a chunk then needs 128 value reads of 2 beats and 128
+       index reads of 1 beat beside the 128 reads of A, about 3,150 cycles a
+       chunk over 15 read slots, so a 256×256×1024 sparse GEMM runs at about
+       0.66 times the dense rate.
+     - Target miss
+     - The value and index tensors use the Bᵀ address form of dense weights
+       with block and chunk strides, so packed weights put each chunk's value
+       tile and index tile in one piece. The budget assumes packed weights and
+       gives about 80% with INT8 or FP8 output and about 70% with INT32 or
+       FP32 output.
+     - ``utilization_sparse_int8_256`` and ``utilization_sparse_fp8_256``,
+       each with ``_2`` to ``_5`` (75% target), and
+       ``utilization_sparse_int8_int32out_256`` and
+       ``utilization_sparse_fp8_fp32out_256`` (reported)
+   * - 19
+     - An E4M3 NaN or E5M2 infinity of A at a pruned position makes the dense
+       job's group NaN (NaN or infinity times the stored zero), while the
+       sparse job never selects it, so a bit-for-bit check against the dense
+       job fails on the required special values.
+     - Wrong check
+     - The numerical specification says that a pruned position takes no part
+       in its group. The dense-equivalence check runs only on jobs without an
+       A infinity or NaN at a pruned position, and the reference model
+       computes sparse steps directly.
+     - ``sparse_fp8_a_specials`` (A NaN and infinity at pruned and at kept
+       positions, the model's row classes checked against the specification
+       and the design against the model), ``sparse_random_chunks_a`` to
+       ``_c`` (generated specials at pruned and kept positions)
+   * - 20
+     - With K = 102 the last group of a column holds positions 100 and 101,
+       both nonzero, but a value tensor of K/2 = 51 bytes loses the second
+       kept value, and an odd K has no K/2 at all. A 3×3 convolution with 3
+       input channels hits the same case.
+     - Data corruption
+     - Every group, the last partial one included, stores two values, so a
+       column has 2·ceil(K/4) value bytes and ceil(K/8) index bytes. An index
+       at or past K meets the zeros that the realigner inserts for the K
+       tail.
+     - ``sparse_k_tail`` (both builds, K mod 4 of 1, 2 and 3 with both tail
+       values nonzero, K = 102 among them), ``sparse_conv_c3``
+   * - 21
+     - A sparse chunk of 256 dense positions needs 8 KB of A per half in the
+       layout build, whose A region holds 4 KB (one 128-byte chunk of 32
+       rows).
+     - Build
+     - A sparse chunk covers the same dense K as a dense chunk in each build,
+       which in the layout build is 128 positions, 512 steps and a 512-byte
+       index slot.
+     - ``sparse_random_chunks_a``, ``_b`` and ``_c`` (random sparse jobs of
+       one to four chunks in the layout build), and every other layout-build
+       sparse test
+   * - 22
+     - A dense E4M3 job followed by a sparse E4M3 job with the same
+       accumulation carries identical step tags, yet unpack, the lanes and
+       the accumulator must treat the two differently while they share the
+       pipeline.
+     - Data corruption
+     - Every step carries a sparse bit in its tags, and the B side of a
+       sparse half is complete only with both its value tile and its index
+       tile.
+     - ``sparse_dense_back_to_back`` (both builds, dense and sparse jobs of
+       the same formats in both orders with no gap)

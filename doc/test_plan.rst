@@ -387,6 +387,107 @@ Top-level tests
        result. A stop counts as inside the window when a store burst of the
        draining block is still unanswered or not yet issued, and at least
        one abort and one read error must do so
+   * - ``sparse_equal_indices``, ``sparse_one_nonzero``
+     - layout
+     - 2:4 sparse INT8 and FP8 GEMMs over ragged block columns and chunks
+       whose groups mostly select one position twice, or keep one nonzero
+       value with a zero in the spare place at any position (every group in
+       the last round). The B tensors are written by the test, and the INT32
+       results of the INT8 jobs are recomputed from the bytes in memory with
+       the sum of the interface specification before the design is compared
+       with the model
+   * - ``sparse_zero_groups``
+     - layout
+     - All-zero value groups in INT8 and FP8, with every third column zero
+       in its first and last 64 positions and every fourth A row zero in its
+       first 64. ``CNT_ZERO_SKIP`` must move
+   * - ``sparse_k_tail`` (and ``_ship``)
+     - both
+     - K of 3, 5, 27, 33, 65, 102, ``CHUNK_BYTES`` + 2, ``CHUNK_BYTES`` + 97
+       and 2 × ``CHUNK_BYTES`` + 63, so that K mod 4 is 1, 2 and 3 and the
+       upper A line of the last slice lies inside K or wholly past it. The
+       last group of every column keeps two nonzero values, on two positions
+       inside K or, with one position left, on that position twice or on a
+       position past K (review finding 20)
+   * - ``sparse_conv_c3``
+     - layout
+     - 3×3 sparse convolutions over 3 input channels in INT8 and FP8, at
+       strides 1 and 2. K is 288, and every tap holds one group of three
+       channels, mostly with two nonzero values, and seven groups of channel
+       tail (finding 20)
+   * - ``sparse_fp8_a_specials``
+     - layout
+     - FP8 sparse GEMMs whose columns keep the same positions in each group,
+       with A infinities (E5M2) and NaNs at pruned positions of rows 4r, at
+       one kept position of rows 4r + 1, at both in rows 4r + 2 and at none
+       in rows 4r + 3. With FP32 output and accumulation, the model's rows
+       must be finite, NaN or infinite as the specification says before the
+       design is compared with the model. E4M3 output and FP16 accumulation
+       are compared with the model only, and a generated job with specials
+       at pruned and kept positions runs beside each (finding 19)
+   * - ``sparse_index_error`` (and ``_ship``)
+     - both
+     - SLVERR and DECERR on one index beat: in the second chunk of block
+       column 1 of an INT8 GEMM, on the first index beat of an FP8 GEMM, on
+       the last index byte of an INT8 convolution, and in mid-tile of a
+       column-strided FP8 B. Each failing job sits between an earlier dense
+       or sparse job and a later sparse one, and the checks are those of
+       ``trans_load_error``, with the index tensors of the stopped jobs added
+       to the stopped regions
+   * - ``sparse_index_abort``
+     - layout
+     - An abort while index reads are outstanding, with the scale stream
+       slowed by 150 cycles, in an INT8 GEMM, an FP8 GEMM of three chunks and
+       an FP8 convolution, then a restart of the same jobs
+   * - ``sparse_index_qchannel``
+     - layout
+     - A Q-channel request while index reads are outstanding is denied
+       within 50 cycles and held until ``qreqn`` rises, the job matches the
+       model, and the idle block then accepts, wakes and runs a sparse job
+   * - ``reject_sparse``
+     - layout
+     - The sparse bit on MXE4M3, MXFP4, FP4, FP16 and BF16 GEMMs, INT8 and
+       E4M3 ``b_kn`` GEMMs, INT8 ATTN_QK, E4M3 ATTN_PV, INT8 × E4M3 and
+       E5M2 × INT8 GEMMs, and MXE5M2 and FP16 convolutions. Each is rejected
+       with ``ERR_FORMAT`` before any read of its operands, parameters or
+       extension record, and a sparse job then runs in its slot
+   * - ``sparse_dense_back_to_back`` (and ``_ship``)
+     - both
+     - Eight jobs of one shape, formats, accumulation and output, dense and
+       sparse in the order dense, sparse, sparse, dense, sparse, dense,
+       dense, sparse with no gap: INT8 with INT8 output, E4M3 with E4M3
+       output, E5M2 × E4M3 in FP32 and E4M3 × E5M2 in FP16 (finding 22)
+   * - ``sparse_random_chunks_a``, ``_b``, ``_c``
+     - layout
+     - Random sparse GEMMs and convolutions of one to four chunks with
+       ragged edges, every pattern of the job generator, packed and
+       column-strided B, FP8 A specials at pruned and kept positions, and
+       dense jobs of the same formats between them, under random, throttled
+       and fast memory (finding 21)
+   * - ``latency_sparse_64x64x64``
+     - shipped
+     - The 64×64×64 sparse INT8 GEMM with INT32 and INT8 output, against the
+       1,500-cycle target of the dense job
+   * - ``utilization_sparse_int8_256``, ``utilization_sparse_fp8_256``
+       (five seeds each)
+     - shipped
+     - The 256×256×1024 sparse GEMM with packed weights, INT8 with INT8
+       output and E4M3 with E4M3 output (target at least 75% of the sparse
+       peak, finding 18)
+   * - ``utilization_sparse_int8_int32out_256``,
+       ``utilization_sparse_fp8_fp32out_256``,
+       ``utilization_sparse_conv3x3_c64``
+     - shipped
+     - The same GEMMs with INT32 and FP32 output, and the 3×3 INT8
+       convolution of 64 to 128 channels of ``utilization_conv3x3_c64`` with
+       sparse weights, reported without a target
+   * - ``toggle_sparse_int8_layout``, ``toggle_sparse_int8``
+     - both, with toggle coverage
+     - Lane-array register toggles of a sparse INT8 GEMM of one block and two
+       chunks against its dense equivalent on the decompressed B, each
+       measured right after a job of the other kind. Both run the same dense
+       MACs, so the ratio is also that of toggles per dense MAC. Reported
+       without a target
 
 All throughput tests run under the conditions of the GEMM targets: the first
 read beat 120 cycles after its address, the write response 48 cycles after
@@ -410,6 +511,13 @@ prints the chunk period, from the middle chunk's first step to the next
 chunk's first step, which includes the hand-over between chunks and has no
 stated target. Both formats give 4,096 cycles for the 4,096 steps of the
 window, and a chunk period of 4,096 cycles.
+
+Sparse figures count against the sparse peak of 4,096 dense MACs a cycle.
+A sparse step covers one sub-tile and 64 dense K positions, so the ideal
+of an M×N×K job is ceil(M/8)·ceil(N/8)·ceil(K/64) steps, 16,384 for the
+256×256×1024 GEMM, or 1,024 a chunk. The figure is that count over the
+cycles from the doorbell to the interrupt, as for the dense jobs, and the
+convolution counts K with its padded channels.
 
 The INT8 ATTN_PV job is bound by the number of reads, not by bytes. A chunk
 needs 128 reads of 256 bytes for P and 256 reads of 128 bytes for V, because
@@ -799,7 +907,13 @@ MXFP4 NaN scale) and job modes with their crosses. The transposer shapes of
 every load with B along K are counted from the jobs as tmx_seq tiles them:
 element width times the groups of a block column, width times the rows of
 the last set, the last group of the columns (whole, part, odd FP4), and for
-transposed B scales, read in column order, their groups and K blocks. Bins
+transposed B scales, read in column order, their groups and K blocks.
+Sparse jobs are binned by operand pair, by pair and accumulation, by output
+within the INT8 and FP8 families, by start value, by opcode and by K mod 4,
+and every group of four of a sparse B is binned from the value and index
+tensors in memory: its position pair (the six distinct pairs and the four
+equal ones), the position of each slot with their cross, the order of the
+two positions, and which of its values are zero. Bins
 that need a block column of more than 32 elements are reached only by the
 shipped-build tests, so a summary of the layout tests alone reports them as
 holes. Every bin must be hit by a
