@@ -457,7 +457,8 @@ Top-level tests
        sparse in the order dense, sparse, sparse, dense, sparse, dense,
        dense, sparse with no gap: INT8 with INT8 output, E4M3 with E4M3
        output, E5M2 × E4M3 in FP32 and E4M3 × E5M2 in FP16 (finding 22)
-   * - ``sparse_random_chunks_a``, ``_b``, ``_c``
+   * - ``sparse_random_chunks_a``, ``sparse_random_chunks_b``,
+       ``sparse_random_chunks_c``
      - layout
      - Random sparse GEMMs and convolutions of one to four chunks with
        ragged edges, every pattern of the job generator, packed and
