@@ -2,6 +2,12 @@
 # sums of the raw operand bytes, for every INT8, FP8 and FP4 format pair,
 # operand value and scale.
 #
+# The INT8 and FP8 tasks pick a dense or a 2:4 sparse sweep freely each time
+# (SPARSE=2). A sparse step of this lane has four A bytes, two kept B bytes
+# and their two indices, so the select sees every index pair, equal ones
+# included. Sparse FP8 puts each multiplier in a group of its own, and a
+# pruned A byte may hold any value, infinities and NaNs included.
+#
 # The values tasks start a new A sweep every cycle, so k-induction proves
 # them outright. The first group sums are checked in cycle 7, so the fp8
 # base case (depth 7, kept short for run time) checks none, and a fault
@@ -49,14 +55,14 @@ smtbmc bitwuzla
 [script]
 int8_mult: read_slang -D FORMAL -G MULTS=2 --top tmx_lane_mult tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_spec.sv tmx_lane_mult.sv
 int8_mult_quad: read_slang -D FORMAL -G MULTS=4 --top tmx_lane_mult tmx_compress.v tmx_max.v tmx_lane.v tmx_lane_spec.sv tmx_lane_mult.sv
-int8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
-fp8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+int8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=1 -G CUT_INT8=1 -G SPARSE=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+fp8: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=2 -G SPARSE=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
 fp4: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=0 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
 fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
-int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
-full_int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 -G SPARSE=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+full_int8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=1 -G CUT_INT8=1 -G SPARSE=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
 full_fp4_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=4 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
-full_fp8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
+full_fp8_control: read_slang -D FORMAL -G MULTS=2 -G FREE_CONTROL=1 -G FORMATS=2 -G SPARSE=2 --top tmx_lane_env tmx_compress.v tmx_max.v tmx_lane.v tmx_unpack.v tmx_unpack_line.v tmx_lane_spec.sv tmx_lane_sum_check.sv tmx_lane_env.sv
 mult: prep -top tmx_lane_mult
 ~mult: prep -top tmx_lane_env
 flatten

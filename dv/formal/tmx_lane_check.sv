@@ -145,8 +145,11 @@ module tmx_lane_check (
       .align_load({2{valid_reg[1]}} & live_reg[1]),
       .sum_load  ({2{valid_reg[2]}} & live_reg[2]),
       .s_fmt_a   (step_valid ? fmt_a : in_junk_fmt),
+      .s_sparse  (1'b0),
       .s_a       (step_valid ? a_slots : in_junk_a[0+:SLOTS_W]),
+      .s_a_high  (in_junk_a[SLOTS_W-1:0]),
       .s_b       (step_valid ? b_slots : in_junk_b[0+:SLOTS_W]),
+      .s_index   (in_junk_b[2*MULTS-1:0]),
       .s_a_terms (step_valid ? a_terms : in_junk_a[SLOTS_W+:TERMS_W]),
       .s_b_terms (step_valid ? b_terms : in_junk_b[SLOTS_W+:TERMS_W]),
       .s_a_scales(step_valid ? a_lane_scales : in_junk_a[0+:SCALES_W]),
@@ -159,13 +162,16 @@ module tmx_lane_check (
       .SPM_KB(SPM_KB),
       .MULTS (MULTS)
   ) u_spec (
-      .fmt_a   (fmt_a),
-      .fmt_b   (fmt_b),
-      .a_bytes (a_row),
-      .b_bytes (in_b),
-      .a_scales(a_scales),
-      .b_scales(in_b_scales),
-      .gs      (expected)
+      .fmt_a       (fmt_a),
+      .fmt_b       (fmt_b),
+      .sparse      (1'b0),
+      .a_bytes     (a_row),
+      .a_high_bytes({RAW_W{1'b0}}),
+      .b_bytes     (in_b),
+      .index       ({(2 * MULTS) {1'b0}}),
+      .a_scales    (a_scales),
+      .b_scales    (in_b_scales),
+      .gs          (expected)
   );
 
   always @(posedge clk) begin

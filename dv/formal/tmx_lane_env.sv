@@ -2,7 +2,9 @@
 // the step control of tmx_array, against the specification's group sums of
 // those bytes. FREE_CONTROL = 0 starts a new A sweep every cycle, and
 // FREE_CONTROL = 1 leaves bubbles, held A rows, masks and half skips free.
-// FORMATS bits: 0 INT8, 1 FP8 and MXFP8, 2 FP4 and MXFP4.
+// FORMATS bits: 0 INT8, 1 FP8 and MXFP8, 2 FP4 and MXFP4. SPARSE = 1 makes
+// every sweep a 2:4 sparse one, and SPARSE = 2 picks dense or sparse freely
+// for each sweep.
 module tmx_lane_env (
     clk,
     rst_n,
@@ -11,10 +13,13 @@ module tmx_lane_env (
     in_row,
     in_col,
     in_live,
+    in_sparse,
     in_fmt_a,
     in_fmt_b,
     in_a,
+    in_a_high,
     in_b,
+    in_index,
     in_a_scales,
     in_b_scales
 );
@@ -27,6 +32,7 @@ module tmx_lane_env (
   // Multiplier outputs of INT8 steps cut loose and tied to the
   // specification's products
   parameter integer CUT_INT8 = 0;
+  parameter integer SPARSE = 0;
 
   `include "tmx_defs.vh"
 
@@ -34,7 +40,7 @@ module tmx_lane_env (
   localparam integer SCALES_W = 2 * E8M0_W;
   localparam integer PROD_W = 2 * (DEC_SLOT_W + 1);
   localparam integer LAT = ARRAY_LAT + 1;
-  localparam [4:0] MODE_INT8 = 5'b00001;
+  localparam [5:0] MODE_INT8 = 6'b000001;
 
   input wire clk;
   input wire rst_n;
@@ -43,10 +49,13 @@ module tmx_lane_env (
   input wire in_row;
   input wire in_col;
   input wire [1:0] in_live;
+  input wire in_sparse;
   input wire [FMT_W-1:0] in_fmt_a;
   input wire [FMT_W-1:0] in_fmt_b;
   input wire [RAW_W-1:0] in_a;
+  input wire [RAW_W-1:0] in_a_high;
   input wire [RAW_W-1:0] in_b;
+  input wire [2*MULTS-1:0] in_index;
   input wire [SCALES_W-1:0] in_a_scales;
   input wire [SCALES_W-1:0] in_b_scales;
 
@@ -61,15 +70,20 @@ module tmx_lane_env (
   // where tmx_unpack loads its decoded row
   reg have_a_reg;
   reg [RAW_W-1:0] a_row_reg;
+  reg [RAW_W-1:0] a_high_reg;
   reg [SCALES_W-1:0] a_scales_reg;
   reg [FMT_W-1:0] fmt_a_reg;
   reg [FMT_W-1:0] fmt_b_reg;
+  reg sparse_reg;
 
   wire new_sweep = step_valid && step_aload;
   wire a_take = new_sweep && step_row;
   wire [FMT_W-1:0] fmt_a = new_sweep ? in_fmt_a : fmt_a_reg;
   wire [FMT_W-1:0] fmt_b = new_sweep ? in_fmt_b : fmt_b_reg;
   wire [RAW_W-1:0] a_row = a_take ? in_a : a_row_reg;
+  wire [RAW_W-1:0] a_high = a_take ? in_a_high : a_high_reg;
+  wire sweep_sparse = (SPARSE == 0) ? 1'b0 : (SPARSE == 1) ? 1'b1 : in_sparse;
+  wire sparse = new_sweep ? sweep_sparse : sparse_reg;
   wire [SCALES_W-1:0] a_scales = a_take ? in_a_scales : a_scales_reg;
 
   always @(posedge clk) begin
@@ -82,20 +96,26 @@ module tmx_lane_env (
 
   always @(posedge clk) begin
     if (new_sweep) begin
-      fmt_a_reg <= in_fmt_a;
-      fmt_b_reg <= in_fmt_b;
+      fmt_a_reg  <= in_fmt_a;
+      fmt_b_reg  <= in_fmt_b;
+      sparse_reg <= sweep_sparse;
     end
   end
 
   always @(posedge clk) begin
     if (a_take) begin
       a_row_reg <= in_a;
+      a_high_reg <= in_a_high;
       a_scales_reg <= in_a_scales;
     end
   end
 
   // Unpack. The step's bytes open line 0 of A and of B, and the rest is zero.
-  wire [LANES*LINE_W-1:0] line_a = {{(LANES * LINE_W - RAW_W) {1'b0}}, in_a};
+  // A sparse A row of this small lane takes its upper bytes from line 0 too,
+  // as tmx_array feeds a lane of fewer than 32 multipliers.
+  wire [RAW_W-1:0] line_a_high = sparse ? in_a_high : {RAW_W{1'b0}};
+  wire [LANES*LINE_W-1:0] line_a = {{(LANES * LINE_W - 2 * RAW_W) {1'b0}}, line_a_high, in_a};
+  wire [IDX_LINE_W-1:0] line_idx = {{(IDX_LINE_W - 2 * MULTS) {1'b0}}, in_index};
   wire [LANES*LINE_W-1:0] line_b = {{(LANES * LINE_W - RAW_W) {1'b0}}, in_b};
   wire [SCL_LINE_W-1:0] scale_a = {{(SCL_LINE_W - SCALES_W) {1'b0}}, in_a_scales};
   wire [SCL_LINE_W-1:0] scale_b = {{(SCL_LINE_W - SCALES_W) {1'b0}}, in_b_scales};
@@ -107,6 +127,7 @@ module tmx_lane_env (
     tag[T_COLM] = step_col;
     tag[T_FMT_A+:FMT_W] = fmt_a;
     tag[T_FMT_B+:FMT_W] = fmt_b;
+    tag[T_SPARSE] = sparse;
   end
 
   wire dec_valid;
@@ -128,7 +149,7 @@ module tmx_lane_env (
       .s_line_b    (line_b),
       .s_line_tag  (tag),
       .s_line_a2   ({(LANES * LINE_W) {1'b0}}),
-      .s_idx       ({IDX_LINE_W{1'b0}}),
+      .s_idx       (line_idx),
       .s_scale_a   (scale_a),
       .s_scale_b   (scale_b),
       .m_dec_valid (dec_valid),
@@ -150,9 +171,12 @@ module tmx_lane_env (
   end
 
   wire [FMT_W-1:0] dec_fmt_a = dec_tag[T_FMT_A+:FMT_W];
-  wire dec_fp4 = (dec_fmt_a == FMT_FP4) || (dec_fmt_a == FMT_MXFP4);
+  wire dec_fp8 = (dec_fmt_a == FMT_E4M3) || (dec_fmt_a == FMT_E5M2) ||
+      (dec_fmt_a == FMT_MXE4M3) || (dec_fmt_a == FMT_MXE5M2);
+  wire dec_split = (dec_fmt_a == FMT_FP4) || (dec_fmt_a == FMT_MXFP4) ||
+      (dec_tag[T_SPARSE] && dec_fp8);
   wire active = dec_valid && dec_tag[T_ROWM] && dec_tag[T_COLM];
-  wire [1:0] live = {2{active}} & (dec_fp4 ? dec_live_reg : {2{dec_live_reg[0]}});
+  wire [1:0] live = {2{active}} & (dec_split ? dec_live_reg : {2{dec_live_reg[0]}});
   wire [1:0] a_load = live & ({2{dec_aload}} | a_pend_reg);
 
   always @(posedge clk) begin
@@ -199,8 +223,11 @@ module tmx_lane_env (
       .align_load({2{valid_reg[1]}} & live_reg[1]),
       .sum_load  ({2{valid_reg[2]}} & live_reg[2]),
       .s_fmt_a   (dec_fmt_a),
+      .s_sparse  (dec_tag[T_SPARSE]),
       .s_a       (row[DR_SLOT+:MULTS*DEC_SLOT_W]),
+      .s_a_high  (row[DR_SLOT+MULTS*DEC_SLOT_W+:MULTS*DEC_SLOT_W]),
       .s_b       (col[DR_SLOT+:MULTS*DEC_SLOT_W]),
+      .s_index   (col[DR_IDX+:2*MULTS]),
       .s_a_terms (row[DR_TERM+:2*MULTS*DEC_TERM_W]),
       .s_b_terms (col[DR_TERM+:2*MULTS*DEC_TERM_W]),
       .s_a_scales(lane_a_scales),
@@ -216,13 +243,16 @@ module tmx_lane_env (
       .SPM_KB(SPM_KB),
       .MULTS (MULTS)
   ) u_spec (
-      .fmt_a   (fmt_a),
-      .fmt_b   (fmt_b),
-      .a_bytes (a_row),
-      .b_bytes (in_b),
-      .a_scales(a_scales),
-      .b_scales(in_b_scales),
-      .gs      (expected)
+      .fmt_a       (fmt_a),
+      .fmt_b       (fmt_b),
+      .sparse      (sparse),
+      .a_bytes     (a_row),
+      .a_high_bytes(a_high),
+      .b_bytes     (in_b),
+      .index       (in_index),
+      .a_scales    (a_scales),
+      .b_scales    (in_b_scales),
+      .gs          (expected)
   );
 
   wire pair_legal;
@@ -244,8 +274,11 @@ module tmx_lane_env (
       .pair_legal(pair_legal)
   );
 
-  // A sweep keeps its lane row mask, so a live row has its A row
-  wire step_ok = !step_valid || (pair_legal && (new_sweep || step_row == have_a_reg));
+  // A sweep keeps its lane row mask, so a live row has its A row. Sparse
+  // sweeps come in INT8 and the plain FP8 pairs only.
+  wire sparse_legal = !sparse || (fmt_a == FMT_INT8) || (fmt_a == FMT_E4M3) || (fmt_a == FMT_E5M2);
+  wire step_ok = !step_valid ||
+      (pair_legal && sparse_legal && (new_sweep || step_row == have_a_reg));
 
   a_step_legal :
   assume property (@(posedge clk) !rst_n || step_ok);
@@ -263,7 +296,7 @@ module tmx_lane_env (
       reg [1:0] int8_reg;
 
       always @(posedge clk) begin
-        bytes_dec_reg <= {in_b, a_row};
+        bytes_dec_reg <= {in_b, u_spec.a_pick};
         bytes_reg <= bytes_dec_reg;
         int8_reg <= {int8_reg[0], step_valid && step_row && step_col && fmt_a == FMT_INT8};
       end

@@ -8,8 +8,11 @@ module tmx_lane_mult (
     align_load,
     sum_load,
     s_fmt_a,
+    s_sparse,
     s_a,
+    s_a_high,
     s_b,
+    s_index,
     s_a_terms,
     s_b_terms,
     s_a_scales,
@@ -23,7 +26,7 @@ module tmx_lane_mult (
   `include "tmx_defs.vh"
 
   localparam integer PROD_W = 2 * (DEC_SLOT_W + 1);
-  localparam [4:0] MODE_INT8 = 5'b00001;
+  localparam [5:0] MODE_INT8 = 6'b000001;
 
   input wire clk;
   input wire [1:0] a_load;
@@ -32,8 +35,11 @@ module tmx_lane_mult (
   input wire [1:0] align_load;
   input wire [1:0] sum_load;
   input wire [FMT_W-1:0] s_fmt_a;
+  input wire s_sparse;
   input wire [MULTS*DEC_SLOT_W-1:0] s_a;
+  input wire [MULTS*DEC_SLOT_W-1:0] s_a_high;
   input wire [MULTS*DEC_SLOT_W-1:0] s_b;
+  input wire [2*MULTS-1:0] s_index;
   input wire [2*MULTS*DEC_TERM_W-1:0] s_a_terms;
   input wire [2*MULTS*DEC_TERM_W-1:0] s_b_terms;
   input wire [DEC_GRP*E8M0_W-1:0] s_a_scales;
@@ -54,8 +60,11 @@ module tmx_lane_mult (
       .align_load(align_load),
       .sum_load  (sum_load),
       .s_fmt_a   (s_fmt_a),
+      .s_sparse  (s_sparse),
       .s_a       (s_a),
+      .s_a_high  (s_a_high),
       .s_b       (s_b),
+      .s_index   (s_index),
       .s_a_terms (s_a_terms),
       .s_b_terms (s_b_terms),
       .s_a_scales(s_a_scales),
@@ -68,13 +77,16 @@ module tmx_lane_mult (
       .SPM_KB(SPM_KB),
       .MULTS (MULTS)
   ) u_spec (
-      .fmt_a   (FMT_INT8),
-      .fmt_b   (FMT_INT8),
-      .a_bytes (u_lane.a_reg),
-      .b_bytes (u_lane.b_reg),
-      .a_scales({2{E8M0_ONE}}),
-      .b_scales({2{E8M0_ONE}}),
-      .gs      (unused_gs)
+      .fmt_a       (FMT_INT8),
+      .fmt_b       (FMT_INT8),
+      .sparse      (1'b0),
+      .a_bytes     (u_lane.a_reg),
+      .a_high_bytes({(8 * MULTS) {1'b0}}),
+      .b_bytes     (u_lane.b_reg),
+      .index       ({(2 * MULTS) {1'b0}}),
+      .a_scales    ({2{E8M0_ONE}}),
+      .b_scales    ({2{E8M0_ONE}}),
+      .gs          (unused_gs)
   );
 
   wire int8_mode = (u_lane.mode_reg == MODE_INT8);

@@ -3,12 +3,19 @@
 // largest product exponent, the exact window sum, the scales and the ordered
 // special rules. 8-bit formats give one group of MULTS elements, FP4 two
 // groups of MULTS elements (nibble k of the bytes is element k), and FP16 and
-// BF16 one group of MULTS/4 elements (little-endian pairs of bytes).
+// BF16 one group of MULTS/4 elements (little-endian pairs of bytes). A sparse
+// step holds 2*MULTS A bytes (a_bytes, then a_high_bytes) and MULTS kept B
+// bytes, and kept byte k meets A byte 4(k div 2) plus its 2-bit index. Sparse
+// INT8 is one group, and sparse FP8 two, kept bytes 0 to MULTS/2-1 and the
+// rest.
 module tmx_lane_spec (
     fmt_a,
     fmt_b,
+    sparse,
     a_bytes,
+    a_high_bytes,
     b_bytes,
+    index,
     a_scales,
     b_scales,
     gs
@@ -22,8 +29,11 @@ module tmx_lane_spec (
 
   input wire [FMT_W-1:0] fmt_a;
   input wire [FMT_W-1:0] fmt_b;
+  input wire sparse;
   input wire [8*MULTS-1:0] a_bytes;
+  input wire [8*MULTS-1:0] a_high_bytes;
   input wire [8*MULTS-1:0] b_bytes;
+  input wire [2*MULTS-1:0] index;
   input wire [2*E8M0_W-1:0] a_scales;
   input wire [2*E8M0_W-1:0] b_scales;
   output reg [GS_LANE_W-1:0] gs;
@@ -180,14 +190,27 @@ module tmx_lane_spec (
     return out;
   endfunction
 
+  // A bytes that meet the B bytes, picked by the indices on sparse steps
+  logic [8*MULTS-1:0] a_pick;
+
+  always @* begin
+    logic [16*MULTS-1:0] dense;
+    dense  = {a_high_bytes, a_bytes};
+    a_pick = a_bytes;
+    if (sparse) begin
+      for (int k = 0; k < MULTS; k++) begin
+        a_pick[8*k+:8] = dense[8*(4*(k/2)+int'(index[2*k+:2]))+:8];
+      end
+    end
+  end
+
   // INT8 products, exact in 16 bits. The INT8 lane proof ties the lane's
   // multipliers to these wires by name.
   logic signed [15:0] int8_product[0:MULTS-1];
 
   always @* begin
     for (int k = 0; k < MULTS; k++) begin
-      int8_product[k] =
-          16'(longint'($signed(a_bytes[8*k+:8])) * longint'($signed(b_bytes[8*k+:8])));
+      int8_product[k] = 16'(longint'($signed(a_pick[8*k+:8])) * longint'($signed(b_bytes[8*k+:8])));
     end
   end
 
@@ -203,6 +226,10 @@ module tmx_lane_spec (
           group_sum(fmt_a, fmt_b, a_bytes, b_bytes, 0, MULTS, a_scales[7:0], b_scales[7:0]);
       gs[GS_W+:GS_W] =
           group_sum(fmt_a, fmt_b, a_bytes, b_bytes, MULTS, MULTS, a_scales[15:8], b_scales[15:8]);
+    end else if (sparse) begin
+      gs[0+:GS_W] = group_sum(fmt_a, fmt_b, a_pick, b_bytes, 0, MULTS / 2, 8'd127, 8'd127);
+      gs[GS_W+:GS_W] =
+          group_sum(fmt_a, fmt_b, a_pick, b_bytes, MULTS / 2, MULTS / 2, 8'd127, 8'd127);
     end else if (fmt_a == FMT_FP16 || fmt_a == FMT_BF16) begin
       gs[0+:GS_W] =
           group_sum(fmt_a, fmt_b, a_bytes, b_bytes, 0, MULTS / 4, a_scales[7:0], b_scales[7:0]);

@@ -38,10 +38,14 @@ module tmx_array_sva (
   reg [ARRAY_LAT-1:0] valid_shadow;
   reg [TAG_W-1:0] tag_shadow[0:ARRAY_LAT-1];
   reg [2*NLANE-1:0] zero_shadow[0:ARRAY_LAT-1];
-  reg [ARRAY_LAT-1:0] fp4_shadow;
+  reg [ARRAY_LAT-1:0] split_shadow;
   reg [NLANE-1:0] busy_shadow[0:ARRAY_LAT-1];
   wire [2*NLANE-1:0] zero_now;
-  wire fp4_now = (s_dec_tag[T_FMT_A+:FMT_W] == FMT_FP4) || (s_dec_tag[T_FMT_A+:FMT_W] == FMT_MXFP4);
+  wire [FMT_W-1:0] fmt_now = s_dec_tag[T_FMT_A+:FMT_W];
+  wire fp8_now = (fmt_now == FMT_E4M3) || (fmt_now == FMT_E5M2) || (fmt_now == FMT_MXE4M3) ||
+      (fmt_now == FMT_MXE5M2);
+  wire split_now = (fmt_now == FMT_FP4) || (fmt_now == FMT_MXFP4) ||
+      (s_dec_tag[T_SPARSE] && fp8_now);
   wire [NLANE-1:0] busy_now;
   integer k;
 
@@ -52,7 +56,7 @@ module tmx_array_sva (
       valid_shadow <= {valid_shadow[ARRAY_LAT-2:0], s_dec_valid};
     end
     tag_shadow[0]  <= s_dec_tag;
-    fp4_shadow     <= {fp4_shadow[ARRAY_LAT-2:0], fp4_now};
+    split_shadow   <= {split_shadow[ARRAY_LAT-2:0], split_now};
     zero_shadow[0] <= zero_now;
     busy_shadow[0] <= busy_now;
     for (k = 1; k < ARRAY_LAT; k = k + 1) begin
@@ -90,6 +94,11 @@ module tmx_array_sva (
     endcase
   endfunction
 
+  // Sparse steps come in INT8 and the plain FP8 pairs only
+  a_sparse_format :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dec_valid && s_dec_tag[T_SPARSE] |->
+      fmt_now == FMT_INT8 || fmt_now == FMT_E4M3 || fmt_now == FMT_E5M2);
+
   a_format_pair :
   assert property (@(posedge clk) disable iff (!rst_n) s_dec_valid |-> fmt_class(
       s_dec_tag[T_FMT_A+:FMT_W]
@@ -110,7 +119,7 @@ module tmx_array_sva (
         wire stage_busy;
 
         // Zero groups without specials or NaN scales, and masked lanes. Group
-        // 1 is zero on every step but FP4 steps.
+        // 1 is zero on every step but FP4 and sparse FP8 steps.
         for (g = 0; g < 2; g = g + 1) begin : g_group
           wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
           wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
@@ -127,7 +136,7 @@ module tmx_array_sva (
 
         a_zero_group1_delivers_zero :
         assert property (@(posedge clk) disable iff (!rst_n)
-            m_gs_valid && (zero_shadow[ARRAY_LAT-1][2*LANE+1] || !fp4_shadow[ARRAY_LAT-1]) |->
+            m_gs_valid && (zero_shadow[ARRAY_LAT-1][2*LANE+1] || !split_shadow[ARRAY_LAT-1]) |->
             slot1 == {GS_W{1'b0}});
 
         // The lane clock must run while the lane has a step in flight
@@ -145,8 +154,9 @@ module tmx_array_sva (
 endmodule
 
 // Operand isolation inside a lane, on the lane's own gated clock: each half
-// holds its operand registers unless it loads, and BF16 steps never load the
-// last three multipliers of a quad
+// holds its operand registers unless it loads, BF16 steps never load the
+// last three multipliers of a quad, and the sparse select is steered only on
+// sparse steps
 module tmx_lane_sva #(
     parameter integer SLOT_W = 8,
     parameter integer MULTS  = 32
@@ -156,6 +166,9 @@ module tmx_lane_sva #(
     input wire [1:0] b_load,
     input wire bf16_step,
     input wire fp16_step,
+    input wire dense_step,
+    input wire [MULTS*SLOT_W-1:0] a_dense,
+    input wire [MULTS*SLOT_W-1:0] a_pick,
     input wire [MULTS*SLOT_W-1:0] a_slots,
     input wire [MULTS*SLOT_W-1:0] b_slots
 );
@@ -163,6 +176,9 @@ module tmx_lane_sva #(
   localparam integer HALF_W = MULTS * SLOT_W / 2;
   localparam integer FP16_HIGH_W = 3;
   localparam integer TOP_W = SLOT_W - FP16_HIGH_W;
+
+  a_dense_select :
+  assert property (@(posedge clk) dense_step |-> a_pick == a_dense);
 
   genvar h, s;
   generate
@@ -226,11 +242,14 @@ bind tmx_lane tmx_lane_sva #(
     .SLOT_W(DEC_SLOT_W),
     .MULTS (MULTS)
 ) u_lane_sva (
-    .clk      (clk),
-    .a_load   (a_load),
-    .b_load   (b_load),
-    .bf16_step(fmt_bf16 && (b_load != 2'b00)),
-    .fp16_step(fmt_fp16 && (b_load != 2'b00)),
-    .a_slots  (a_reg),
-    .b_slots  (b_reg)
+    .clk       (clk),
+    .a_load    (a_take),
+    .b_load    (b_load),
+    .bf16_step (fmt_bf16 && (b_load != 2'b00)),
+    .fp16_step (fmt_fp16 && (b_load != 2'b00)),
+    .dense_step(!sparse),
+    .a_dense   (s_a),
+    .a_pick    (a_pick),
+    .a_slots   (a_reg),
+    .b_slots   (b_reg)
 );

@@ -3,8 +3,9 @@
 // sub-tile, ARRAY_LAT cycles after the step arrives. A group whose A or B
 // group is all zero, or a lane that the step masks off, keeps its operands and
 // pipeline still and delivers an exact zero. The two groups of an FP4 step
-// skip on their own. The valid, tag and per-lane control bits travel beside
-// the lanes on the free-running clock.
+// skip on their own, and so do the two groups of a sparse FP8 step. The
+// valid, tag and per-lane control bits travel beside the lanes on the
+// free-running clock.
 module tmx_array (
     clk,
     rst_n,
@@ -74,6 +75,10 @@ module tmx_array (
   wire [LANES-1:0] col_mask = s_dec_tag[T_COLM+:LANES];
   wire [FMT_W-1:0] fmt_a = s_dec_tag[T_FMT_A+:FMT_W];
   wire fp4_step = (fmt_a == FMT_FP4) || (fmt_a == FMT_MXFP4);
+  wire fp8_step = (fmt_a == FMT_E4M3) || (fmt_a == FMT_E5M2) || (fmt_a == FMT_MXE4M3) ||
+      (fmt_a == FMT_MXE5M2);
+  wire sparse_step = s_dec_tag[T_SPARSE];
+  wire split_step = fp4_step || (sparse_step && fp8_step);
 
   wire [2*NLANE-1:0] live;
   wire [2*NLANE-1:0] skip;
@@ -81,8 +86,24 @@ module tmx_array (
 
   // Per-lane step decision. A group is skipped when either operand's group
   // is all zero, unless the other one holds an infinity or NaN or a scale is
-  // NaN. Group 1 only exists on FP4 steps.
+  // NaN. Group 1 only exists on FP4 and sparse FP8 steps.
   genvar i, j, g, k;
+
+  // Sparse A rows hold 2*DEC_SLOTS dense terms, the upper half in the extra
+  // slots. A lane of MULTS multipliers takes terms MULTS to 2*MULTS-1 as its
+  // high slots, which for a smaller lane are ordinary slots.
+  wire [MULTS*DEC_SLOT_W-1:0] a_high[0:LANES-1];
+
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_high
+      if (MULTS == DEC_SLOTS) begin : g_extra
+        assign a_high[i] = s_dec_rows[DROW_W*i+DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W];
+      end else begin : g_slots
+        assign a_high[i] = s_dec_rows[DROW_W*i+DR_SLOT+MULTS*DEC_SLOT_W+:MULTS*DEC_SLOT_W];
+      end
+    end
+  endgenerate
+
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       for (j = 0; j < LANES; j = j + 1) begin : g_col
@@ -107,9 +128,9 @@ module tmx_array (
         end
 
         assign skip[2*LANE] = active && zero_group[0];
-        assign skip[2*LANE+1] = active && fp4_step && zero_group[1];
+        assign skip[2*LANE+1] = active && split_step && zero_group[1];
         assign live[2*LANE] = active && !zero_group[0];
-        assign live[2*LANE+1] = active && (fp4_step ? !zero_group[1] : !zero_group[0]);
+        assign live[2*LANE+1] = active && (split_step ? !zero_group[1] : !zero_group[0]);
         assign a_load[2*LANE+:2] = live[2*LANE+:2] & ({2{s_dec_aload}} | a_pend_reg[2*LANE+:2]);
 
         tmx_cg u_cg (
@@ -131,8 +152,11 @@ module tmx_array (
             .align_load({2{valid_reg[1]}} & live_reg[1][2*LANE+:2]),
             .sum_load  ({2{valid_reg[2]}} & live_reg[2][2*LANE+:2]),
             .s_fmt_a   (fmt_a),
+            .s_sparse  (sparse_step),
             .s_a       (s_dec_rows[DROW_W*i+DR_SLOT+:MULTS*DEC_SLOT_W]),
+            .s_a_high  (a_high[i]),
             .s_b       (s_dec_cols[DROW_W*j+DR_SLOT+:MULTS*DEC_SLOT_W]),
+            .s_index   (s_dec_cols[DROW_W*j+DR_IDX+:2*MULTS]),
             .s_a_terms (s_dec_rows[DROW_W*i+DR_TERM+:2*MULTS*DEC_TERM_W]),
             .s_b_terms (s_dec_cols[DROW_W*j+DR_TERM+:2*MULTS*DEC_TERM_W]),
             .s_a_scales(a_scales),
@@ -266,11 +290,11 @@ module tmx_array (
   assign skip_valid = skip_valid_reg;
   assign skip_count = skip_count_reg;
 
-  // Sparse operand fields, not used by the dense lanes
+  // B columns carry no extra slots and A rows no index bits
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_sparse_unused
-      wire unused_sparse = ^{s_dec_rows[i*DROW_W+DR_XSLOT+:DROW_W-DR_XSLOT],
-                             s_dec_cols[i*DROW_W+DR_XSLOT+:DROW_W-DR_XSLOT]};
+      wire unused_sparse = ^{s_dec_rows[i*DROW_W+DR_IDX+:SPIDX_W],
+                             s_dec_cols[i*DROW_W+DR_XSLOT+:DEC_SLOTS*DEC_SLOT_W]};
     end
   endgenerate
 

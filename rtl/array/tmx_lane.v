@@ -4,7 +4,9 @@
 // product exponent of each half. Stage 2 aligns every product into its group's
 // window, truncating what falls below it, and reduces each half of the tree to
 // two rows. Stage 3 joins the halves, as one 8-bit group or as the low and high
-// parts of the 16-bit window, or keeps them apart as the two FP4 groups.
+// parts of the 16-bit window, or keeps them apart as the two FP4 groups or the
+// two groups of a sparse FP8 step. On sparse steps each multiplier pair picks
+// its two A terms out of four through a select driven by B's index bits.
 module tmx_lane (
     clk,
     a_load,
@@ -13,8 +15,11 @@ module tmx_lane (
     align_load,
     sum_load,
     s_fmt_a,
+    s_sparse,
     s_a,
+    s_a_high,
     s_b,
+    s_index,
     s_a_terms,
     s_b_terms,
     s_a_scales,
@@ -52,14 +57,17 @@ module tmx_lane (
   localparam integer SUM1_W = LANE_SUM_W;
   localparam integer FP16_HIGH_W = 3;
   localparam integer TOP_W = DEC_SLOT_W - FP16_HIGH_W;
+  localparam integer INDEX_W = 2 * MULTS;
 
-  // Lane modes, one-hot apart from BF16, which also sets MODE_WIDE
-  localparam integer MODE_W = 5;
+  // Lane modes, one-hot apart from BF16, which also sets MODE_WIDE, and
+  // MODE_SPLIT, which FP4 and sparse FP8 set to keep the tree halves apart
+  localparam integer MODE_W = 6;
   localparam integer MODE_INT8 = 0;
   localparam integer MODE_FP8 = 1;
   localparam integer MODE_FP4 = 2;
   localparam integer MODE_WIDE = 3;
   localparam integer MODE_BF16 = 4;
+  localparam integer MODE_SPLIT = 5;
 
   // The product exponent of the high FP4 term lies in [-2, 4]. It is kept
   // in four bits under a valid bit, so that its key is plain wiring.
@@ -73,8 +81,11 @@ module tmx_lane (
   input wire [1:0] align_load;
   input wire [1:0] sum_load;
   input wire [FMT_W-1:0] s_fmt_a;
+  input wire s_sparse;
   input wire [MULTS*DEC_SLOT_W-1:0] s_a;
+  input wire [MULTS*DEC_SLOT_W-1:0] s_a_high;
   input wire [MULTS*DEC_SLOT_W-1:0] s_b;
+  input wire [INDEX_W-1:0] s_index;
   input wire [TERMS*DEC_TERM_W-1:0] s_a_terms;
   input wire [TERMS*DEC_TERM_W-1:0] s_b_terms;
   input wire [DEC_GRP*E8M0_W-1:0] s_a_scales;
@@ -104,6 +115,7 @@ module tmx_lane (
   reg [KEY_W-1:0] max0_reg;
   reg [KEY_W-1:0] max1_reg;
   reg [COUNT_W-1:0] count_mult_reg;
+  reg [COUNT_W-1:0] count1_mult_reg;
   reg [MODE_W-1:0] mode_mult_reg;
   reg [GS_SPC_W-1:0] spc0_mult_reg;
   reg [GS_SPC_W-1:0] spc1_mult_reg;
@@ -113,6 +125,7 @@ module tmx_lane (
   // Stage 2
   reg [4*LANE_SUM_W-1:0] mid_reg;
   reg [COUNT_W-1:0] count_mid_reg;
+  reg [COUNT_W-1:0] count1_mid_reg;
   reg [MODE_W-1:0] mode_mid_reg;
   reg [GS_EXP_W-1:0] exp0_mid_reg;
   reg [GS_EXP_W-1:0] exp1_mid_reg;
@@ -126,7 +139,7 @@ module tmx_lane (
   reg [GS_EXP_W-1:0] exp1_reg;
   reg [GS_SPC_W-1:0] spc0_reg_out;
   reg [GS_SPC_W-1:0] spc1_reg_out;
-  reg fp4_reg;
+  reg split_reg;
 
   // Step mode
   wire fmt_int8 = (s_fmt_a == FMT_INT8);
@@ -136,8 +149,14 @@ module tmx_lane (
   wire fmt_bf16 = (s_fmt_a == FMT_BF16);
   wire fmt_fp16 = (s_fmt_a == FMT_FP16);
   wire fmt_wide = fmt_fp16 || fmt_bf16;
-  wire [MODE_W-1:0] mode_next = {fmt_bf16, fmt_wide, fmt_fp4, fmt_fp8, fmt_int8};
+  wire sparse = s_sparse && (fmt_int8 || fmt_fp8);
+  wire fmt_split = fmt_fp4 || (sparse && fmt_fp8);
+  wire [MODE_W-1:0] mode_next = {fmt_split, fmt_bf16, fmt_wide, fmt_fp4, fmt_fp8, fmt_int8};
   wire fmt_float = fmt_fp8 || fmt_wide;
+
+  // A operands load once per sweep on dense steps and with every live step
+  // on sparse ones, where the select follows B's indices
+  wire [1:0] a_take = sparse ? b_load : a_load;
 
   // Term fields
   function [DEC_TERM_W-1:0] term_of;
@@ -155,15 +174,43 @@ module tmx_lane (
     end
   endfunction
 
+  // Sparse select. Multiplier 2p takes A term 4p + i0 and 2p + 1 takes
+  // 4p + i1, with i0 and i1 from index nibble p. A terms at or above MULTS
+  // come from the high slots. The index bits change only on sparse steps.
+  wire [2*MULTS*DEC_SLOT_W-1:0] a_dense = {s_a_high, s_a};
+  wire [  MULTS*DEC_SLOT_W-1:0] a_pick;
+  wire [  MULTS*DEC_TERM_W-1:0] a_pick_terms;
+
+  genvar s, t;
+  generate
+    for (s = 0; s < MULTS; s = s + 1) begin : g_select
+      localparam integer BASE = 4 * (s / 2);
+      wire [1:0] index = s_index[2*s+:2];
+      wire [4*DEC_SLOT_W-1:0] slots = a_dense[DEC_SLOT_W*BASE+:4*DEC_SLOT_W];
+      wire [4*DEC_TERM_W-1:0] terms = s_a_terms[DEC_TERM_W*BASE+:4*DEC_TERM_W];
+      wire [2*DEC_SLOT_W-1:0] slot_pair = index[1] ? slots[2*DEC_SLOT_W+:2*DEC_SLOT_W] :
+          slots[0+:2*DEC_SLOT_W];
+      wire [2*DEC_TERM_W-1:0] term_pair = index[1] ? terms[2*DEC_TERM_W+:2*DEC_TERM_W] :
+          terms[0+:2*DEC_TERM_W];
+      wire [DEC_SLOT_W-1:0] sparse_slot = index[0] ? slot_pair[DEC_SLOT_W+:DEC_SLOT_W] :
+          slot_pair[0+:DEC_SLOT_W];
+      wire [DEC_TERM_W-1:0] sparse_term = index[0] ? term_pair[DEC_TERM_W+:DEC_TERM_W] :
+          term_pair[0+:DEC_TERM_W];
+
+      assign a_pick[DEC_SLOT_W*s+:DEC_SLOT_W] = sparse ? sparse_slot : s_a[DEC_SLOT_W*s+:DEC_SLOT_W];
+      assign a_pick_terms[DEC_TERM_W*s+:DEC_TERM_W] = sparse ? sparse_term :
+          s_a_terms[DEC_TERM_W*s+:DEC_TERM_W];
+    end
+  endgenerate
+
   // Infinity and NaN terms of the group. FP4 and INT8 have neither.
   wire [MULTS-1:0] term_nan;
   wire [MULTS-1:0] term_pos_inf;
   wire [MULTS-1:0] term_neg_inf;
 
-  genvar s, t;
   generate
     for (t = 0; t < MULTS; t = t + 1) begin : g_special
-      wire [DEC_TERM_W-1:0] a_term = term_of(s_a_terms, t);
+      wire [DEC_TERM_W-1:0] a_term = a_pick_terms[DEC_TERM_W*t+:DEC_TERM_W];
       wire [DEC_TERM_W-1:0] b_term = term_of(s_b_terms, t);
       wire nan = a_term[DT_NAN] || b_term[DT_NAN] || (a_term[DT_INF] && b_term[DT_ZERO]) ||
           (a_term[DT_ZERO] && b_term[DT_INF]);
@@ -182,13 +229,33 @@ module tmx_lane (
   wire [E8M0_W-1:0] b_scale1 = s_b_scales[E8M0_W+:E8M0_W];
   wire scale0_nan = (a_scale0 == E8M0_NAN) || (b_scale0 == E8M0_NAN);
   wire scale1_nan = (a_scale1 == E8M0_NAN) || (b_scale1 == E8M0_NAN);
-  wire any_pos_inf = |term_pos_inf;
-  wire any_neg_inf = |term_neg_inf;
-  wire group0_nan = !fmt_int8 && (scale0_nan || (|term_nan) || (any_pos_inf && any_neg_inf));
 
-  wire [GS_SPC_W-1:0] spc0_next = group0_nan ? SPC_NAN : any_pos_inf ? SPC_PINF :
-      any_neg_inf ? SPC_NINF : SPC_FINITE;
-  wire [GS_SPC_W-1:0] spc1_next = (fmt_fp4 && scale1_nan) ? SPC_NAN : SPC_FINITE;
+  // Special results. A sparse FP8 step has one group per half, and every
+  // other step puts all of its specials into group 0.
+  wire [MULTS-1:0] upper = {{HALF{1'b1}}, {(MULTS - HALF) {1'b0}}};
+  wire [MULTS-1:0] in_group0 = fmt_split ? ~upper : {MULTS{1'b1}};
+  wire [MULTS-1:0] in_group1 = (fmt_split && !fmt_fp4) ? upper : {MULTS{1'b0}};
+
+  function [GS_SPC_W-1:0] special;
+    input nan;
+    input pos_inf;
+    input neg_inf;
+    begin
+      special = (nan || (pos_inf && neg_inf)) ? SPC_NAN : pos_inf ? SPC_PINF :
+          neg_inf ? SPC_NINF : SPC_FINITE;
+    end
+  endfunction
+
+  wire [GS_SPC_W-1:0] spc0_next = fmt_int8 ? SPC_FINITE : special(
+      scale0_nan || (|(term_nan & in_group0)),
+      |(term_pos_inf & in_group0),
+      |(term_neg_inf & in_group0)
+  );
+  wire [GS_SPC_W-1:0] spc1_next = !fmt_split ? SPC_FINITE : special(
+      scale1_nan || (|(term_nan & in_group1)),
+      |(term_pos_inf & in_group1),
+      |(term_neg_inf & in_group1)
+  );
 
   // Scales less their biases
   wire [SCALE_W-1:0] scale0_next = {2'b00, a_scale0} + {2'b00, b_scale0} - {1'b0, E8M0_ONE, 1'b0};
@@ -204,7 +271,7 @@ module tmx_lane (
       localparam integer QUAD_LEAD = ((s % 4 == 0) && (s + 3 < MULTS)) ? 1 : 0;
       localparam integer A_HIGH = (s % 4) / 2;
       localparam integer B_HIGH = (s % 4) % 2;
-      wire [DEC_TERM_W-1:0] a_plain = term_of(s_a_terms, s);
+      wire [DEC_TERM_W-1:0] a_plain = a_pick_terms[DEC_TERM_W*s+:DEC_TERM_W];
       wire [DEC_TERM_W-1:0] b_plain = term_of(s_b_terms, s);
       wire [DEC_TERM_W-1:0] a_low = term_of(s_a_terms, 2 * s);
       wire [DEC_TERM_W-1:0] b_low = term_of(s_b_terms, 2 * s);
@@ -229,14 +296,14 @@ module tmx_lane (
       wire b_top_used = slot_used && !(fmt_fp16 && B_HIGH == 1);
 
       always @(posedge clk) begin
-        if (a_load[HALF_INDEX] && slot_used) begin
-          a_reg[DEC_SLOT_W*s+:FP16_HIGH_W] <= s_a[DEC_SLOT_W*s+:FP16_HIGH_W];
+        if (a_take[HALF_INDEX] && slot_used) begin
+          a_reg[DEC_SLOT_W*s+:FP16_HIGH_W] <= a_pick[DEC_SLOT_W*s+:FP16_HIGH_W];
         end
       end
 
       always @(posedge clk) begin
-        if (a_load[HALF_INDEX] && a_top_used) begin
-          a_reg[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W] <= s_a[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W];
+        if (a_take[HALF_INDEX] && a_top_used) begin
+          a_reg[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W] <= a_pick[DEC_SLOT_W*s+FP16_HIGH_W+:TOP_W];
         end
       end
 
@@ -291,6 +358,7 @@ module tmx_lane (
   wire [MULTS-1:0] live_sign;
   wire int8_mode = mode_reg[MODE_INT8];
   wire fp4_mode = mode_reg[MODE_FP4];
+  wire split_mode = mode_reg[MODE_SPLIT];
   wire wide_mode = mode_reg[MODE_WIDE];
   wire fp16_mode = wide_mode && !mode_reg[MODE_BF16];
 
@@ -406,7 +474,8 @@ module tmx_lane (
   wire [KEY_W-1:0] lane_max = (half_max1 > half_max0) ? half_max1 : half_max0;
 
   // Negative FP8, FP16 and BF16 products enter the tree inverted, and their
-  // count is added at the end to complete the negation.
+  // count is added at the end to complete the negation. Split steps count
+  // each half for its own group.
   function [COUNT_W-1:0] count_ones;
     input [MULTS-1:0] bits;
     integer b;
@@ -418,10 +487,13 @@ module tmx_lane (
     end
   endfunction
 
+  wire [MULTS-1:0] lower_sign = live_sign & ~upper;
+  wire [MULTS-1:0] upper_sign = live_sign & upper;
+
   always @(posedge clk) begin
     if (mult_load[0]) begin
-      max0_reg <= fp4_mode ? half_max0 : lane_max;
-      count_mult_reg <= count_ones(live_sign);
+      max0_reg <= split_mode ? half_max0 : lane_max;
+      count_mult_reg <= count_ones(split_mode ? lower_sign : live_sign);
       spc0_mult_reg <= spc0_reg;
       scale0_mult_reg <= scale0_reg;
     end
@@ -429,9 +501,15 @@ module tmx_lane (
 
   always @(posedge clk) begin
     if (mult_load[1]) begin
-      max1_reg <= fp4_mode ? half_max1 : lane_max;
+      max1_reg <= split_mode ? half_max1 : lane_max;
       spc1_mult_reg <= spc1_reg;
       scale1_mult_reg <= scale1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mult_load[1] && split_mode) begin
+      count1_mult_reg <= count_ones(upper_sign);
     end
   end
 
@@ -453,6 +531,7 @@ module tmx_lane (
   wire int8_align = mode_mult_reg[MODE_INT8];
   wire fp8_align = mode_mult_reg[MODE_FP8];
   wire fp4_align = mode_mult_reg[MODE_FP4];
+  wire split_align = mode_mult_reg[MODE_SPLIT];
   wire wide_align = mode_mult_reg[MODE_WIDE];
 
   wire [PEXP_W-1:0] distance[0:MULTS-1];
@@ -568,7 +647,7 @@ module tmx_lane (
   endfunction
 
   wire exp0_live = max0_reg[KEY_W-1] && !int8_align && (spc0_mult_reg == SPC_FINITE);
-  wire exp1_live = max1_reg[KEY_W-1] && fp4_align && (spc1_mult_reg == SPC_FINITE);
+  wire exp1_live = max1_reg[KEY_W-1] && split_align && (spc1_mult_reg == SPC_FINITE);
 
   always @(posedge clk) begin
     if (align_load[0]) begin
@@ -588,6 +667,12 @@ module tmx_lane (
   end
 
   always @(posedge clk) begin
+    if (align_load[1] && split_align) begin
+      count1_mid_reg <= count1_mult_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     if (align_load != 2'b00) begin
       mode_mid_reg <= mode_mult_reg;
     end
@@ -595,8 +680,8 @@ module tmx_lane (
 
   // Stage 3: join the halves. The high half of a 16-bit window is exact
   // modulo 2^20 and weighs 2^16, so its low 20 bits give the join modulo
-  // 2^36. On FP4 steps half 1 stays out of group 0.
-  wire fp4_sum = mode_mid_reg[MODE_FP4];
+  // 2^36. On split steps half 1 stays out of group 0.
+  wire split_sum = mode_mid_reg[MODE_SPLIT];
   wire wide_sum = mode_mid_reg[MODE_WIDE];
   wire [LANE_SUM_W-1:0] low_a = mid_reg[0+:LANE_SUM_W];
   wire [LANE_SUM_W-1:0] low_b = mid_reg[LANE_SUM_W+:LANE_SUM_W];
@@ -605,10 +690,10 @@ module tmx_lane (
 
   function [GS_MANT_W-1:0] high_join;
     input [LANE_SUM_W-1:0] row;
-    input fp4;
+    input split;
     input wide;
     begin
-      if (fp4) begin
+      if (split) begin
         high_join = {GS_MANT_W{1'b0}};
       end else if (wide) begin
         high_join = {row[HIGH_JOIN_W-1:0], 16'h0000};
@@ -619,8 +704,8 @@ module tmx_lane (
   endfunction
 
   wire [4*GS_MANT_W-1:0] join_in = {
-    high_join(high_b, fp4_sum, wide_sum),
-    high_join(high_a, fp4_sum, wide_sum),
+    high_join(high_b, split_sum, wide_sum),
+    high_join(high_a, split_sum, wide_sum),
     {(GS_MANT_W - LANE_SUM_W) {1'b0}},
     low_b,
     {(GS_MANT_W - LANE_SUM_W) {1'b0}},
@@ -648,7 +733,7 @@ module tmx_lane (
     1'b0
   };
   wire [GS_MANT_W-1:0] total = carry_x + carry_y;
-  wire [SUM1_W-1:0] total1 = high_a + high_b;
+  wire [SUM1_W-1:0] total1 = high_a + high_b + {{(SUM1_W - COUNT_W) {1'b0}}, count1_mid_reg};
 
   always @(posedge clk) begin
     if (sum_load[0]) begin
@@ -660,7 +745,7 @@ module tmx_lane (
   end
 
   always @(posedge clk) begin
-    if (sum_load[1] && fp4_sum) begin
+    if (sum_load[1] && split_sum) begin
       sum1_reg <= total1;
       exp1_reg <= exp1_mid_reg;
       spc1_reg_out <= spc1_mid_reg;
@@ -669,21 +754,21 @@ module tmx_lane (
 
   always @(posedge clk) begin
     if (sum_load != 2'b00) begin
-      fp4_reg <= fp4_sum;
+      split_reg <= split_sum;
     end
   end
 
   // Special results carry a zero mantissa and exponent. Slot 1 is an exact
-  // zero on steps other than FP4.
+  // zero on steps that are not split.
   wire finite0 = (spc0_reg_out == SPC_FINITE);
   wire finite1 = (spc1_reg_out == SPC_FINITE);
 
   assign m_gs[GS_MANT+:GS_MANT_W] = finite0 ? sum0_reg : {GS_MANT_W{1'b0}};
   assign m_gs[GS_EXP+:GS_EXP_W] = exp0_reg;
   assign m_gs[GS_SPC+:GS_SPC_W] = spc0_reg_out;
-  assign m_gs[GS_W+GS_MANT+:GS_MANT_W] = (fp4_reg && finite1) ?
+  assign m_gs[GS_W+GS_MANT+:GS_MANT_W] = (split_reg && finite1) ?
       {{(GS_MANT_W - SUM1_W) {sum1_reg[SUM1_W-1]}}, sum1_reg} : {GS_MANT_W{1'b0}};
-  assign m_gs[GS_W+GS_EXP+:GS_EXP_W] = fp4_reg ? exp1_reg : {GS_EXP_W{1'b0}};
-  assign m_gs[GS_W+GS_SPC+:GS_SPC_W] = fp4_reg ? spc1_reg_out : SPC_FINITE;
+  assign m_gs[GS_W+GS_EXP+:GS_EXP_W] = split_reg ? exp1_reg : {GS_EXP_W{1'b0}};
+  assign m_gs[GS_W+GS_SPC+:GS_SPC_W] = split_reg ? spc1_reg_out : SPC_FINITE;
 
 endmodule

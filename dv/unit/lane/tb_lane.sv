@@ -1,6 +1,6 @@
 // Lane unit testbench: tmx_unpack and tmx_array driven together from the
-// scratchpad side, and single lanes of three sizes, all checked against plain
-// integer dot products.
+// scratchpad side, dense and 2:4 sparse, and single lanes of three sizes, all
+// checked against the reference model's group sums.
 module tb_lane;
 
   parameter integer LANES = 8;
@@ -23,6 +23,8 @@ module tb_lane;
   reg [TAG_W-1:0] line_tag;
   reg [SCL_LINE_W-1:0] line_scale_a;
   reg [SCL_LINE_W-1:0] line_scale_b;
+  reg [LANES*LINE_W-1:0] line_a2;
+  reg [IDX_LINE_W-1:0] line_idx;
   reg [NLANE-1:0] lane_en;
 
   wire dec_valid;
@@ -48,8 +50,8 @@ module tb_lane;
       .s_line_a    (line_a),
       .s_line_b    (line_b),
       .s_line_tag  (line_tag),
-      .s_line_a2   ({(LANES * LINE_W) {1'b0}}),
-      .s_idx       ({IDX_LINE_W{1'b0}}),
+      .s_line_a2   (line_a2),
+      .s_idx       (line_idx),
       .s_scale_a   (line_scale_a),
       .s_scale_b   (line_scale_b),
       .m_dec_valid (dec_valid),
@@ -118,7 +120,7 @@ module tb_lane;
 
   // Every register of a lane, slot by slot and then the shared ones
   localparam integer SLOT_STATE_W = 70;
-  localparam integer LANE_STATE_W = 238;
+  localparam integer LANE_STATE_W = 250;
 
   generate
     for (gi = 0; gi < LANES; gi = gi + 1) begin : g_mon_row
@@ -136,7 +138,9 @@ module tb_lane;
           u_array.g_row[gi].g_col[gj].u_lane.max0_reg,
           u_array.g_row[gi].g_col[gj].u_lane.max1_reg,
           u_array.g_row[gi].g_col[gj].u_lane.count_mult_reg,
-          u_array.g_row[gi].g_col[gj].u_lane.count_mid_reg
+          u_array.g_row[gi].g_col[gj].u_lane.count_mid_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.count1_mult_reg,
+          u_array.g_row[gi].g_col[gj].u_lane.count1_mid_reg
         };
         reg [DEC_SLOTS*SLOT_STATE_W-1:0] slots_last;
         reg [LANE_STATE_W-1:0] shared_last;
@@ -174,6 +178,8 @@ module tb_lane;
   class lane_step;
     bit aload;
     bit [7:0] a[LANES][TERMS];
+    bit [7:0] a2[LANES][TERMS];
+    bit [SPIDX_W-1:0] idx[LANES];
     bit [7:0] b[LANES][TERMS];
     bit [15:0] a_scale[LANES];
     bit [15:0] b_scale[LANES];
@@ -193,7 +199,65 @@ module tb_lane;
   // A rows and A scales. Skip counts follow the zero-group rule.
   class lane_model;
     bit [ 7:0] a_rows  [LANES] [TERMS];
+    bit [ 7:0] a2_rows [LANES] [TERMS];
+    bit        a_zhi;
     bit [15:0] a_scales[LANES];
+
+    // Sparse steps: 64 dense A positions (the upper line reads as zeros past
+    // K), 32 kept B values and their indices. INT8 is one group, FP8 two. A
+    // group skips under the dense rule, with A's group taken over all of its
+    // dense positions and B's over its kept values.
+    function lane_expect apply_sparse(lane_step step);
+      lane_expect e = new;
+      bit [FMT_W-1:0] fmt_a = step.tag[T_FMT_A+:FMT_W];
+      bit [FMT_W-1:0] fmt_b = step.tag[T_FMT_B+:FMT_W];
+      int groups = (fmt_a == FMT_INT8) ? 1 : 2;
+      e.tag   = step.tag;
+      e.data  = '0;
+      e.skips = 0;
+      if (step.aload) begin
+        a_rows   = step.a;
+        a2_rows  = step.a2;
+        a_zhi    = step.tag[T_SPZHI];
+        a_scales = step.a_scale;
+      end
+      for (int i = 0; i < LANES; i++) begin
+        for (int j = 0; j < LANES; j++) begin
+          bit [15:0] a[] = new[2 * TERMS];
+          bit [15:0] v[] = new[TERMS];
+          if (!(step.tag[T_ROWM+i] && step.tag[T_COLM+j])) continue;
+          for (int t = 0; t < TERMS; t++) begin
+            a[t] = {8'd0, a_rows[i][t]};
+            a[TERMS+t] = a_zhi ? 16'd0 : {8'd0, a2_rows[i][t]};
+            v[t] = {8'd0, step.b[j][t]};
+          end
+          for (int g = 0; g < groups; g++) begin
+            int a_first = (groups == 1) ? 0 : TERMS * g;
+            int a_count = (groups == 1) ? 2 * TERMS : TERMS;
+            int v_first = (groups == 1) ? 0 : TERMS / 2 * g;
+            int v_count = (groups == 1) ? TERMS : TERMS / 2;
+            bit [15:0] ea[] = new[a_count];
+            bit [15:0] eb[] = new[v_count];
+            for (int k = 0; k < a_count; k++) ea[k] = a[a_first+k];
+            for (int k = 0; k < v_count; k++) eb[k] = v[v_first+k];
+            if ((all_zero(
+                    fmt_a, ea
+                ) && !any_special(
+                    fmt_b, eb
+                )) || (all_zero(
+                    fmt_b, eb
+                ) && !any_special(
+                    fmt_a, ea
+                )))
+              e.skips++;
+            e.data[GS_LANE_W*(i*LANES+j)+GS_W*g+:GS_W] = tmx_model_pkg::tmx_gs_pack(
+                tmx_model_pkg::tmx_sparse_group_sum(int'(fmt_a), int'(fmt_b), a, v, step.idx[j], g))
+                ;
+          end
+        end
+      end
+      return e;
+    endfunction
 
     function bit [GS_LANE_W-1:0] sums(bit [7:0] a[TERMS], bit [7:0] b[TERMS], bit [FMT_W-1:0] fmt_a,
                                       bit [FMT_W-1:0] fmt_b, bit khalf, bit [15:0] sa,
@@ -225,6 +289,7 @@ module tb_lane;
       bit [FMT_W-1:0] fmt_a = step.tag[T_FMT_A+:FMT_W];
       bit [FMT_W-1:0] fmt_b = step.tag[T_FMT_B+:FMT_W];
       bit khalf = step.tag[T_KHALF];
+      if (step.tag[T_SPARSE]) return apply_sparse(step);
       e.tag   = step.tag;
       e.data  = '0;
       e.skips = 0;
@@ -278,6 +343,17 @@ module tb_lane;
   int failed;
   longint cycle = 0;
   bit release_with_step;
+
+  // Sparse sweep shapes. A specials go at pruned positions (no column's
+  // index picks them), at kept ones (picked wherever a group holds one), or
+  // anywhere.
+  localparam integer SPARSE_OFF = 0;
+  localparam integer SPARSE_ON = 1;
+  localparam integer SPARSE_MIXED = 2;
+  localparam integer SPA_NONE = 0;
+  localparam integer SPA_PRUNED = 1;
+  localparam integer SPA_KEPT = 2;
+  localparam integer SPA_ANY = 3;
 
   // Byte choices
   localparam integer FILL_DENSE = 0;
@@ -463,6 +539,13 @@ module tb_lane;
   int scale_nan_pct;
   bit cancel_pairs;
   int special_pct;
+  int sparse_mode;
+  int zhi_pct;
+  int equal_pct;
+  int a_special_at;
+  int b_special_pct;
+  int b_zero_group_pct;
+  int b_pair_zero_pct;
 
   task automatic drive_idle();
     line_valid = 0;
@@ -471,9 +554,11 @@ module tb_lane;
     line_aload = 1'($urandom);
     line_tag = TAG_W'({$urandom, $urandom, $urandom});
     for (int w = 0; w < LANES * LINE_W / 32; w++) begin
-      line_a[32*w+:32] = $urandom;
-      line_b[32*w+:32] = $urandom;
+      line_a[32*w+:32]  = $urandom;
+      line_b[32*w+:32]  = $urandom;
+      line_a2[32*w+:32] = $urandom;
     end
+    for (int w = 0; w < IDX_LINE_W / 32; w++) line_idx[32*w+:32] = $urandom;
   endtask
 
   task automatic bubbles(int n);
@@ -498,6 +583,10 @@ module tb_lane;
     line_valid = 1;
     line_aload = step.aload;
     line_tag   = step.tag;
+    // Index lines are read on sparse steps only
+    for (int j = 0; j < LANES; j++) begin
+      line_idx[SPIDX_W*j+:SPIDX_W] = step.tag[T_SPARSE] ? step.idx[j] : {$urandom, $urandom};
+    end
     for (int i = 0; i < LANES; i++) begin
       line_scale_a[16*i+:16] = step.aload ? step.a_scale[i] : 16'($urandom);
       line_scale_b[16*i+:16] = step.b_scale[i];
@@ -505,8 +594,9 @@ module tb_lane;
     for (int i = 0; i < LANES; i++) begin
       for (int t = 0; t < TERMS; t++) begin
         // A lines are only read on A-load steps, so anything else must be ignored
-        line_a[LINE_W*i+8*t+:8] = step.aload ? step.a[i][t] : 8'($urandom);
-        line_b[LINE_W*i+8*t+:8] = step.b[i][t];
+        line_a[LINE_W*i+8*t+:8]  = step.aload ? step.a[i][t] : 8'($urandom);
+        line_a2[LINE_W*i+8*t+:8] = step.aload ? step.a2[i][t] : 8'($urandom);
+        line_b[LINE_W*i+8*t+:8]  = step.b[i][t];
       end
     end
   endtask
@@ -515,6 +605,102 @@ module tb_lane;
   // takes E4M3 or E5M2 at random for the sweep. With cancel_pairs, terms 0
   // and 1 of every lane are large and cancel exactly, and the other terms,
   // mostly truncated in part, decide the sign.
+  // Two 2-bit positions per group of four, equal now and then, steered
+  // around or onto the A positions marked special
+  function automatic bit [SPIDX_W-1:0] pick_indices(bit [2*TERMS-1:0] special);
+    bit [SPIDX_W-1:0] idx = '0;
+    for (int q = 0; q < TERMS / 2; q++) begin
+      bit [3:0] marked = special[4*q+:4];
+      bit [1:0] p0 = 2'($urandom);
+      bit [1:0] p1 = 2'($urandom);
+      if (a_special_at == SPA_PRUNED && marked != 4'hF) begin
+        while (marked[p0]) p0 = 2'($urandom);
+        while (marked[p1]) p1 = 2'($urandom);
+      end else if (a_special_at == SPA_KEPT && marked != 4'h0) begin
+        while (!marked[p0]) p0 = 2'($urandom);
+      end
+      if ($urandom_range(99) < equal_pct) p1 = p0;
+      idx[4*q+:4] = {p1, p0};
+    end
+    return idx;
+  endfunction
+
+  // One sparse tj sweep: A rows of 64 dense positions, 32 kept B values per
+  // column with their indices
+  task automatic sparse_sweep();
+    lane_step step;
+    bit [LANES-1:0] row_mask = random_masks ? LANES'($urandom) : fixed_row_mask;
+    bit [7:0] a_keep[LANES][TERMS];
+    bit [7:0] a2_keep[LANES][TERMS];
+    bit [15:0] a_scale_keep[LANES];
+    bit [2*TERMS-1:0] special = '0;
+    bit [TAG_W-1:0] tag_bits = TAG_W'({$urandom, $urandom, $urandom});
+    bit [FMT_W-1:0] fmt_a = FMT_INT8;
+    bit [FMT_W-1:0] fmt_b = FMT_INT8;
+    bit zhi = $urandom_range(99) < zhi_pct;
+    pick_formats(fmt_kind, fmt_a, fmt_b);
+    for (int i = 0; i < LANES; i++) begin
+      bit zero_row = zero_a_rows[i] || ($urandom_range(99) < zero_a_rows_pct);
+      bit [7:0] row[2*TERMS];
+      a_scale_keep[i] = scale_bytes(fmt_a);
+      for (int t = 0; t < 2 * TERMS; t++)
+      row[t] = zero_row ? zero_byte(fmt_a) : fill_byte(a_fill, fmt_a);
+      if (is_fp8(
+              fmt_a
+          ) && !zero_row && a_special_at != SPA_NONE && $urandom_range(
+              99
+          ) < special_pct) begin
+        repeat ($urandom_range(
+            3, 1
+        )) begin
+          int t = $urandom_range(zhi ? TERMS - 1 : 2 * TERMS - 1);
+          row[t] = special_byte(fmt_a);
+          special[t] = 1'b1;
+        end
+      end
+      for (int t = 0; t < TERMS; t++) begin
+        a_keep[i][t]  = row[t];
+        a2_keep[i][t] = row[TERMS+t];
+      end
+    end
+    for (int n = 0; n < SWEEP; n++) begin
+      step = new;
+      step.aload = (n == 0);
+      step.a = a_keep;
+      step.a2 = a2_keep;
+      step.a_scale = a_scale_keep;
+      step.tag = tag_bits;
+      step.tag[T_SPARSE] = 1'b1;
+      step.tag[T_SPZHI] = zhi;
+      step.tag[T_KHALF] = 1'b0;
+      step.tag[T_TJ+:SUB_W] = SUB_W'(n);
+      step.tag[T_FMT_A+:FMT_W] = fmt_a;
+      step.tag[T_FMT_B+:FMT_W] = fmt_b;
+      step.tag[T_ROWM+:LANES] = row_mask;
+      step.tag[T_COLM+:LANES] = random_masks ? LANES'($urandom) : fixed_col_mask;
+      for (int j = 0; j < LANES; j++) begin
+        bit zero_col = $urandom_range(99) < zero_b_cols_pct;
+        int zero_group = ($urandom_range(99) < b_zero_group_pct) ? $urandom_range(1) : -1;
+        step.b_scale[j] = scale_bytes(fmt_b);
+        for (int t = 0; t < TERMS; t++) begin
+          step.b[j][t] = fill_byte(b_fill, fmt_b);
+          if (zero_col || t / (TERMS / 2) == zero_group) step.b[j][t] = zero_byte(fmt_b);
+        end
+        for (int q = 0; q < TERMS / 2; q++) begin
+          int r = $urandom_range(99);
+          if (r < b_pair_zero_pct) step.b[j][2*q] = zero_byte(fmt_b);
+          if (r < b_pair_zero_pct / 2) step.b[j][2*q+1] = zero_byte(fmt_b);
+        end
+        if (is_fp8(fmt_b) && !zero_col) add_specials(step.b[j], fmt_b, b_special_pct);
+        step.idx[j] = pick_indices(special);
+      end
+      if (bubble_pct != 0) begin
+        while ($urandom_range(99) < bubble_pct) bubbles(1);
+      end
+      drive_step(step);
+    end
+  endtask
+
   task automatic sweep();
     lane_step step;
     bit [LANES-1:0] row_mask = random_masks ? LANES'($urandom) : fixed_row_mask;
@@ -524,6 +710,13 @@ module tb_lane;
     bit [FMT_W-1:0] fmt_a = FMT_INT8;
     bit [FMT_W-1:0] fmt_b = FMT_INT8;
     bit [15:0] a_scale_keep[LANES];
+    if ((fmt_kind == KIND_INT8 || fmt_kind == KIND_FP8) &&
+        (sparse_mode == SPARSE_ON || (sparse_mode == SPARSE_MIXED && $urandom_range(
+            1
+        ) == 1))) begin
+      sparse_sweep();
+      return;
+    end
     pick_formats(fmt_kind, fmt_a, fmt_b);
     for (int i = 0; i < LANES; i++) begin
       bit zero_row = zero_a_rows[i] || ($urandom_range(99) < zero_a_rows_pct);
@@ -590,6 +783,13 @@ module tb_lane;
     scale_nan_pct = 0;
     cancel_pairs = 0;
     special_pct = 0;
+    sparse_mode = SPARSE_OFF;
+    zhi_pct = 0;
+    equal_pct = 0;
+    a_special_at = SPA_NONE;
+    b_special_pct = 0;
+    b_zero_group_pct = 0;
+    b_pair_zero_pct = 0;
     enable_all = 0;
   endtask
 
@@ -754,6 +954,13 @@ module tb_lane;
     DO_TOGGLE_MARK,
     DO_TOGGLE_RATIO,
     DO_SPECIAL_PCT,
+    DO_SPARSE,
+    DO_ZHI_PCT,
+    DO_EQUAL_PCT,
+    DO_A_SPECIAL_AT,
+    DO_B_SPECIAL_PCT,
+    DO_B_ZERO_GROUP_PCT,
+    DO_B_PAIR_ZERO_PCT,
     DO_SWEEPS,
     DO_BUBBLES,
     DO_WATCH,
@@ -1025,6 +1232,133 @@ module tb_lane;
     add(DO_SWEEPS, 1);
     add(DO_FINISH, 0, "format_switch_all");
 
+    // 2:4 sparse INT8: random and equal indices, zeros, extremes, the upper
+    // A line past K, masks and bubbles
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_EQUAL_PCT, 20);
+    add(DO_SWEEPS, 4);
+    add(DO_A_FILL, FILL_SPARSE);
+    add(DO_B_PAIR_ZERO_PCT, 40);
+    add(DO_ZHI_PCT, 50);
+    add(DO_SWEEPS, 4);
+    add(DO_A_FILL, FILL_MIN);
+    add(DO_B_FILL, FILL_MIN);
+    add(DO_EQUAL_PCT, 100);
+    add(DO_SWEEPS, 1);
+    add(DO_A_FILL, FILL_EXTREME);
+    add(DO_B_FILL, FILL_EXTREME);
+    add(DO_EQUAL_PCT, 30);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_BUBBLE_PCT, 30);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_ZERO_COLS_PCT, 20);
+    add(DO_SWEEPS, 4);
+    add(DO_FINISH, 0, "sparse_int8");
+
+    // 2:4 sparse FP8 in all four pairs of E4M3 and E5M2, with subnormals
+    // next to large values, cancellation and the upper A line past K
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_KIND, KIND_FP8);
+    add(DO_EQUAL_PCT, 20);
+    add(DO_SWEEPS, 8);
+    add(DO_A_FILL, FILL_WIDE);
+    add(DO_B_FILL, FILL_WIDE);
+    add(DO_ZHI_PCT, 40);
+    add(DO_SWEEPS, 6);
+    add(DO_A_FILL, FILL_EXTREME);
+    add(DO_B_FILL, FILL_EXTREME);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "sparse_fp8_pairs");
+
+    // Infinities and NaNs of A only at pruned positions, which must not
+    // reach the sums, then at kept positions, then anywhere with B specials
+    // and zeros beside them
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_KIND, KIND_FP8);
+    add(DO_A_SPECIAL_AT, SPA_PRUNED);
+    add(DO_SPECIAL_PCT, 70);
+    add(DO_SWEEPS, 6);
+    add(DO_A_SPECIAL_AT, SPA_KEPT);
+    add(DO_B_PAIR_ZERO_PCT, 30);
+    add(DO_SWEEPS, 6);
+    add(DO_A_SPECIAL_AT, SPA_ANY);
+    add(DO_B_SPECIAL_PCT, 30);
+    add(DO_A_FILL, FILL_SPECIAL);
+    add(DO_B_FILL, FILL_SPARSE);
+    add(DO_EQUAL_PCT, 30);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_ZERO_COLS_PCT, 20);
+    add(DO_SWEEPS, 6);
+    add(DO_FINISH, 0, "sparse_fp8_specials");
+
+    // FP8 groups that skip on their own: one all-zero group of kept values,
+    // groups with one nonzero, zero A rows, masks and bubbles
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_KIND, KIND_FP8);
+    add(DO_B_ZERO_GROUP_PCT, 50);
+    add(DO_B_PAIR_ZERO_PCT, 50);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_ZHI_PCT, 30);
+    add(DO_SWEEPS, 4);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_BUBBLE_PCT, 30);
+    add(DO_A_SPECIAL_AT, SPA_ANY);
+    add(DO_SPECIAL_PCT, 20);
+    add(DO_SWEEPS, 4);
+    add(DO_FINISH, 0, "sparse_fp8_group_skips");
+
+    // Sparse and dense sweeps of INT8 and FP8 back to back, with holds and
+    // bubbles between them
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_MIXED);
+    add(DO_EQUAL_PCT, 10);
+    add(DO_SWEEPS, 4);
+    add(DO_KIND, KIND_FP8);
+    add(DO_SWEEPS, 4);
+    add(DO_BUBBLE_PCT, 40);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_ZERO_ROWS_PCT, 20);
+    add(DO_B_ZERO_GROUP_PCT, 30);
+    add(DO_SWEEPS, 4);
+    add(DO_KIND, KIND_INT8);
+    add(DO_SWEEPS, 4);
+    add(DO_SPARSE, SPARSE_OFF);
+    add(DO_KIND, KIND_FP4);
+    add(DO_SWEEPS, 1);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_KIND, KIND_FP8);
+    add(DO_SWEEPS, 1);
+    add(DO_SPARSE, SPARSE_OFF);
+    add(DO_KIND, KIND_BF16);
+    add(DO_SWEEPS, 1);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_KIND, KIND_INT8);
+    add(DO_SWEEPS, 1);
+    add(DO_FINISH, 0, "sparse_dense_switch");
+
+    // A zero A row on lane row 0 of sparse sweeps: those lanes must not move
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_KIND, KIND_FP8);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_ZERO_A_ROWS, 1);
+    add(DO_WATCH, WATCH_ROWS01);
+    add(DO_SWEEPS, 1);
+    add(DO_KIND, KIND_INT8);
+    add(DO_BUBBLE_PCT, 40);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_CHECK_SKIP);
+    add(DO_ZERO_A_ROWS, 0);
+    add(DO_BUBBLE_PCT, 0);
+    add(DO_SWEEPS, 1);
+    add(DO_FINISH, 0, "sparse_skip_isolation");
+
     // Single lanes of 32, 4 and 2 multipliers
     add(DO_SINGLE_LANES);
   endfunction
@@ -1127,6 +1461,13 @@ module tb_lane;
         end
         DO_TOGGLE_RATIO: toggle_ratio();
         DO_SPECIAL_PCT: special_pct = plan[p].arg;
+        DO_SPARSE: sparse_mode = plan[p].arg;
+        DO_ZHI_PCT: zhi_pct = plan[p].arg;
+        DO_EQUAL_PCT: equal_pct = plan[p].arg;
+        DO_A_SPECIAL_AT: a_special_at = plan[p].arg;
+        DO_B_SPECIAL_PCT: b_special_pct = plan[p].arg;
+        DO_B_ZERO_GROUP_PCT: b_zero_group_pct = plan[p].arg;
+        DO_B_PAIR_ZERO_PCT: b_pair_zero_pct = plan[p].arg;
         DO_SWEEPS: repeat (plan[p].arg) sweep();
         DO_BUBBLES: bubbles(plan[p].arg);
         DO_WATCH: set_watch(plan[p].arg);
