@@ -4,17 +4,21 @@
 // depends only on the last ARRAY_LAT steps. With FREE_CONTROL = 1 bubbles,
 // sweeps that hold A, half-skips and idle junk are free as well. FORMATS
 // limits the operand pairs: bit 0 INT8, 1 FP8 and MXFP8, 2 FP4 and MXFP4,
-// 3 FP16 and BF16.
+// 3 FP16 and BF16. SPARSE = 1 lets an INT8 or plain FP8 sweep be 2:4 sparse,
+// with 2*MULTS A bytes (in_a, then in_a_high) and an index per B byte.
 module tmx_lane_check (
     clk,
     rst_n,
     in_valid,
     in_aload,
     in_live,
+    in_sparse,
     in_fmt_a,
     in_fmt_b,
     in_a,
+    in_a_high,
     in_b,
+    in_index,
     in_a_scales,
     in_b_scales,
     in_junk_a,
@@ -27,6 +31,7 @@ module tmx_lane_check (
   parameter integer MULTS = 2;
   parameter integer FREE_CONTROL = 1;
   parameter integer FORMATS = 7;
+  parameter integer SPARSE = 0;
 
   `include "tmx_defs.vh"
 
@@ -40,10 +45,13 @@ module tmx_lane_check (
   input wire in_valid;
   input wire in_aload;
   input wire [1:0] in_live;
+  input wire in_sparse;
   input wire [FMT_W-1:0] in_fmt_a;
   input wire [FMT_W-1:0] in_fmt_b;
   input wire [RAW_W-1:0] in_a;
+  input wire [RAW_W-1:0] in_a_high;
   input wire [RAW_W-1:0] in_b;
+  input wire [2*MULTS-1:0] in_index;
   input wire [SCALES_W-1:0] in_a_scales;
   input wire [SCALES_W-1:0] in_b_scales;
   input wire [SLOTS_W+TERMS_W-1:0] in_junk_a;
@@ -58,18 +66,24 @@ module tmx_lane_check (
   // A row of the sweep, held like the decoded rows of tmx_unpack
   reg have_a_reg;
   reg [RAW_W-1:0] a_row_reg;
+  reg [RAW_W-1:0] a_high_reg;
   reg [SCALES_W-1:0] a_scales_reg;
   reg [FMT_W-1:0] fmt_a_reg;
   reg [FMT_W-1:0] fmt_b_reg;
+  reg sparse_reg;
   reg [1:0] a_pend_reg;
 
   wire new_sweep = step_valid && step_aload;
   wire [FMT_W-1:0] fmt_a = new_sweep ? in_fmt_a : fmt_a_reg;
   wire [FMT_W-1:0] fmt_b = new_sweep ? in_fmt_b : fmt_b_reg;
   wire [RAW_W-1:0] a_row = new_sweep ? in_a : a_row_reg;
+  wire [RAW_W-1:0] a_high = new_sweep ? in_a_high : a_high_reg;
   wire [SCALES_W-1:0] a_scales = new_sweep ? in_a_scales : a_scales_reg;
+  wire sparse = (SPARSE != 0) && (new_sweep ? in_sparse : sparse_reg);
   wire fp4 = (fmt_a == FMT_FP4) || (fmt_a == FMT_MXFP4);
-  wire [1:0] live = {2{step_valid}} & (fp4 ? step_live : {2{step_live[0]}});
+  wire fp8 = (fmt_a == FMT_E4M3) || (fmt_a == FMT_E5M2);
+  wire split = fp4 || (sparse && fp8);
+  wire [1:0] live = {2{step_valid}} & (split ? step_live : {2{step_live[0]}});
   wire [1:0] a_load = live & ({2{step_aload}} | a_pend_reg);
 
   always @(posedge clk) begin
@@ -85,9 +99,11 @@ module tmx_lane_check (
   always @(posedge clk) begin
     if (new_sweep) begin
       a_row_reg <= in_a;
+      a_high_reg <= in_a_high;
       a_scales_reg <= in_a_scales;
       fmt_a_reg <= in_fmt_a;
       fmt_b_reg <= in_fmt_b;
+      sparse_reg <= in_sparse;
     end
   end
 
@@ -112,6 +128,28 @@ module tmx_lane_check (
       .m_terms (a_terms),
       .m_scales(a_lane_scales)
   );
+
+  // Upper A bytes of a sparse row, terms MULTS to 2*MULTS-1 of the lane
+  wire [ SLOTS_W-1:0] high_slots;
+  wire [ TERMS_W-1:0] high_terms;
+  wire [SCALES_W-1:0] unused_high_scales;
+
+  tmx_lane_decode #(
+      .LANES (LANES),
+      .SPM_KB(SPM_KB),
+      .MULTS (MULTS),
+      .B_SIDE(0)
+  ) u_decode_a_high (
+      .fmt     (fmt_a),
+      .bytes   (a_high),
+      .scales  (a_scales),
+      .m_slots (high_slots),
+      .m_terms (high_terms),
+      .m_scales(unused_high_scales)
+  );
+
+  wire [TERMS_W-1:0] lane_a_terms = sparse ?
+      {high_terms[0+:TERMS_W/2], a_terms[0+:TERMS_W/2]} : a_terms;
 
   tmx_lane_decode #(
       .LANES (LANES),
@@ -145,12 +183,12 @@ module tmx_lane_check (
       .align_load({2{valid_reg[1]}} & live_reg[1]),
       .sum_load  ({2{valid_reg[2]}} & live_reg[2]),
       .s_fmt_a   (step_valid ? fmt_a : in_junk_fmt),
-      .s_sparse  (1'b0),
+      .s_sparse  (step_valid ? sparse : in_junk_fmt[0]),
       .s_a       (step_valid ? a_slots : in_junk_a[0+:SLOTS_W]),
-      .s_a_high  (in_junk_a[SLOTS_W-1:0]),
+      .s_a_high  (step_valid ? high_slots : in_junk_b[0+:SLOTS_W]),
       .s_b       (step_valid ? b_slots : in_junk_b[0+:SLOTS_W]),
-      .s_index   (in_junk_b[2*MULTS-1:0]),
-      .s_a_terms (step_valid ? a_terms : in_junk_a[SLOTS_W+:TERMS_W]),
+      .s_index   (step_valid ? in_index : in_junk_a[SLOTS_W+:2*MULTS]),
+      .s_a_terms (step_valid ? lane_a_terms : in_junk_a[SLOTS_W+:TERMS_W]),
       .s_b_terms (step_valid ? b_terms : in_junk_b[SLOTS_W+:TERMS_W]),
       .s_a_scales(step_valid ? a_lane_scales : in_junk_a[0+:SCALES_W]),
       .s_b_scales(step_valid ? b_lane_scales : in_junk_b[0+:SCALES_W]),
@@ -164,11 +202,11 @@ module tmx_lane_check (
   ) u_spec (
       .fmt_a       (fmt_a),
       .fmt_b       (fmt_b),
-      .sparse      (1'b0),
+      .sparse      (sparse),
       .a_bytes     (a_row),
-      .a_high_bytes({RAW_W{1'b0}}),
+      .a_high_bytes(a_high),
       .b_bytes     (in_b),
-      .index       ({(2 * MULTS) {1'b0}}),
+      .index       (in_index),
       .a_scales    (a_scales),
       .b_scales    (in_b_scales),
       .gs          (expected)
@@ -207,7 +245,8 @@ module tmx_lane_check (
       .pair_legal(pair_legal)
   );
 
-  wire step_ok = !step_valid || ((step_aload || have_a_reg) && pair_legal);
+  wire sparse_legal = !sparse || (fmt_a == FMT_INT8) || fp8;
+  wire step_ok = !step_valid || ((step_aload || have_a_reg) && pair_legal && sparse_legal);
 
   a_step_legal :
   assume property (@(posedge clk) !rst_n || step_ok);

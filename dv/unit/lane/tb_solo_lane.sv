@@ -26,10 +26,13 @@ module tb_solo_lane #(
   reg in_valid;
   reg in_aload;
   reg [1:0] in_live;
+  reg in_sparse;
   reg [FMT_W-1:0] in_fmt_a;
   reg [FMT_W-1:0] in_fmt_b;
   reg [RAW_W-1:0] in_a;
+  reg [RAW_W-1:0] in_a_high;
   reg [RAW_W-1:0] in_b;
+  reg [2*MULTS-1:0] in_index;
   reg [2*E8M0_W-1:0] in_a_scales;
   reg [2*E8M0_W-1:0] in_b_scales;
   reg [JUNK_W-1:0] in_junk_a;
@@ -41,17 +44,21 @@ module tb_solo_lane #(
       .SPM_KB      (SPM_KB),
       .MULTS       (MULTS),
       .FREE_CONTROL(1),
-      .FORMATS     ((MULTS >= 4) ? 15 : 7)
+      .FORMATS     ((MULTS >= 4) ? 15 : 7),
+      .SPARSE      (1)
   ) u_check (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (in_valid),
       .in_aload   (in_aload),
       .in_live    (in_live),
+      .in_sparse  (in_sparse),
       .in_fmt_a   (in_fmt_a),
       .in_fmt_b   (in_fmt_b),
       .in_a       (in_a),
+      .in_a_high  (in_a_high),
       .in_b       (in_b),
+      .in_index   (in_index),
       .in_a_scales(in_a_scales),
       .in_b_scales(in_b_scales),
       .in_junk_a  (in_junk_a),
@@ -64,10 +71,13 @@ module tb_solo_lane #(
     bit valid;
     bit aload;
     bit [1:0] live;
+    bit sparse;
     bit [FMT_W-1:0] fmt_a;
     bit [FMT_W-1:0] fmt_b;
     bit [RAW_W-1:0] a;
+    bit [RAW_W-1:0] a_high;
     bit [RAW_W-1:0] b;
+    bit [2*MULTS-1:0] index;
     bit [2*E8M0_W-1:0] a_scales;
     bit [2*E8M0_W-1:0] b_scales;
   } step_t;
@@ -113,6 +123,56 @@ module tb_solo_lane #(
       end
       out[GS_W*g+:GS_W] = tmx_model_pkg::tmx_gs_pack(
           tmx_model_pkg::tmx_group_sum(int'(fa), int'(fb), ea, eb, xa, xb));
+    end
+    return out;
+  endfunction
+
+  // Expected sums of a sparse step from the model's sparse group sum, which
+  // takes 64 dense A elements, 32 kept values and their indices. The lane's
+  // values sit at the front with zeros behind them. An FP8 lane of fewer than
+  // 32 multipliers splits its groups at MULTS/2, so each of its groups is
+  // moved into model group 0 on its own: whole pairs where a group holds
+  // them, and otherwise the one kept value with a zero beside it whose index
+  // points at an A element set to zero, which then takes no part.
+  function automatic bit [GS_LANE_W-1:0] model_sparse_sums(
+      bit [FMT_W-1:0] fa, bit [FMT_W-1:0] fb, bit [RAW_W-1:0] a, bit [RAW_W-1:0] a_high,
+      bit [RAW_W-1:0] b, bit [2*MULTS-1:0] index);
+    bit [GS_LANE_W-1:0] out = '0;
+    bit [7:0] dense[2*MULTS];
+    int half = MULTS / 2;
+    for (int t = 0; t < MULTS; t++) begin
+      dense[t] = a[8*t+:8];
+      dense[MULTS+t] = a_high[8*t+:8];
+    end
+    for (int g = 0; g < ((fa == FMT_INT8) ? 1 : 2); g++) begin
+      bit [15:0] ea[] = new[64];
+      bit [15:0] ev[] = new[32];
+      bit [63:0] idx = '0;
+      int model_group = g;
+      foreach (ea[t]) ea[t] = 16'd0;
+      foreach (ev[k]) ev[k] = 16'd0;
+      if (fa == FMT_INT8 || MULTS == DEC_SLOTS) begin
+        for (int t = 0; t < 2 * MULTS; t++) ea[t] = {8'd0, dense[t]};
+        for (int k = 0; k < MULTS; k++) ev[k] = {8'd0, b[8*k+:8]};
+        idx[2*MULTS-1:0] = index;
+      end else if (half >= 2) begin
+        model_group = 0;
+        for (int m = g * half; m < (g + 1) * half; m++) begin
+          int q = (m - g * half) / 2;
+          ev[2*q+m%2] = {8'd0, b[8*m+:8]};
+          idx[4*q+2*(m%2)+:2] = index[2*m+:2];
+          for (int r = 0; r < 4; r++) ea[4*q+r] = {8'd0, dense[4*(m/2)+r]};
+        end
+      end else begin
+        bit [1:0] pick = index[2*g+:2];
+        model_group = 0;
+        for (int r = 0; r < 4; r++) ea[r] = {8'd0, dense[r]};
+        ev[0] = {8'd0, b[8*g+:8]};
+        ea[pick+2'd1] = 16'd0;
+        idx[3:0] = {pick + 2'd1, pick};
+      end
+      out[GS_W*g+:GS_W] = tmx_model_pkg::tmx_gs_pack(
+          tmx_model_pkg::tmx_sparse_group_sum(int'(fa), int'(fb), ea, ev, idx, model_group));
     end
     return out;
   endfunction
@@ -231,6 +291,44 @@ module tb_solo_lane #(
     end
   endtask
 
+  // Sparse INT8 and FP8 sweeps among dense ones, with equal indices now and
+  // then, held A rows, bubbles and half skips
+  task automatic sparse_sweeps(int count, int zero_pct, int extreme_pct, int bubble_pct,
+                               int half_pct, int equal_pct);
+    for (int w = 0; w < count; w++) begin
+      bit [FMT_W-1:0] fa;
+      bit [FMT_W-1:0] fb;
+      bit [RAW_W-1:0] a;
+      bit [RAW_W-1:0] a_high;
+      bit sparse = $urandom_range(3) != 0;
+      int length = $urandom_range(6, 1);
+      pick_formats($urandom_range(1), fa, fb);
+      a = operand_row(fa, zero_pct, extreme_pct);
+      a_high = operand_row(fa, zero_pct, extreme_pct);
+      for (int n = 0; n < length; n++) begin
+        step_t st = '{default: '0};
+        while ($urandom_range(99) < bubble_pct) steps.push_back(st);
+        st.valid = 1;
+        st.aload = (n == 0);
+        st.live  = 2'b11;
+        if ($urandom_range(99) < half_pct) st.live = 2'($urandom_range(2, 1));
+        st.sparse = sparse;
+        st.fmt_a = fa;
+        st.fmt_b = fb;
+        st.a = a;
+        st.a_high = a_high;
+        st.b = operand_row(fb, zero_pct, extreme_pct);
+        for (int m = 0; m < MULTS; m++) begin
+          st.index[2*m+:2] = 2'($urandom);
+          if (m % 2 == 1 && $urandom_range(99) < equal_pct) st.index[2*m+:2] = st.index[2*m-2+:2];
+        end
+        st.a_scales = scale_pair(5);
+        st.b_scales = scale_pair(5);
+        steps.push_back(st);
+      end
+    end
+  endtask
+
   // A directed step: one sweep of one step
   function automatic step_t one_step(bit [FMT_W-1:0] fa, bit [FMT_W-1:0] fb, bit [RAW_W-1:0] a,
                                      bit [RAW_W-1:0] b, bit [7:0] sa0, bit [7:0] sb0, bit [7:0] sa1,
@@ -259,6 +357,8 @@ module tb_solo_lane #(
   bit [FMT_W-1:0] held_fmt_a;
   bit [FMT_W-1:0] held_fmt_b;
   bit [RAW_W-1:0] held_a;
+  bit [RAW_W-1:0] held_a_high;
+  bit held_sparse;
   bit [2*E8M0_W-1:0] held_a_scales;
 
   task automatic run_steps();
@@ -309,10 +409,13 @@ module tb_solo_lane #(
       in_valid = st.valid;
       in_aload = st.aload;
       in_live = st.live;
+      in_sparse = st.sparse;
       in_fmt_a = st.fmt_a;
       in_fmt_b = st.fmt_b;
       in_a = st.a;
+      in_a_high = st.a_high;
       in_b = st.b;
+      in_index = st.index;
       in_a_scales = st.a_scales;
       in_b_scales = st.b_scales;
       for (int w = 0; w < JUNK_W; w++) begin
@@ -321,22 +424,32 @@ module tb_solo_lane #(
       end
       in_junk_fmt = 4'($urandom);
       if (!st.valid) begin
-        in_fmt_a = 4'($urandom);
+        in_fmt_a  = 4'($urandom);
+        in_sparse = 1'($urandom);
         for (int w = 0; w < RAW_W; w++) begin
           in_a[w] = 1'($urandom);
+          in_a_high[w] = 1'($urandom);
           in_b[w] = 1'($urandom);
         end
+        for (int w = 0; w < 2 * MULTS; w++) in_index[w] = 1'($urandom);
       end
       if (st.valid && st.aload) begin
         held_fmt_a = st.fmt_a;
         held_fmt_b = st.fmt_b;
         held_a = st.a;
+        held_a_high = st.a_high;
+        held_sparse = st.sparse;
         held_a_scales = st.a_scales;
       end
-      live = is_fp4(held_fmt_a) ? st.live : {2{st.live[0]}};
+      live = (is_fp4(held_fmt_a) || (held_sparse && held_fmt_a != FMT_INT8)) ?
+          st.live : {2{st.live[0]}};
       valid_pipe[0] = st.valid;
       live_pipe[0] = live;
-      if (st.valid)
+      if (st.valid && held_sparse)
+        expect_pipe[0] = model_sparse_sums(
+            held_fmt_a, held_fmt_b, held_a, held_a_high, st.b, st.index
+        );
+      else if (st.valid)
         expect_pipe[0] = model_sums(
             held_fmt_a, held_fmt_b, held_a, st.b, held_a_scales, st.b_scales
         );
@@ -664,6 +777,9 @@ module tb_solo_lane #(
     in_valid = 0;
     in_aload = 0;
     in_live = 0;
+    in_sparse = 0;
+    in_a_high = '0;
+    in_index = '0;
     in_fmt_a = 0;
     in_fmt_b = 0;
     in_a = '0;
@@ -688,6 +804,16 @@ module tb_solo_lane #(
     random_sweeps(24, ROUNDS / 2, 30, 10, 30, 40);
     run_steps();
     finish_case($sformatf("fp4_half_skips_%0d", MULTS), ROUNDS / 2);
+
+    // 2:4 sparse INT8 and FP8 among dense sweeps, then with specials and
+    // zeros at pruned and kept positions alike
+    sparse_sweeps(ROUNDS / 2, 20, 10, 20, 30, 25);
+    run_steps();
+    finish_case($sformatf("sparse_steps_%0d", MULTS), ROUNDS / 2);
+
+    sparse_sweeps(ROUNDS / 2, 30, 60, 20, 30, 25);
+    run_steps();
+    finish_case($sformatf("sparse_specials_%0d", MULTS), ROUNDS / 2);
 
     // Specials and NaN scales everywhere
     random_sweeps(126, ROUNDS / 2, 30, 60, 0, 20);
