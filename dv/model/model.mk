@@ -1,6 +1,7 @@
 # Reference model alone: the README's worked examples, random floating-point
-# and MX jobs cross-checked by dv/py/xcheck_fp.py, and INT8 convolutions,
-# transposed-B GEMMs and attention batches cross-checked by dv/py/xcheck_int8.py
+# and MX jobs cross-checked by dv/py/xcheck_fp.py, INT8 convolutions,
+# transposed-B GEMMs and attention batches cross-checked by dv/py/xcheck_int8.py,
+# and 2:4 sparse INT8 GEMMs and convolutions by dv/py/xcheck_sparse.py
 BUILD ?= build
 VERILATOR ?= verilator
 PYTHON ?= python3
@@ -19,10 +20,12 @@ run: $(MODEL_DIR)/obj/Vtmx_model_vectors
 	  size="+LANES=2 +SPM_KB=16"; \
 	  case " $(SHIP_SEEDS) " in *" $$seed "*) size="+LANES=8 +SPM_KB=128";; esac; \
 	  ( cd $(MODEL_DIR) && ./obj/Vtmx_model_vectors +SEED=$$seed +JOBS=40 $$size \
-	      +FPVECTORS=model_$$seed.fpvec +VECTORS=model_$$seed.vectors ) \
+	      +FPVECTORS=model_$$seed.fpvec +VECTORS=model_$$seed.vectors \
+	      +SPVECTORS=model_$$seed.spvec ) \
 	    > $(MODEL_DIR)/model_$$seed.log 2>&1 || { cat $(MODEL_DIR)/model_$$seed.log; exit 1; }; \
 	  $(PYTHON) dv/py/xcheck_fp.py $(MODEL_DIR)/model_$$seed.fpvec || exit 1; \
 	  $(PYTHON) dv/py/xcheck_int8.py $(MODEL_DIR)/model_$$seed.vectors || exit 1; \
+	  $(PYTHON) dv/py/xcheck_sparse.py $(MODEL_DIR)/model_$$seed.spvec || exit 1; \
 	done
 
 $(MODEL_DIR)/obj/Vtmx_model_vectors: $(MODEL_SOURCES) dv/model/model.mk

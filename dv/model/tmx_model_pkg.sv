@@ -34,7 +34,7 @@ package tmx_model_pkg;
   localparam bit [11:0] REG_CNT_ZERO_SKIP = 12'h058;
   localparam bit [11:0] REG_CNT_JOBS = 12'h05C;
 
-  localparam bit [31:0] ID_VALUE = 32'h544D_5810;
+  localparam bit [31:0] ID_VALUE = 32'h544D_5811;
 
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
   localparam bit [31:0] CTRL_ABORT = 32'h2;
@@ -1278,7 +1278,7 @@ package tmx_model_pkg;
     function bit needs_ext();
       return computes() && (fmt_a == FMT_MXE4M3 || fmt_a == FMT_MXE5M2 || fmt_a == FMT_MXFP4 ||
                             fmt_b == FMT_MXE4M3 || fmt_b == FMT_MXE5M2 || fmt_b == FMT_MXFP4 ||
-                            float_output() || act == ACT_LEAKY);
+                            float_output() || act == ACT_LEAKY || sparse);
     endfunction
 
     // Output element size in bytes (MXFP4 counts one)
@@ -1388,6 +1388,10 @@ package tmx_model_pkg;
     bit release_b_kn_plain_only;
     bit full_acceptance;
 
+    // 2:4 sparse B runs from release 1.1 on. Compile with TMX_SPARSE_REJECT
+    // for a tmx_cmd that still rejects every sparse descriptor.
+    bit release_sparse;
+
     // Addresses stored since the bench last cleared the set
     bit track_stores;
     bit stored[addr_t];
@@ -1420,6 +1424,11 @@ package tmx_model_pkg;
       release_plain_only = '0;
       release_b_kn_plain_only = 1'b0;
       full_acceptance = 1'b0;
+`ifdef TMX_SPARSE_REJECT
+      release_sparse = 1'b0;
+`else
+      release_sparse = 1'b1;
+`endif
       track_stores = 1'b0;
       cached_valid = 1'b0;
     endfunction
@@ -1529,8 +1538,8 @@ package tmx_model_pkg;
       if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
         return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
       if (!formats_accepted(desc)) return ERR_FORMAT;
-      // This release executes no 2:4 sparse job
-      if (!full_acceptance && desc.sparse) return ERR_FORMAT;
+      if (desc.sparse && !sparse_accepted(desc)) return ERR_FORMAT;
+      if (!full_acceptance && !release_sparse && desc.sparse) return ERR_FORMAT;
       if (!full_acceptance && !release_b_kn && desc.opcode == OP_GEMM && desc.b_kn) return ERR_FORMAT;
       if (!full_acceptance && (mx_format(desc.fmt_a) || mx_format(desc.fmt_b)) &&
           (release_plain_only[desc.opcode] ||
@@ -1574,6 +1583,48 @@ package tmx_model_pkg;
       if (desc.act > ACT_LEAKY) return 1'b0;
       if (desc.act == ACT_LEAKY && !desc.float_output()) return 1'b0;
       return 1'b1;
+    endfunction
+
+    // Sparse B: GEMM with Bᵀ or CONV, INT8 x INT8 or a pair of non-MX FP8
+    static function bit sparse_accepted(tmx_desc desc);
+      bit fp8_a = desc.fmt_a == FMT_E4M3 || desc.fmt_a == FMT_E5M2;
+      bit fp8_b = desc.fmt_b == FMT_E4M3 || desc.fmt_b == FMT_E5M2;
+      if (!(desc.opcode == OP_GEMM && !desc.b_kn) && desc.opcode != OP_CONV) return 1'b0;
+      return (desc.fmt_a == FMT_INT8 && desc.fmt_b == FMT_INT8) || (fp8_a && fp8_b);
+    endfunction
+
+    // Kept values and index bytes of a sparse column, each in the Bᵀ
+    // address form with the chunk tile cut to a half and an eighth
+    function byte unsigned sparse_value(tmx_desc desc, int unsigned n, int unsigned j);
+      int unsigned tile = chunk_bytes / 2;
+      return fetch_byte(desc.b + addr_t'(longint'(n % blk) * desc.b_stride +
+                                         longint'(n / blk) * desc.b_blk_stride +
+                                         longint'(j / tile) * desc.b_chunk_stride + j % tile));
+    endfunction
+
+    function byte unsigned sparse_index(tmx_desc desc, int unsigned n, int unsigned i);
+      int unsigned tile = chunk_bytes / 8;
+      return fetch_byte(desc.sb + addr_t'(longint'(n % blk) * desc.sb_stride +
+                                          longint'(n / blk) * desc.sb_blk_stride +
+                                          longint'(i / tile) * desc.sb_chunk_stride + i % tile));
+    endfunction
+
+    // Kept values of column n and the dense position of each. The stored
+    // count is 2*ceil(K/4), and the rest up to whole steps of 64 positions
+    // are zeros as the realigner fills them.
+    function void sparse_column(tmx_desc desc, int unsigned n, int unsigned kept, ref int values[],
+                                ref int positions[], input int unsigned base);
+      int unsigned stored = 2 * ((desc.k + 3) / 4);
+      for (int unsigned j = 0; j < kept; j++) begin
+        byte unsigned index_byte;
+        int unsigned q = j / 2;
+        values[base+j] = 0;
+        positions[base+j] = int'(4 * q);
+        if (j >= stored) continue;
+        values[base+j] = int'(sparse_value(desc, n, j));
+        index_byte = sparse_index(desc, n, q / 2);
+        positions[base+j] = int'(4 * q) + int'((index_byte >> (4 * (q % 2) + 2 * (j % 2))) & 3);
+      end
     endfunction
 
     // Bᵀ byte address for column n and byte offset k along the row
@@ -1853,9 +1904,36 @@ package tmx_model_pkg;
       string traces[];
       bit tracing;
       bit [31:0] activated[];
+      int kept = 32 * int'((k + 63) / 64);
+      int sp_values[];
+      int sp_positions[];
+      tmx_elem_t sp_elems[];
+      tmx_elem_t left[];
+      tmx_elem_t right[];
+      tmx_elem_t a_zero = elem_decode(16'h0, desc.fmt_a);
 
       // Operands
-      if (integer_path) begin
+      if (desc.sparse) begin
+        sp_values = new[n * kept];
+        sp_positions = new[n * kept];
+        for (int unsigned col = 0; col < n; col++)
+        sparse_column(desc, col, kept, sp_values, sp_positions, col * kept);
+        if (integer_path) begin
+          a_values = new[m * k];
+          for (int unsigned row = 0; row < m; row++)
+          for (int unsigned i = 0; i < k; i++)
+          a_values[row*k+i] = int'($signed(8'(a_element(desc, batch_index, row, i))));
+        end else begin
+          a_elems  = new[m * k];
+          sp_elems = new[n * kept];
+          left     = new[16];
+          right    = new[16];
+          for (int unsigned row = 0; row < m; row++)
+          for (int unsigned i = 0; i < k; i++)
+          a_elems[row*k+i] = elem_decode(a_element(desc, batch_index, row, i), desc.fmt_a);
+          foreach (sp_values[i]) sp_elems[i] = elem_decode(16'(sp_values[i]), desc.fmt_b);
+        end
+      end else if (integer_path) begin
         a_values = new[m * k];
         b_values = new[n * k];
         for (int unsigned row = 0; row < m; row++)
@@ -1903,7 +1981,7 @@ package tmx_model_pkg;
         end
       end
 
-      tracing = fp_dump_fd != 0 && !(integer_path && (desc.fmt_d == OUT_INT32 ||
+      tracing = fp_dump_fd != 0 && !desc.sparse && !(integer_path && (desc.fmt_d == OUT_INT32 ||
                                                        desc.fmt_d == OUT_INT8)) &&
           longint'(m) * n * (groups + 1) + longint'(m + n) * k <= fp_dump_limit;
       if (tracing)
@@ -1926,7 +2004,33 @@ package tmx_model_pkg;
           endcase
           value = tmx_acc_start(desc.acc, desc.init, start);
           starts[row*n+col] = value;
-          if (integer_path) begin
+          if (desc.sparse && integer_path) begin
+            int total = 0;
+            int a_base = int'(row * k);
+            int v_base = int'(col) * kept;
+            for (int j = 0; j < kept; j++) begin
+              int position = sp_positions[v_base+j];
+              if (position < int'(k))
+                total += a_values[a_base+position] * int'($signed(8'(sp_values[v_base+j])));
+            end
+            sums[row*n+col] = total;
+            value = value + total;
+          end else if (desc.sparse) begin
+            // Group g holds kept values 16g to 16g+15, dense positions 32g to 32g+31
+            int v_base = int'(col) * kept;
+            int a_base = int'(row * k);
+            for (int g = 0; g < groups; g++) begin
+              tmx_gs_t sum;
+              for (int i = 0; i < 16; i++) begin
+                int position;
+                position = sp_positions[v_base+16*g+i];
+                left[i]  = (position < int'(k)) ? a_elems[a_base+position] : a_zero;
+                right[i] = sp_elems[v_base+16*g+i];
+              end
+              sum = group_sum_elems(left, 0, right, 0, 16, window, 8'd127, 8'd127);
+              value = tmx_acc_add(desc.acc, value, sum);
+            end
+          end else if (integer_path) begin
             int total = 0;
             int a_base = int'(row * k);
             int b_base = int'(col * k);
@@ -1999,7 +2103,10 @@ package tmx_model_pkg;
 
       // Both dumps take the stored values back out of the image, so the
       // Python checks also see where each result landed.
-      if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
+      if (desc.sparse) begin
+        if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8))
+          dump_sparse(desc, a_values, kept, sums, bias, mult, shift);
+      end else if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
         if (desc.opcode == OP_CONV) dump_conv(desc, sums, bias, mult, shift);
         else dump(desc, batch_index, a_values, b_values, sums, bias, mult, shift);
       end
@@ -2148,6 +2255,51 @@ package tmx_model_pkg;
         for (int unsigned tap = 0; tap < desc.kernel_h * desc.kernel_w; tap++)
         for (int unsigned channel = 0; channel < desc.c_in; channel++)
         $fwrite(dump_fd, "%0d ", int'($signed(8'(b_element(desc, 0, col, tap * padded + channel)))));
+        $fwrite(dump_fd, "\n");
+      end
+      dump_results(desc, 0, sums, bias, mult, shift);
+    endfunction
+
+    // A sparse INT8 job goes out with its stored values and index bytes, so
+    // the cross-check decodes the positions and builds the dense B on its own. A GEMM
+    // also writes its A rows, a convolution its NHWC input.
+    function void dump_sparse(tmx_desc desc, const ref int a_values[], input int kept,
+                              const ref int sums[],
+                              const ref bit [31:0] bias[], const ref int mult[],
+                              const ref int shift[]);
+      longint unsigned size;
+      if (dump_fd == 0) return;
+      size = longint'(desc.m) * desc.k + longint'(desc.n) * kept * 2 + longint'(desc.m) * desc.n;
+      if (size > dump_limit) return;
+      if (desc.opcode == OP_CONV) begin
+        $fwrite(dump_fd, "sconv %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                desc.batch, desc.ih, desc.iw, desc.c_in, desc.c_out, desc.kernel_h, desc.kernel_w,
+                desc.stride_y, desc.stride_x, desc.dil_y, desc.dil_x, desc.pad_top, desc.pad_left,
+                desc.oh, desc.ow, desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi,
+                kept);
+        for (int unsigned image_row = 0; image_row < desc.batch * desc.ih; image_row++) begin
+          addr_t row_address = desc.a + addr_t'(longint'(image_row) * desc.a_stride);
+          for (int unsigned ix = 0; ix < desc.iw; ix++) begin
+            addr_t pixel_address = row_address + addr_t'(longint'(ix) * desc.c_in);
+            for (int unsigned channel = 0; channel < desc.c_in; channel++)
+            $fwrite(dump_fd, "%0d ", int'($signed(fetch_byte(pixel_address + addr_t'(channel)))));
+            $fwrite(dump_fd, "\n");
+          end
+        end
+      end else begin
+        $fwrite(dump_fd, "sjob %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.m, desc.n, desc.k,
+                desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi, kept);
+        for (int unsigned row = 0; row < desc.m; row++) begin
+          for (int unsigned i = 0; i < desc.k; i++) $fwrite(dump_fd, "%0d ", a_values[row*desc.k+i]);
+          $fwrite(dump_fd, "\n");
+        end
+      end
+      for (int unsigned col = 0; col < desc.n; col++) begin
+        for (int unsigned j = 0; j < 2 * ((desc.k + 3) / 4); j++)
+        $fwrite(dump_fd, "%0d ", int'($signed(sparse_value(desc, col, j))));
+        $fwrite(dump_fd, "\n");
+        for (int unsigned i = 0; i < (desc.k + 7) / 8; i++)
+        $fwrite(dump_fd, "%0d ", sparse_index(desc, col, i));
         $fwrite(dump_fd, "\n");
       end
       dump_results(desc, 0, sums, bias, mult, shift);

@@ -353,6 +353,94 @@ module tmx_model_vectors;
     return run_job(model, desc, $sformatf("int8 matrix %0d", index));
   endfunction
 
+  // Sparse value and index tensors, column-strided or packed by chunk tile
+  function automatic void sparse_layout(tmx_model model, tmx_desc desc, addr_t base);
+    longint unsigned chunks = (desc.k + model.chunk_bytes - 1) / model.chunk_bytes;
+    longint unsigned value_bytes = 2 * ((desc.k + 3) / 4);
+    longint unsigned index_bytes = (desc.k + 7) / 8;
+    desc.has_ext = 1'b1;
+    desc.b = base + 40'h20_0000 + addr_t'($urandom_range(0, 63));
+    desc.sb = base + 40'h60_0000 + addr_t'($urandom_range(0, 63));
+    if ($urandom_range(0, 1)) begin
+      desc.b_stride = value_bytes + $urandom_range(0, 40);
+      desc.b_blk_stride = longint'(model.blk) * desc.b_stride;
+      desc.b_chunk_stride = model.chunk_bytes / 2;
+      desc.sb_stride = index_bytes + $urandom_range(0, 20);
+      desc.sb_blk_stride = longint'(model.blk) * desc.sb_stride;
+      desc.sb_chunk_stride = model.chunk_bytes / 8;
+    end else begin
+      desc.b_stride = model.chunk_bytes / 2;
+      desc.b_chunk_stride = longint'(model.blk) * desc.b_stride;
+      desc.b_blk_stride = chunks * desc.b_chunk_stride;
+      desc.sb_stride = model.chunk_bytes / 8;
+      desc.sb_chunk_stride = longint'(model.blk) * desc.sb_stride;
+      desc.sb_blk_stride = chunks * desc.sb_chunk_stride;
+    end
+    fill_random(model, desc.b, 40'h20_0000);
+    fill_random(model, desc.sb, 40'h10_0000);
+  endfunction
+
+  // Sparse INT8 GEMM, for MatMulInteger on the decompressed B
+  function automatic int sparse_gemm_job(tmx_model model, int index);
+    tmx_desc desc = new();
+    addr_t base = 40'h50_0000_0000 + addr_t'(index) * 40'h100_0000;
+    desc.opcode = OP_GEMM;
+    desc.sparse = 1'b1;
+    desc.fmt_a = FMT_INT8;
+    desc.fmt_b = FMT_INT8;
+    desc.acc = ACC_INT32;
+    random_post(desc, 1'b1);
+    desc.m = $urandom_range(1, 40);
+    desc.n = $urandom_range(1, 70);
+    desc.k = $urandom_range(0, 3) == 0 ? $urandom_range(100, 600) : $urandom_range(1, 70);
+    desc.a = base + addr_t'($urandom_range(0, 63));
+    desc.a_stride = desc.k + $urandom_range(0, 30);
+    desc.d = base + 40'h80_0000 + addr_t'($urandom_range(0, 63));
+    desc.d_stride = desc.row_bytes() + $urandom_range(0, 9);
+    desc.p = base + 40'hC0_0000;
+    sparse_layout(model, desc, base);
+    fill_random(model, desc.a, 40'h20_0000);
+    random_params(model, desc);
+    return run_job(model, desc, $sformatf("sparse int8 gemm %0d", index));
+  endfunction
+
+  // Sparse INT8 convolution, for ConvInteger on the decompressed weights
+  function automatic int sparse_conv_job(tmx_model model, int index);
+    tmx_desc desc = new();
+    addr_t base = 40'h60_0000_0000 + addr_t'(index) * 40'h100_0000;
+    desc.opcode = OP_CONV;
+    desc.sparse = 1'b1;
+    desc.fmt_a = FMT_INT8;
+    desc.fmt_b = FMT_INT8;
+    desc.acc = ACC_INT32;
+    random_post(desc, 1'b1);
+    desc.batch = $urandom_range(1, 2);
+    desc.c_in = $urandom_range(0, 3) == 0 ? $urandom_range(33, 70) : $urandom_range(1, 20);
+    desc.c_out = $urandom_range(1, 40);
+    desc.kernel_h = $urandom_range(1, 3);
+    desc.kernel_w = $urandom_range(1, 3);
+    desc.stride_y = $urandom_range(1, 2);
+    desc.stride_x = $urandom_range(1, 2);
+    desc.dil_y = $urandom_range(1, 2);
+    desc.dil_x = $urandom_range(1, 2);
+    desc.pad_top = $urandom_range(0, 2);
+    desc.pad_left = $urandom_range(0, 2);
+    desc.ih = $urandom_range(1, 10);
+    desc.iw = $urandom_range(1, 10);
+    desc.oh = $urandom_range(1, 6);
+    desc.ow = $urandom_range(1, 6);
+    desc.conv_shape();
+    desc.a = base + addr_t'($urandom_range(0, 63));
+    desc.a_stride = desc.iw * desc.c_in + $urandom_range(0, 50);
+    desc.d = base + 40'h80_0000 + addr_t'($urandom_range(0, 63));
+    desc.d_stride = desc.row_bytes() + $urandom_range(0, 9);
+    desc.p = base + 40'hC0_0000;
+    sparse_layout(model, desc, base);
+    fill_random(model, desc.a, longint'(desc.batch) * desc.ih * desc.a_stride);
+    random_params(model, desc);
+    return run_job(model, desc, $sformatf("sparse int8 conv %0d", index));
+  endfunction
+
   function automatic void random_pair(tmx_desc desc);
     int pair = $urandom_range(0, PAIRS - 1);
     desc.fmt_a = PAIR_A[pair];
@@ -767,6 +855,65 @@ module tmx_model_vectors;
       errors += expect_code(model, desc, ERR_SHAPE, "attention with zero K");
     end
 
+    // 2:4 sparse B: GEMM with Bᵀ and CONV, INT8 x INT8 and the FP8 pairs
+    desc = good_conv();
+    desc.sparse = 1'b1;
+    errors += expect_code(model, desc, ERR_NONE, "sparse INT8 conv");
+    desc.kernel_w = 0;
+    desc.conv_shape();
+    errors += expect_code(model, desc, ERR_SHAPE, "sparse conv with zero kernel width");
+    for (int fmt_a = FMT_INT8; fmt_a <= FMT_BF16; fmt_a++) begin
+      for (int fmt_b = FMT_INT8; fmt_b <= FMT_BF16; fmt_b++) begin
+        bit fp8_pair = (fmt_a == FMT_E4M3 || fmt_a == FMT_E5M2) &&
+            (fmt_b == FMT_E4M3 || fmt_b == FMT_E5M2);
+        bit int8_pair = fmt_a == FMT_INT8 && fmt_b == FMT_INT8;
+        desc = good_attention(OP_GEMM);
+        desc.sparse = 1'b1;
+        desc.fmt_a = fmt_a;
+        desc.fmt_b = fmt_b;
+        if (int8_pair) begin
+          desc.acc = ACC_INT32;
+          desc.fmt_d = OUT_INT8;
+          desc.d_stride = 7;
+        end
+        errors += expect_code(model, desc, (fp8_pair || int8_pair) ? ERR_NONE : ERR_FORMAT,
+                              $sformatf("sparse GEMM %0d x %0d", fmt_a, fmt_b));
+      end
+    end
+    desc = good_attention(OP_GEMM);
+    desc.sparse = 1'b1;
+    desc.acc = ACC_FP16;
+    desc.init = INIT_PRIOR;
+    desc.act = ACT_LEAKY;
+    desc.fmt_d = OUT_MXE4M3;
+    errors += expect_code(model, desc, ERR_NONE, "sparse FP8 GEMM, FP16 prior C, MX output");
+    desc.b_kn = 1'b1;
+    errors += expect_code(model, desc, ERR_FORMAT, "sparse GEMM with b_kn");
+    desc = good_attention(OP_GEMM);
+    desc.sparse = 1'b1;
+    desc.k = 0;
+    errors += expect_code(model, desc, ERR_SHAPE, "sparse GEMM with zero K");
+    for (int opcode = OP_ATTN_QK; opcode <= OP_ATTN_PV; opcode++) begin
+      desc = good_attention(opcode);
+      desc.sparse = 1'b1;
+      errors += expect_code(model, desc, ERR_FORMAT, "sparse attention");
+    end
+    desc = new();
+    desc.opcode = OP_FENCE;
+    desc.sparse = 1'b1;
+    errors += expect_code(model, desc, ERR_NONE, "FENCE with the sparse bit");
+    model.full_acceptance = 1'b0;
+    model.release_sparse = 1'b0;
+    desc = good_conv();
+    desc.sparse = 1'b1;
+    errors += expect_code(model, desc, ERR_FORMAT, "sparse conv without sparse in the release");
+    model.release_sparse = 1'b1;
+    errors += expect_code(model, desc, ERR_NONE, "sparse conv in the release");
+`ifdef TMX_SPARSE_REJECT
+    model.release_sparse = 1'b0;
+`endif
+    model.full_acceptance = 1'b1;
+
     desc = good_attention(OP_GEMM);
     desc.b_kn = 1'b1;
     errors += expect_code(model, desc, ERR_NONE, "GEMM with b_kn");
@@ -925,9 +1072,13 @@ module tmx_model_vectors;
     int errors = 0;
     string path = "model.fpvec";
     string int8_path = "model.vectors";
+    string sparse_path = "model.spvec";
+    int sparse_jobs = 12;
     void'($value$plusargs("JOBS=%d", jobs));
     void'($value$plusargs("INT8JOBS=%d", int8_jobs));
     void'($value$plusargs("CONVJOBS=%d", conv_jobs));
+    void'($value$plusargs("SPARSEJOBS=%d", sparse_jobs));
+    void'($value$plusargs("SPVECTORS=%s", sparse_path));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("FPVECTORS=%s", path));
     void'($value$plusargs("VECTORS=%s", int8_path));
@@ -978,6 +1129,15 @@ module tmx_model_vectors;
     end
     $fclose(model.dump_fd);
     $display("%0d convolutions and %0d matrix jobs written to %s", int8_jobs, int8_jobs, int8_path);
+
+    model.dump_fd = $fopen(sparse_path, "w");
+    for (int job = 0; job < sparse_jobs; job++) begin
+      errors += sparse_gemm_job(model, job);
+      errors += sparse_conv_job(model, job);
+    end
+    $fclose(model.dump_fd);
+    $display("%0d sparse GEMMs and %0d sparse convolutions written to %s", sparse_jobs, sparse_jobs,
+             sparse_path);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
   end
