@@ -652,6 +652,10 @@ class tmx_env;
     int unsigned chunks = (b_row + chunk_bytes - 1) / chunk_bytes;
     int unsigned b_tiles = (job.n + blk - 1) / blk;
     int unsigned tile_cols = (job.n < blk) ? job.n : blk;
+    if (job.sparse) begin
+      place_sparse_b(job);
+      return;
+    end
     case (job.b_layout)
       B_PLAIN: begin
         job.b_stride = b_row + job.b_pad;
@@ -780,24 +784,27 @@ class tmx_env;
     bit mx_in = tmx_fp::is_mx(job.fmt_a);
 
     if (!job.values_fixed) make_values(job);
+    if (job.sparse) sparsify(job);
 
     // A, row-major
-    job.a_stride = a_row + job.a_pad;
-    bytes = longint'(job.m - 1) * job.a_stride + a_row;
-    job.a_address = allocate(bytes, job.a_offset);
-    job.a_bytes = bytes;
-    region = new[bytes];
-    foreach (region[i]) region[i] = $urandom_range(255);
-    for (int unsigned row = 0; row < job.m; row++)
-    for (int unsigned i = 0; i < job.k; i++)
-    put_element(region, longint'(row) * job.a_stride, bits_a, i, job.a_values[row*job.k+i]);
-    poke(job.a_address, region);
+    if (!job.reuse_a) begin
+      job.a_stride = a_row + job.a_pad;
+      bytes = longint'(job.m - 1) * job.a_stride + a_row;
+      job.a_address = allocate(bytes, job.a_offset);
+      job.a_bytes = bytes;
+      region = new[bytes];
+      foreach (region[i]) region[i] = $urandom_range(255);
+      for (int unsigned row = 0; row < job.m; row++)
+      for (int unsigned i = 0; i < job.k; i++)
+      put_element(region, longint'(row) * job.a_stride, bits_a, i, job.a_values[row*job.k+i]);
+      poke(job.a_address, region);
+    end
 
     place_bt(job);
 
     // MX scales of A row-major, of B in the layout of B
     job.sa_address = addr_t'({$urandom(), $urandom()});
-    job.sb_address = addr_t'({$urandom(), $urandom()});
+    if (!job.sparse) job.sb_address = addr_t'({$urandom(), $urandom()});
     if (mx_in) begin
       job.sa_stride = groups + job.sa_pad;
       bytes = longint'(job.m - 1) * job.sa_stride + groups;
@@ -885,7 +892,9 @@ class tmx_env;
     job.sd_batch_stride = 0;
 
     // A: NHWC images for a convolution, else one row-major matrix per entry
-    if (job.opcode == OP_CONV) begin
+    if (job.opcode == OP_CONV && job.reuse_a) begin
+      // A dense twin reads the images of its sparse job
+    end else if (job.opcode == OP_CONV) begin
       int unsigned image_rows = job.batch * job.ih;
       int unsigned blocks = job.padded_channels() / 32;
       row = tmx_fp::row_bytes(bits_a, longint'(job.iw) * job.c_in);
@@ -956,9 +965,12 @@ class tmx_env;
     job.sb_address = addr_t'({$urandom(), $urandom()});
     if (job.opcode == OP_CONV) begin
       int unsigned padded = job.padded_channels();
-      job.b_values = new[job.n * job.k];
-      foreach (job.b_values[i])
-      job.b_values[i] = ((i % job.k) % padded < job.c_in) ? draw_element(job.fmt_b, job.b_profile) : 16'h0;
+      if (!job.values_fixed) begin
+        job.b_values = new[job.n * job.k];
+        foreach (job.b_values[i])
+        job.b_values[i] = ((i % job.k) % padded < job.c_in) ? draw_element(job.fmt_b, job.b_profile) : 16'h0;
+      end
+      if (job.sparse) sparsify(job);
       place_bt(job);
       if (mx_in) begin
         job.b_scales = new[job.n * groups];
@@ -1058,6 +1070,348 @@ class tmx_env;
     end
 
     place_params(job);
+  endfunction
+
+  // 2:4 sparse B
+
+  // Kind of one group under a pattern: 0 two positions, 1 equal positions,
+  // 2 zero values, 3 one nonzero value
+  static function int sparse_group_kind(tmx_sp_pattern_e pattern);
+    int roll = $urandom_range(99);
+    case (pattern)
+      SP_EQUAL: return (roll < 30) ? 1 : 0;
+      SP_ZERO_GROUPS: return (roll < 30) ? 2 : 0;
+      SP_ONE_NONZERO: return (roll < 30) ? 3 : 0;
+      SP_MIXED: return (roll < 55) ? 0 : (roll < 70) ? 1 : (roll < 85) ? 2 : 3;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function bit [15:0] a_special(int fmt);
+    bit sign = 1'($urandom_range(1));
+    if (fmt == FMT_E4M3 || $urandom_range(1)) return tmx_fp::make(fmt, CLS_NAN, 1'b0) | {8'h0, sign, 7'h0};
+    return tmx_fp::make(fmt, CLS_INF, 1'b0) | {8'h0, sign, 7'h0};
+  endfunction
+
+  static function bit is_special(int fmt, bit [15:0] value);
+    tmx_class_e cls = tmx_fp::classify(fmt, value);
+    return fmt != FMT_INT8 && (cls == CLS_INF || cls == CLS_NAN);
+  endfunction
+
+  // Prune the drawn B to a 2:4 pattern, compress it, and leave the
+  // decompressed B in b_values. With A specials asked for, some groups of
+  // four get one pair of positions in every column, so that the two other
+  // positions are pruned everywhere, and A gets specials next to them.
+  function void sparsify(tmx_fp_job job);
+    int unsigned groups = job.sp_groups();
+    bit shared[];
+    bit [3:0] shared_nibble[];
+    if (job.sp_values.size() == 0) begin
+      job.sp_values = new[job.n * 2 * groups];
+      job.sp_index = new[job.n * groups];
+      shared = new[groups];
+      shared_nibble = new[groups];
+      foreach (shared[q]) begin
+        int first = $urandom_range(3);
+        int second = (first + 1 + $urandom_range(2)) % 4;
+        shared[q] = job.fmt_a != FMT_INT8 && job.sp_a_special != SPA_NONE && 4 * q + 3 < job.k &&
+            ($urandom_range(3) == 0 || q == 0);
+        shared_nibble[q] = {2'(second), 2'(first)};
+      end
+      for (int unsigned col = 0; col < job.n; col++) begin
+        for (int unsigned q = 0; q < groups; q++) begin
+          int unsigned base = col * job.k + 4 * q;
+          int real_count = (job.k - 4 * q < 4) ? int'(job.k - 4 * q) : 4;
+          int kind = shared[q] ? 0 : sparse_group_kind(job.sp_pattern);
+          int first;
+          int second;
+          bit [15:0] first_value;
+          bit [15:0] second_value;
+
+          // Positions, the kept ones inside K
+          first = $urandom_range(real_count - 1);
+          if (kind == 1) second = first;
+          else if (real_count == 1) second = 1 + $urandom_range(2);
+          else second = (first + 1 + $urandom_range(real_count - 2)) % real_count;
+          if (kind == 2 || kind == 3) begin
+            first = $urandom_range(3);
+            second = (first + 1 + $urandom_range(2)) % 4;
+            if (first >= real_count) first = $urandom_range(real_count - 1);
+            if (second == first) second = (first + 1) % 4;
+          end
+          if (shared[q]) begin
+            first = shared_nibble[q][1:0];
+            second = shared_nibble[q][3:2];
+          end
+
+          // Values
+          first_value = job.b_values[base+first];
+          second_value = (second < real_count) ? job.b_values[base+second] : 16'h0;
+          if (kind == 1) second_value = tmx_fp::draw(job.fmt_b, job.b_profile);
+          if (kind == 2) first_value = 16'h0;
+          if (kind == 2 || kind == 3) second_value = 16'h0;
+          if ($urandom_range(1)) begin
+            int swap_position = first;
+            bit [15:0] swap_value = first_value;
+            first = second;
+            second = swap_position;
+            first_value = second_value;
+            second_value = swap_value;
+          end
+          job.sp_values[col*2*groups+2*q] = first_value;
+          job.sp_values[col*2*groups+2*q+1] = second_value;
+          job.sp_index[col*groups+q] = {2'(second), 2'(first)};
+        end
+      end
+
+      // A specials at pruned or kept positions of the shared groups
+      if (job.a_values.size() == job.m * job.k)
+        foreach (shared[q]) begin
+          if (!shared[q]) continue;
+          for (int unsigned row = 0; row < job.m; row++) begin
+            int kept = $urandom_range(1) ? shared_nibble[q][3:2] : shared_nibble[q][1:0];
+            int pruned = 0;
+            bit at_pruned;
+            while (pruned == shared_nibble[q][1:0] || pruned == shared_nibble[q][3:2]) pruned++;
+            if ($urandom_range(1) && pruned < 3) begin
+              pruned++;
+              while (pruned == shared_nibble[q][1:0] || pruned == shared_nibble[q][3:2]) pruned++;
+            end
+            if ($urandom_range(2) == 0) continue;
+            case (job.sp_a_special)
+              SPA_PRUNED: at_pruned = 1'b1;
+              SPA_KEPT: at_pruned = 1'b0;
+              default: at_pruned = 1'($urandom_range(1));
+            endcase
+            job.a_values[row*job.k+4*q+(at_pruned ? pruned : kept)] = a_special(job.fmt_a);
+          end
+        end
+    end
+
+    // Decompressed B, the first value winning an equal pair
+    job.b_values = new[job.n * job.k];
+    foreach (job.b_values[i]) job.b_values[i] = 16'h0;
+    for (int unsigned col = 0; col < job.n; col++)
+    for (int unsigned q = 0; q < groups; q++) begin
+      bit [3:0] nibble = job.sp_index[col*groups+q];
+      for (int slot = 1; slot >= 0; slot--) begin
+        int unsigned position = 4 * q + nibble[2*slot+:2];
+        if (position < job.k)
+          job.b_values[col*job.k+position] = job.sp_values[col*2*groups+2*q+slot];
+      end
+    end
+  endfunction
+
+  // Value and index tensors, packed by chunk tile or column-strided
+  function void place_sparse_b(tmx_fp_job job);
+    byte unsigned region[];
+    longint unsigned bytes;
+    longint unsigned index_bytes;
+    int unsigned groups = job.sp_groups();
+    int unsigned value_tile = chunk_bytes / 2;
+    int unsigned index_tile = chunk_bytes / 8;
+    int unsigned chunks = (job.k + chunk_bytes - 1) / chunk_bytes;
+    int unsigned b_tiles = (job.n + blk - 1) / blk;
+    int unsigned tile_cols = (job.n < blk) ? job.n : blk;
+    if (job.sp_packed) begin
+      job.b_stride = value_tile;
+      job.b_chunk_stride = longint'(tile_cols) * value_tile;
+      job.b_blk_stride = longint'(chunks) * job.b_chunk_stride;
+      bytes = longint'(b_tiles) * job.b_blk_stride;
+      job.sb_stride = index_tile;
+      job.sb_chunk_stride = longint'(tile_cols) * index_tile;
+      job.sb_blk_stride = longint'(chunks) * job.sb_chunk_stride;
+      index_bytes = longint'(b_tiles) * job.sb_blk_stride;
+    end else begin
+      job.b_stride = job.sp_value_bytes() + job.b_pad;
+      job.b_blk_stride = longint'(blk) * job.b_stride;
+      job.b_chunk_stride = value_tile;
+      bytes = longint'(job.n - 1) * job.b_stride + job.sp_value_bytes();
+      job.sb_stride = job.sp_index_bytes() + job.sb_pad;
+      job.sb_blk_stride = longint'(blk) * job.sb_stride;
+      job.sb_chunk_stride = index_tile;
+      index_bytes = longint'(job.n - 1) * job.sb_stride + job.sp_index_bytes();
+    end
+
+    job.b_address = allocate(bytes, job.b_offset);
+    job.b_bytes = bytes;
+    region = new[bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned col = 0; col < job.n; col++) begin
+      longint unsigned column_base = longint'(col % blk) * job.b_stride +
+          longint'(col / blk) * job.b_blk_stride;
+      for (int unsigned j = 0; j < 2 * groups; j++) begin
+        longint unsigned at = column_base + longint'(j / value_tile) * job.b_chunk_stride +
+            j % value_tile;
+        bit [15:0] value = job.sp_values[col*2*groups+j];
+        region[at] = value[7:0];
+      end
+    end
+    poke(job.b_address, region);
+
+    // An odd group count leaves the high nibble of the last byte free
+    job.sb_address = allocate(index_bytes, $urandom_range(63));
+    job.sb_bytes = index_bytes;
+    region = new[index_bytes];
+    foreach (region[i]) region[i] = $urandom_range(255);
+    for (int unsigned col = 0; col < job.n; col++) begin
+      longint unsigned column_base = longint'(col % blk) * job.sb_stride +
+          longint'(col / blk) * job.sb_blk_stride;
+      for (int unsigned i = 0; i < (groups + 1) / 2; i++) begin
+        longint unsigned at = column_base + longint'(i / index_tile) * job.sb_chunk_stride +
+            i % index_tile;
+        byte unsigned old_byte = region[at];
+        bit [3:0] high = old_byte[7:4];
+        if (2 * i + 1 < groups) high = job.sp_index[col*groups+2*i+1];
+        region[at] = {high, job.sp_index[col*groups+2*i]};
+      end
+    end
+    poke(job.sb_address, region);
+  endfunction
+
+  // A element of a placed job, read back through the model
+  function bit [15:0] placed_a(tmx_fp_job job, int unsigned row, int unsigned k);
+    tmx_nn_job nn_job;
+    tmx_desc desc;
+    if (!$cast(nn_job, job) || job.opcode != OP_CONV) return job.a_values[row*job.k+k];
+    desc = new();
+    desc.opcode = OP_CONV;
+    desc.fmt_a = job.fmt_a;
+    desc.a = job.a_address;
+    desc.a_stride = job.a_stride;
+    desc.batch = nn_job.batch;
+    desc.ih = nn_job.ih;
+    desc.iw = nn_job.iw;
+    desc.oh = nn_job.oh;
+    desc.ow = nn_job.ow;
+    desc.c_in = nn_job.c_in;
+    desc.kernel_h = nn_job.kernel_h;
+    desc.kernel_w = nn_job.kernel_w;
+    desc.stride_y = nn_job.stride_y;
+    desc.stride_x = nn_job.stride_x;
+    desc.dil_y = nn_job.dil_y;
+    desc.dil_x = nn_job.dil_x;
+    desc.pad_top = nn_job.pad_top;
+    desc.pad_left = nn_job.pad_left;
+    desc.conv_shape();
+    model.cached_valid = 1'b0;
+    return model.a_element(desc, 0, row, k);
+  endfunction
+
+  // The dense job on the decompressed B gives the same bits only with two
+  // distinct positions in every group and no A infinity or NaN at a pruned
+  // position. Call after the job is placed.
+  function bit dense_equivalence_holds(tmx_fp_job job);
+    int unsigned groups = job.sp_groups();
+    foreach (job.sp_index[i]) if (job.sp_index[i][1:0] == job.sp_index[i][3:2]) return 1'b0;
+    if (job.fmt_a == FMT_INT8) return 1'b1;
+    for (int unsigned row = 0; row < job.m; row++)
+    for (int unsigned k = 0; k < job.k; k++) begin
+      if (!is_special(job.fmt_a, placed_a(job, row, k))) continue;
+      for (int unsigned col = 0; col < job.n; col++) begin
+        bit [3:0] nibble = job.sp_index[col*groups+k/4];
+        if (nibble[1:0] != k % 4 && nibble[3:2] != k % 4) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Dense job on the decompressed B of a placed sparse job, with the same A,
+  // start value, parameters and output format and its own D
+  function tmx_fp_job dense_equivalent(tmx_fp_job job);
+    tmx_nn_job nn_job;
+    tmx_fp_job twin;
+    if ($cast(nn_job, job)) begin
+      tmx_nn_job nn_twin = new nn_job;
+      twin = nn_twin;
+    end else begin
+      twin = new job;
+    end
+    twin.sparse = 1'b0;
+    twin.sp_values.delete();
+    twin.sp_index.delete();
+    twin.sb_bytes = 0;
+    twin.values_fixed = 1'b1;
+    twin.reuse_a = 1'b1;
+    twin.irq = 1'b0;
+    twin.b_layout = ($urandom_range(1) == 0) ? B_PLAIN : B_PACKED;
+    return twin;
+  endfunction
+
+  // Sparse GEMM of a pair, drawn like any floating-point job
+  function tmx_fp_job random_sparse_gemm(tmx_pair_e pair);
+    tmx_fp_job job = new_fp_job();
+    bit done = 1'b0;
+    job.pair = pair;
+    job.pair_fixed = 1'b1;
+    for (int attempt = 0; attempt < 16 && !done; attempt++) done = job.randomize();
+    if (!done) tmx_report::error("sparse job randomization failed 16 times");
+    job.opcode = OP_GEMM;
+    random_sparse_fields(job);
+    return job;
+  endfunction
+
+  // Sparse convolution with a shape that fits the build's limits
+  function tmx_nn_job random_sparse_conv(tmx_pair_e pair);
+    tmx_nn_job job = new();
+    bit done = 1'b0;
+    int unsigned max_rows = (blk > 32) ? 2 * blk + 20 : 70;
+    int unsigned max_k = (blk > 32) ? 3 * chunk_bytes + 64 : 500;
+    bit fits = 1'b0;
+    size_fp_job(job);
+    job.pair = pair;
+    job.pair_fixed = 1'b1;
+    for (int attempt = 0; attempt < 16 && !done; attempt++) done = job.randomize();
+    if (!done) tmx_report::error("sparse convolution randomization failed 16 times");
+    job.opcode = OP_CONV;
+    if (job.init == INIT_PRIOR) job.init = INIT_BIAS;
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      job.kernel_h = $urandom_range(3, 1);
+      job.kernel_w = ($urandom_range(2) == 0) ? $urandom_range(3, 1) : job.kernel_h;
+      job.stride_y = $urandom_range(2, 1);
+      job.stride_x = $urandom_range(2, 1);
+      job.dil_y = ($urandom_range(3) == 0) ? 2 : 1;
+      job.dil_x = ($urandom_range(3) == 0) ? 2 : 1;
+      job.pad_top = $urandom_range(job.kernel_h);
+      job.pad_left = $urandom_range(job.kernel_w);
+      job.ih = $urandom_range(8, 1);
+      job.iw = $urandom_range(8, 1);
+      job.batch = ($urandom_range(2) == 0) ? 2 : 1;
+      job.c_in = ($urandom_range(3) == 0) ? 3 : ($urandom_range(2) == 0) ? $urandom_range(48, 33) :
+          $urandom_range(31, 1);
+      job.n = ($urandom_range(3) == 0) ? $urandom_range(45, 33) : $urandom_range(31, 1);
+      job.oh = tmx_nn_job::natural_size(job.ih, job.kernel_h, job.stride_y, job.dil_y, job.pad_top);
+      job.ow = tmx_nn_job::natural_size(job.iw, job.kernel_w, job.stride_x, job.dil_x, job.pad_left);
+      fits = job.batch * job.oh * job.ow <= max_rows &&
+          job.kernel_h * job.kernel_w * job.padded_channels() <= max_k;
+      if (fits) break;
+    end
+    if (!fits) begin
+      tmx_report::info("sparse convolution: no drawn shape fits in 50 tries, using 4x4x3, 3x3 kernel");
+      job.batch = 1;
+      job.ih = 4;
+      job.iw = 4;
+      job.c_in = 3;
+      job.kernel_h = 3;
+      job.kernel_w = 3;
+      job.oh = tmx_nn_job::natural_size(job.ih, job.kernel_h, job.stride_y, job.dil_y, job.pad_top);
+      job.ow = tmx_nn_job::natural_size(job.iw, job.kernel_w, job.stride_x, job.dil_x, job.pad_left);
+    end
+    job.set_conv_shape();
+    job.make_params();
+    random_sparse_fields(job);
+    return job;
+  endfunction
+
+  function void random_sparse_fields(tmx_fp_job job);
+    int roll = $urandom_range(9);
+    job.sparse = 1'b1;
+    job.b_kn = 1'b0;
+    job.irq = 1'b0;
+    job.sp_pattern = tmx_sp_pattern_e'($urandom_range(4));
+    job.sp_packed = $urandom_range(3) != 0;
+    job.sp_a_special = SPA_NONE;
+    if (job.fmt_a != FMT_INT8 && roll < 4) job.sp_a_special = tmx_sp_a_special_e'($urandom_range(3, 1));
   endfunction
 
   // Words that convolution and attention descriptors use differently

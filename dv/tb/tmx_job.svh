@@ -316,6 +316,22 @@ class tmx_gemm_job;
   endfunction
 endclass
 
+// 2:4 sparse B: what the groups of four hold, and where A gets specials
+typedef enum int {
+  SP_RANDOM,
+  SP_EQUAL,
+  SP_ZERO_GROUPS,
+  SP_ONE_NONZERO,
+  SP_MIXED
+} tmx_sp_pattern_e;
+
+typedef enum int {
+  SPA_NONE,
+  SPA_PRUNED,
+  SPA_KEPT,
+  SPA_BOTH
+} tmx_sp_a_special_e;
+
 typedef enum int {
   PAIR_INT8,
   PAIR_FP8,
@@ -378,6 +394,21 @@ class tmx_fp_job extends tmx_gemm_job;
 
   // Test hooks that fill operands after the generator
   bit values_fixed = 1'b0;
+
+  // 2:4 sparse B. sp_values holds two kept values per group of four and
+  // sp_index one nibble per group (bits 1:0 and 3:2 give the positions of
+  // the first and second value), both column-major. b_values then holds the
+  // decompressed B. A test may fill sp_values and sp_index itself, and the
+  // environment then only places them.
+  tmx_sp_pattern_e sp_pattern = SP_RANDOM;
+  bit sp_packed = 1'b1;
+  tmx_sp_a_special_e sp_a_special = SPA_NONE;
+  bit [15:0] sp_values[];
+  bit [3:0] sp_index[];
+  longint unsigned sb_bytes;
+
+  // A dense twin reads the A of the job it was made from
+  bit reuse_a = 1'b0;
 
   function void pre_randomize();
     if (!pair_fixed) begin
@@ -528,7 +559,20 @@ class tmx_fp_job extends tmx_gemm_job;
 
   function bit needs_ext();
     return tmx_fp::is_mx(fmt_a) || tmx_fp::is_mx(fmt_b) || tmx_fp::output_is_mx(fmt_d) ||
-        tmx_fp::output_is_float(fmt_d) || act == ACT_LEAKY;
+        tmx_fp::output_is_float(fmt_d) || act == ACT_LEAKY || sparse;
+  endfunction
+
+  // Groups of four of a column, and the kept values and index bytes stored for it
+  function int unsigned sp_groups();
+    return (k + 3) / 4;
+  endfunction
+
+  function longint unsigned sp_value_bytes();
+    return 2 * longint'(sp_groups());
+  endfunction
+
+  function longint unsigned sp_index_bytes();
+    return (longint'(k) + 7) / 8;
   endfunction
 
   static function bit [31:0] random_fp32(int kind);
@@ -588,8 +632,12 @@ class tmx_fp_job extends tmx_gemm_job;
     string names[10] = '{
         "int32", "int8", "fp32", "fp16", "bf16", "e4m3", "e5m2", "mxe4m3", "mxe5m2", "mxfp4"
     };
+    string sparse_text = "";
+    if (sparse)
+      sparse_text = $sformatf(" sparse %s %s %s", sp_pattern.name(), sp_a_special.name(),
+                              sp_packed ? "packed" : "strided");
     return $sformatf(
-        "%s A %0d B %0d acc %0d M %0d N %0d K %0d out %s init %0d act %0d data %s/%s scales %s/%s B %s",
+        "%s A %0d B %0d acc %0d M %0d N %0d K %0d out %s init %0d act %0d data %s/%s scales %s/%s B %s%s",
         pair.name(),
         fmt_a,
         fmt_b,
@@ -604,7 +652,8 @@ class tmx_fp_job extends tmx_gemm_job;
         b_profile.name(),
         sa_kind.name(),
         sb_kind.name(),
-        b_layout.name()
+        b_layout.name(),
+        sparse_text
     );
   endfunction
 endclass

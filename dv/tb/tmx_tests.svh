@@ -38,6 +38,8 @@ class tmx_tests;
       "qchannel_random": test_qch_random();
       "latency_64x64x64": test_latency64();
       "utilization_256x256x1024": test_util256();
+      "sparse_random": test_sparse_random();
+      "sparse_dense_equiv": test_sparse_dense_equiv();
       default: tmx_report::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1326,5 +1328,152 @@ class tmx_tests;
                      ));
     tmx_report::figure("utilization_256x256x1024_int8_pct", utilization, "%", ">= 90",
                        utilization >= 90.0);
+  endtask
+
+  // Dense job of the formats, accumulation and output of a sparse one
+  function tmx_fp_job dense_like(tmx_fp_job sparse_job);
+    tmx_fp_job job = env.random_sparse_gemm(sparse_job.pair);
+    job.sparse = 1'b0;
+    job.fmt_a = sparse_job.fmt_a;
+    job.fmt_b = sparse_job.fmt_b;
+    job.acc = sparse_job.acc;
+    job.fmt_d = sparse_job.fmt_d;
+    if (job.fmt_d == OUT_INT32 || job.fmt_d == OUT_INT8) job.act = ACT_NONE;
+    job.make_params();
+    return job;
+  endfunction
+
+  // Random sparse GEMMs and convolutions on one ring with dense jobs of every
+  // format, and dense and sparse jobs of the same formats back to back
+  task automatic test_sparse_random();
+    int batches;
+    int sparse_jobs = 0;
+    if (!$value$plusargs("BATCHES=%d", batches)) batches = 4;
+    memory_mode_from_plusargs();
+    start(6 + $urandom_range(4));
+    for (int b = 0; b < batches; b++) begin
+      tmx_gemm_job jobs[$];
+      int count = 1 + $urandom_range((env.ring_size - 2 < 4) ? env.ring_size - 2 : 4);
+      while (jobs.size() < count) begin
+        tmx_pair_e pair = ($urandom_range(2) == 0) ? PAIR_INT8 : PAIR_FP8;
+        int roll = $urandom_range(9);
+        tmx_fp_job sparse_job;
+        if (roll < 6) begin
+          if (roll < 4) sparse_job = env.random_sparse_gemm(pair);
+          else sparse_job = env.random_sparse_conv(pair);
+          jobs.push_back(sparse_job);
+          sparse_jobs++;
+        end else if (roll < 8) begin
+          tmx_fp_job dense_job;
+          sparse_job = env.random_sparse_gemm(pair);
+          dense_job = dense_like(sparse_job);
+          if (roll == 6) begin
+            jobs.push_back(dense_job);
+            jobs.push_back(sparse_job);
+          end else begin
+            jobs.push_back(sparse_job);
+            jobs.push_back(dense_job);
+          end
+          sparse_jobs++;
+        end else if (roll == 8) begin
+          jobs.push_back(env.random_fp_job());
+        end else begin
+          jobs.push_back(env.random_job());
+        end
+      end
+      last_irq(jobs);
+      env.submit(jobs);
+      env.run_and_check($sformatf("sparse random batch %0d", b));
+      if ($urandom_range(3) == 0) env.axi.set_mode_random($urandom_range(5));
+    end
+    if (sparse_jobs == 0) tmx_report::error("sparse random: no sparse job was drawn");
+    tmx_report::info($sformatf("sparse random: %0d sparse jobs", sparse_jobs));
+  endtask
+
+  // Output bytes of two jobs of one shape, in the design's memory and in the model's image
+  function int compare_outputs(tmx_fp_job left, tmx_fp_job right, tmx_mem image, string label);
+    longint unsigned row_bytes = left.d_row_bytes();
+    longint unsigned scale_bytes = (left.n + 31) / 32;
+    for (int unsigned row = 0; row < left.m; row++) begin
+      for (longint unsigned b = 0; b < row_bytes; b++) begin
+        byte unsigned one = image.read_byte(left.d_address + addr_t'(row * left.d_stride + b));
+        byte unsigned two = image.read_byte(right.d_address + addr_t'(row * right.d_stride + b));
+        if (one != two) begin
+          tmx_report::error($sformatf(
+                            "%s: D row %0d byte %0d sparse %02h dense %02h", label, row, b, one, two));
+          return 1;
+        end
+      end
+      if (!tmx_fp::output_is_mx(left.fmt_d)) continue;
+      for (longint unsigned b = 0; b < scale_bytes; b++) begin
+        byte unsigned one = image.read_byte(left.sd_address + addr_t'(row * left.sd_stride + b));
+        byte unsigned two = image.read_byte(right.sd_address + addr_t'(row * right.sd_stride + b));
+        if (one != two) begin
+          tmx_report::error($sformatf(
+                            "%s: D scale row %0d byte %0d sparse %02h dense %02h", label, row, b, one,
+                            two));
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Each sparse job whose dense equivalent gives the same bits is followed on
+  // the ring by that dense job, and the two outputs must match bit for bit
+  task automatic test_sparse_dense_equiv();
+    int batches;
+    int compared = 0;
+    int skipped = 0;
+    if (!$value$plusargs("BATCHES=%d", batches)) batches = 4;
+    memory_mode_from_plusargs();
+    start(8);
+    for (int b = 0; b < batches; b++) begin
+      tmx_gemm_job sparse_list[$];
+      tmx_gemm_job twin_list[$];
+      tmx_fp_job pairs[$];
+      int count = 1 + $urandom_range(2);
+      for (int i = 0; i < count; i++) begin
+        tmx_pair_e pair = ((b + i) % 2 == 0) ? PAIR_INT8 : PAIR_FP8;
+        tmx_fp_job job = ($urandom_range(2) == 0) ? env.random_sparse_conv(pair) :
+            env.random_sparse_gemm(pair);
+        if (job.sp_pattern == SP_EQUAL || job.sp_pattern == SP_MIXED) job.sp_pattern = SP_RANDOM;
+        if (job.sp_a_special != SPA_NONE) job.sp_a_special = SPA_KEPT;
+        sparse_list.push_back(job);
+      end
+      env.submit(sparse_list, 1'b0);
+      foreach (sparse_list[i]) begin
+        tmx_fp_job job;
+        void'($cast(job, sparse_list[i]));
+        if (!env.dense_equivalence_holds(job)) begin
+          tmx_report::info($sformatf(
+                           "slot %0d has an A infinity or NaN at a pruned position, no dense twin",
+                           job.ring_index));
+          skipped++;
+          continue;
+        end
+        begin
+          tmx_fp_job twin = env.dense_equivalent(job);
+          twin_list.push_back(twin);
+          pairs.push_back(job);
+          pairs.push_back(twin);
+        end
+      end
+      if (twin_list.size() == 0) twin_list.push_back(env.random_fp_job());
+      last_irq(twin_list);
+      env.submit(twin_list);
+      env.run_and_check($sformatf("sparse dense-equivalence batch %0d", b));
+      for (int i = 0; i < pairs.size(); i += 2) begin
+        string label = $sformatf("sparse slot %0d against dense slot %0d", pairs[i].ring_index,
+                                 pairs[i+1].ring_index);
+        if (compare_outputs(pairs[i], pairs[i+1], env.model.image, {label, " in the model"}) == 0 &&
+            compare_outputs(pairs[i], pairs[i+1], env.mem, {label, " in the design"}) == 0)
+          tmx_report::info({label, ": outputs match"});
+        compared++;
+      end
+    end
+    if (compared == 0) tmx_report::error("sparse dense-equivalence: no job could be compared");
+    tmx_report::info($sformatf("sparse dense-equivalence: %0d pairs compared, %0d sparse jobs without a twin",
+                               compared, skipped));
   endtask
 endclass
