@@ -399,7 +399,9 @@ class tmx_sparse_tests extends tmx_ring_tests;
   endtask
 
   // K mod 4 of 1, 2 and 3 with both values of the last group nonzero, with
-  // the upper A line of the last slice inside and wholly past K
+  // the upper A line of the last slice inside and wholly past K. The depths
+  // also walk through every output format of both pairs and every FP8 pair
+  // and accumulation.
   task automatic test_sparse_k_tail();
     int unsigned depths[$];
     full_semantics();
@@ -408,12 +410,16 @@ class tmx_sparse_tests extends tmx_ring_tests;
     depths = '{5, 27, 33, 65, 102, env.chunk_bytes + 2, 2 * env.chunk_bytes + 63, 3, env.chunk_bytes + 97};
     foreach (depths[d]) begin
       tmx_gemm_job jobs[$];
-      tmx_fp_job job[2];
-      tmx_sparse_b image[2];
+      tmx_fp_job job[3];
+      tmx_sparse_b image[3];
       job[0] = sparse_gemm(PAIR_INT8, 0, 0, env.blk + 1, env.blk + 4, depths[d], OUT_INT32,
                            (d % 2) ? INIT_BIAS : INIT_ZERO);
       job[1] = sparse_gemm(PAIR_FP8, d % 2, (d / 2) % 2, 2 * env.lanes + 3, env.blk - 1, depths[d],
-                           random_output(PAIR_FP8));
+                           OUT_FP32 + d % 8);
+      job[1].acc = ((d / 4) % 2) ? ACC_FP16 : ACC_FP32;
+      job[1].make_params();
+      job[2] = sparse_gemm(PAIR_INT8, 0, 0, 7, env.lanes + 1, depths[d], (d + 1) % 10, INIT_BIAS);
+      job[2].act = random_act(job[2].fmt_d);
       foreach (job[i]) jobs.push_back(job[i]);
       place_jobs(jobs);
       foreach (job[i]) begin
