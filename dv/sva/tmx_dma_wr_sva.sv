@@ -351,41 +351,41 @@ module tmx_dma_wr_pack_sva #(
     input wire clk,
     input wire rst_n,
     input wire flush,
-    input wire m_beat_valid,
-    input wire m_beat_ready,
-    input wire [63:0] m_beat_strb,
-    input wire m_burst_valid,
-    input wire m_burst_ready,
-    input wire [BURST_W-1:0] m_burst,
+    input wire emit,
+    input wire beat_in_ready,
+    input wire [63:0] emit_strb,
+    input wire pend_valid_reg,
+    input wire burst_in_ready,
+    input wire [BURST_W-1:0] pend_reg,
     input wire burst_open_reg,
     input wire [BEAT_AW-1:0] burst_addr_reg,
     input wire [3:0] burst_len_reg,
     input wire [BEAT_AW-1:0] acc_addr_reg
 );
 
-  wire [5:0] burst_page_beat = m_burst[5:0];
-  wire [3:0] burst_len = m_burst[BEAT_AW+:4];
+  wire [5:0] burst_page_beat = pend_reg[5:0];
+  wire [3:0] burst_len = pend_reg[BEAT_AW+:4];
 
   a_beat_room :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) m_beat_valid |-> m_beat_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) emit |-> beat_in_ready);
 
   // An all-zero beat would be sent outside a drain
   a_beat_strobed :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) m_beat_valid |-> m_beat_strb != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) emit |-> emit_strb != 0);
 
   a_beat_follows :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    m_beat_valid && burst_open_reg |-> acc_addr_reg == burst_addr_reg + burst_len_reg + 1'b1);
+    emit && burst_open_reg |-> acc_addr_reg == burst_addr_reg + burst_len_reg + 1'b1);
 
   a_burst_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    m_burst_valid && !m_burst_ready |=> m_burst_valid && $stable(
-      m_burst
+    pend_valid_reg && !burst_in_ready |=> pend_valid_reg && $stable(
+      pend_reg
   ));
 
   a_burst_in_page :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    m_burst_valid |-> {1'b0, burst_page_beat} + {3'b000, burst_len} <= 7'd63);
+    pend_valid_reg |-> {1'b0, burst_page_beat} + {3'b000, burst_len} <= 7'd63);
 
 endmodule
 

@@ -74,8 +74,6 @@ module tmx_dma_wr #(
   localparam integer BURST_W = B_LAST + 1;
 
   localparam integer CMD_DEPTH = 4;
-  localparam integer BEAT_DEPTH = 16;
-  localparam integer BURST_DEPTH = 8;
   localparam integer SCMD_DEPTH = 4;
   localparam integer BLOCK_DEPTH = 8;
   localparam integer MAX_WRITES = 4;
@@ -271,15 +269,15 @@ module tmx_dma_wr #(
       .count  (unused_block_count)
   );
 
-  // Packer
+  // Data and scale packers with their beat and burst queues
   wire               out_ready;
-  wire               beat_in_valid;
-  wire               beat_in_ready;
-  wire [ AXI_DW-1:0] beat_in_data;
-  wire [ AXI_SW-1:0] beat_in_strb;
-  wire               burst_in_valid;
-  wire               burst_in_ready;
-  wire [BURST_W-1:0] burst_in;
+  wire               beat_valid;
+  wire               beat_pop;
+  wire [ AXI_DW-1:0] beat_data;
+  wire [ AXI_SW-1:0] beat_strb;
+  wire               burst_valid;
+  wire               burst_pop;
+  wire [BURST_W-1:0] burst_head;
 
   assign s_out_ready = rst_n && out_ready;
 
@@ -290,6 +288,7 @@ module tmx_dma_wr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
+      .sleep        (sleep),
       .s_cmd_valid  (cmd_valid),
       .s_cmd_ready  (cmd_ready),
       .s_cmd        (cmd_data),
@@ -298,72 +297,26 @@ module tmx_dma_wr #(
       .s_out_data   (s_out_data),
       .s_out_bytes  (s_out_bytes),
       .s_out_last   (s_out_last),
-      .m_beat_valid (beat_in_valid),
-      .m_beat_ready (beat_in_ready),
-      .m_beat_data  (beat_in_data),
-      .m_beat_strb  (beat_in_strb),
-      .m_burst_valid(burst_in_valid),
-      .m_burst_ready(burst_in_ready),
-      .m_burst      (burst_in),
+      .m_beat_valid (beat_valid),
+      .m_beat_ready (beat_pop),
+      .m_beat_data  (beat_data),
+      .m_beat_strb  (beat_strb),
+      .m_burst_valid(burst_valid),
+      .m_burst_ready(burst_pop),
+      .m_burst      (burst_head),
       .drain_active (pack_stop_reg),
       .drain_job    (pack_first_reg),
       .oldest_job   (pack_oldest_reg)
   );
 
-  // Beat buffer, nine fakeregfile_64x64 macros for data and strobes
-  wire                        beat_valid;
-  wire                        beat_pop;
-  wire [   AXI_DW+AXI_SW-1:0] beat_head;
-  wire [$clog2(BEAT_DEPTH):0] unused_beat_count;
-
-  tmx_fifo_ram #(
-      .WIDTH(AXI_DW + AXI_SW),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .sleep  (sleep),
-      .s_valid(beat_in_valid),
-      .s_ready(beat_in_ready),
-      .s_data ({beat_in_strb, beat_in_data}),
-      .m_valid(beat_valid),
-      .m_ready(beat_pop),
-      .m_data (beat_head),
-      .count  (unused_beat_count)
-  );
-
-  // Closed bursts waiting for an address slot
-  wire                         burst_valid;
-  wire                         burst_pop;
-  wire [          BURST_W-1:0] burst_head;
-  wire [$clog2(BURST_DEPTH):0] unused_burst_count;
-
-  tmx_fifo #(
-      .WIDTH(BURST_W),
-      .DEPTH(BURST_DEPTH)
-  ) u_burst_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .s_valid(burst_in_valid),
-      .s_ready(burst_in_ready),
-      .s_data (burst_in),
-      .m_valid(burst_valid),
-      .m_ready(burst_pop),
-      .m_data (burst_head),
-      .count  (unused_burst_count)
-  );
-
-  // Scale packer, its beat buffer and its closed bursts
   wire               sout_ready;
-  wire               sbeat_in_valid;
-  wire               sbeat_in_ready;
-  wire [ AXI_DW-1:0] sbeat_in_data;
-  wire [ AXI_SW-1:0] sbeat_in_strb;
-  wire               sburst_in_valid;
-  wire               sburst_in_ready;
-  wire [BURST_W-1:0] sburst_in;
+  wire               sbeat_valid;
+  wire               sbeat_pop;
+  wire [ AXI_DW-1:0] sbeat_data;
+  wire [ AXI_SW-1:0] sbeat_strb;
+  wire               sburst_valid;
+  wire               sburst_pop;
+  wire [BURST_W-1:0] sburst_head;
 
   assign s_sout_ready = rst_n && sout_ready;
 
@@ -375,6 +328,7 @@ module tmx_dma_wr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
+      .sleep        (sleep),
       .s_cmd_valid  (scmd_valid),
       .s_cmd_ready  (scmd_ready),
       .s_cmd        (scmd_data),
@@ -383,59 +337,16 @@ module tmx_dma_wr #(
       .s_out_data   (s_sout_data),
       .s_out_bytes  ({{(7 - SOUT_CNT_W) {1'b0}}, s_sout_count}),
       .s_out_last   (1'b1),
-      .m_beat_valid (sbeat_in_valid),
-      .m_beat_ready (sbeat_in_ready),
-      .m_beat_data  (sbeat_in_data),
-      .m_beat_strb  (sbeat_in_strb),
-      .m_burst_valid(sburst_in_valid),
-      .m_burst_ready(sburst_in_ready),
-      .m_burst      (sburst_in),
+      .m_beat_valid (sbeat_valid),
+      .m_beat_ready (sbeat_pop),
+      .m_beat_data  (sbeat_data),
+      .m_beat_strb  (sbeat_strb),
+      .m_burst_valid(sburst_valid),
+      .m_burst_ready(sburst_pop),
+      .m_burst      (sburst_head),
       .drain_active (pack_stop_reg),
       .drain_job    (pack_first_reg),
       .oldest_job   (pack_oldest_reg)
-  );
-
-  wire                        sbeat_valid;
-  wire                        sbeat_pop;
-  wire [   AXI_DW+AXI_SW-1:0] sbeat_head;
-  wire [$clog2(BEAT_DEPTH):0] unused_sbeat_count;
-
-  tmx_fifo_ram #(
-      .WIDTH(AXI_DW + AXI_SW),
-      .DEPTH(BEAT_DEPTH)
-  ) u_sbeat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .sleep  (sleep),
-      .s_valid(sbeat_in_valid),
-      .s_ready(sbeat_in_ready),
-      .s_data ({sbeat_in_strb, sbeat_in_data}),
-      .m_valid(sbeat_valid),
-      .m_ready(sbeat_pop),
-      .m_data (sbeat_head),
-      .count  (unused_sbeat_count)
-  );
-
-  wire                         sburst_valid;
-  wire                         sburst_pop;
-  wire [          BURST_W-1:0] sburst_head;
-  wire [$clog2(BURST_DEPTH):0] unused_sburst_count;
-
-  tmx_fifo #(
-      .WIDTH(BURST_W),
-      .DEPTH(BURST_DEPTH)
-  ) u_sburst_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .flush  (flush),
-      .s_valid(sburst_in_valid),
-      .s_ready(sburst_in_ready),
-      .s_data (sburst_in),
-      .m_valid(sburst_valid),
-      .m_ready(sburst_pop),
-      .m_data (sburst_head),
-      .count  (unused_sburst_count)
   );
 
   // Semaphore write: queued until its address goes out, then out until
@@ -550,7 +461,8 @@ module tmx_dma_wr #(
   wire slot_drop = is_dropped(stop_any, slot_job_reg[data_slot], first_job, oldest_job);
   wire slot_scale = slot_src_reg[data_slot];
   wire beat_valid_any = slot_scale ? sbeat_valid : beat_valid;
-  wire [AXI_DW+AXI_SW-1:0] beat_pick = slot_scale ? sbeat_head : beat_head;
+  wire [AXI_DW-1:0] beat_pick_data = slot_scale ? sbeat_data : beat_data;
+  wire [AXI_SW-1:0] beat_pick_strb = slot_scale ? sbeat_strb : beat_strb;
   wire sem_turn = sem_beat_reg && (data_ptr_reg == sem_place_reg);
 
   reg w_valid_reg;
@@ -602,8 +514,8 @@ module tmx_dma_wr #(
       w_data_reg <= {(AXI_DW / 32) {sem_data_reg}};
       w_strb_reg <= sem_drop ? {AXI_SW{1'b0}} : sem_strb;
     end else if (w_load) begin
-      w_data_reg <= beat_pick[AXI_DW-1:0];
-      w_strb_reg <= slot_drop ? {AXI_SW{1'b0}} : beat_pick[AXI_DW+:AXI_SW];
+      w_data_reg <= beat_pick_data;
+      w_strb_reg <= slot_drop ? {AXI_SW{1'b0}} : beat_pick_strb;
     end
   end
 

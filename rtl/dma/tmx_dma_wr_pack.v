@@ -3,6 +3,8 @@
 // emits whole beats with strobes, together with a descriptor for every write
 // burst. Rows whose beats touch or follow each other stay in one burst, and a
 // burst closes at 16 beats, at a 4 KB boundary, at a gap and at the block end.
+// Beats and closed bursts wait in the packer's own queues for the address and
+// data channels.
 module tmx_dma_wr_pack #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128,
@@ -11,6 +13,7 @@ module tmx_dma_wr_pack #(
     clk,
     rst_n,
     flush,
+    sleep,
     s_cmd_valid,
     s_cmd_ready,
     s_cmd,
@@ -41,9 +44,13 @@ module tmx_dma_wr_pack #(
   localparam integer B_LAST = B_JOB + JOB_W;
   localparam integer BURST_W = B_LAST + 1;
 
+  localparam integer BEAT_DEPTH = 16;
+  localparam integer BURST_DEPTH = 8;
+
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire sleep;
 
   input wire s_cmd_valid;
   output wire s_cmd_ready;
@@ -97,8 +104,10 @@ module tmx_dma_wr_pack #(
   wire               drop = drain_active && (job_age >= drain_age);
 
   // A new close can only be taken when the pending one leaves this cycle
-  wire               pend_free = !pend_valid_reg || m_burst_ready;
-  wire               can_act = pend_free && m_beat_ready;
+  wire               beat_in_ready;
+  wire               burst_in_ready;
+  wire               pend_free = !pend_valid_reg || burst_in_ready;
+  wire               can_act = pend_free && beat_in_ready;
 
   // Rows end with s_out_last, so the byte count is only checked by SVA
   wire               unused_bytes = ^{s_cmd[S_BYTES+:LBYTES_W], s_cmd[SCMD_W-1:S_SCALE]};
@@ -192,12 +201,6 @@ module tmx_dma_wr_pack #(
   wire               close_now = close_full || (close_req && (emit || burst_open_reg));
   wire [        3:0] close_len = emit ? len_after : burst_len_reg;
 
-  assign m_beat_valid = emit;
-  assign m_beat_data = emit_data;
-  assign m_beat_strb = emit_strb;
-
-  assign m_burst_valid = pend_valid_reg;
-  assign m_burst = pend_reg;
 
   // Control state
   always @(posedge clk) begin
@@ -295,7 +298,7 @@ module tmx_dma_wr_pack #(
         pend_reg[B_LEN+:4] <= close_len;
         pend_reg[B_JOB+:JOB_W] <= job_reg;
         pend_reg[B_LAST] <= block_last;
-      end else if (m_burst_ready) begin
+      end else if (burst_in_ready) begin
         pend_valid_reg <= 1'b0;
       end
     end
@@ -307,5 +310,44 @@ module tmx_dma_wr_pack #(
       acc_data_reg <= spill ? rotated : merged_data;
     end
   end
+
+  // Beat buffer, nine fakeregfile_64x64 macros for data and strobes
+  wire [$clog2(BEAT_DEPTH):0] unused_beat_count;
+
+  tmx_fifo_ram #(
+      .WIDTH(AXI_DW + AXI_SW),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .sleep  (sleep),
+      .s_valid(emit),
+      .s_ready(beat_in_ready),
+      .s_data ({emit_strb, emit_data}),
+      .m_valid(m_beat_valid),
+      .m_ready(m_beat_ready),
+      .m_data ({m_beat_strb, m_beat_data}),
+      .count  (unused_beat_count)
+  );
+
+  // Closed bursts waiting for an address slot
+  wire [$clog2(BURST_DEPTH):0] unused_burst_count;
+
+  tmx_fifo #(
+      .WIDTH(BURST_W),
+      .DEPTH(BURST_DEPTH)
+  ) u_burst_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(pend_valid_reg),
+      .s_ready(burst_in_ready),
+      .s_data (pend_reg),
+      .m_valid(m_burst_valid),
+      .m_ready(m_burst_ready),
+      .m_data (m_burst),
+      .count  (unused_burst_count)
+  );
 
 endmodule
