@@ -316,9 +316,10 @@ module tmx_seq_step #(
       next_drain_ok;
   wire gap_due = gap_reg <= {{(GAP_W - 1) {1'b0}}, 1'b1};
 
-  // A C written flag can be cleared before its entry's first update issues,
-  // so a sparse first update of a prior C block sends its pre-read only once
-  // all of the block's C is in, which no later event takes back
+  // The C written flags are cleared when any prior C load completes, and the
+  // proof cannot show that a flag survives until its first update issues.
+  // A sparse first update of a prior C block therefore sends its pre-read
+  // only once all of the block's C is in, which no later event takes back.
   wire pre_prior_ok = !need_prior_reg[half_reg] || !first_update || cur_prior_done;
 
   reg pre_valid_reg;
