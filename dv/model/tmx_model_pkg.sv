@@ -1379,6 +1379,9 @@ package tmx_model_pkg;
     int fp_dump_fd;
     longint unsigned fp_dump_limit;
 
+    // Sparse INT8 jobs with integer output, for dv/py/xcheck_sparse.py
+    int sparse_dump_fd;
+
     // Opcodes this release executes, whether it takes b_kn, and which of
     // them it runs with non-MX operands only. With full_acceptance set,
     // check() takes every job of the specification.
@@ -1411,6 +1414,7 @@ package tmx_model_pkg;
       dump_fd = 0;
       dump_limit = 64'd4_000_000;
       fp_dump_fd = 0;
+      sparse_dump_fd = 0;
       fp_dump_limit = 64'd300_000;
       release_opcodes = '0;
       release_opcodes[OP_GEMM] = 1'b1;
@@ -2207,22 +2211,22 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", b_values[col*desc.k+i]);
         $fwrite(dump_fd, "\n");
       end
-      dump_results(desc, batch_index, sums, bias, mult, shift);
+      dump_results(dump_fd, desc, batch_index, sums, bias, mult, shift);
     endfunction
 
     // Parameters, then the exact sum and the stored value of every element
-    function void dump_results(tmx_desc desc, int unsigned batch_index, const ref int sums[],
+    function void dump_results(int fd, tmx_desc desc, int unsigned batch_index, const ref int sums[],
                                const ref bit [31:0] bias[], const ref int mult[],
                                const ref int shift[]);
       for (int unsigned col = 0; col < desc.n; col++)
-      $fwrite(dump_fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
+      $fwrite(fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
       for (int unsigned row = 0; row < desc.m; row++) begin
         for (int unsigned col = 0; col < desc.n; col++) begin
           bit [31:0] bits = stored_element(desc, batch_index, row, col);
           int y = (desc.fmt_d == OUT_INT8) ? int'($signed(bits[7:0])) : int'(bits);
-          $fwrite(dump_fd, "%0d %0d ", sums[row*desc.n+col], y);
+          $fwrite(fd, "%0d %0d ", sums[row*desc.n+col], y);
         end
-        $fwrite(dump_fd, "\n");
+        $fwrite(fd, "\n");
       end
     endfunction
 
@@ -2257,7 +2261,7 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", int'($signed(8'(b_element(desc, 0, col, tap * padded + channel)))));
         $fwrite(dump_fd, "\n");
       end
-      dump_results(desc, 0, sums, bias, mult, shift);
+      dump_results(dump_fd, desc, 0, sums, bias, mult, shift);
     endfunction
 
     // A sparse INT8 job goes out with its stored values and index bytes, so
@@ -2268,11 +2272,11 @@ package tmx_model_pkg;
                               const ref bit [31:0] bias[], const ref int mult[],
                               const ref int shift[]);
       longint unsigned size;
-      if (dump_fd == 0) return;
+      if (sparse_dump_fd == 0) return;
       size = longint'(desc.m) * desc.k + longint'(desc.n) * kept * 2 + longint'(desc.m) * desc.n;
       if (size > dump_limit) return;
       if (desc.opcode == OP_CONV) begin
-        $fwrite(dump_fd, "sconv %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+        $fwrite(sparse_dump_fd, "sconv %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                 desc.batch, desc.ih, desc.iw, desc.c_in, desc.c_out, desc.kernel_h, desc.kernel_w,
                 desc.stride_y, desc.stride_x, desc.dil_y, desc.dil_x, desc.pad_top, desc.pad_left,
                 desc.oh, desc.ow, desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi,
@@ -2282,27 +2286,27 @@ package tmx_model_pkg;
           for (int unsigned ix = 0; ix < desc.iw; ix++) begin
             addr_t pixel_address = row_address + addr_t'(longint'(ix) * desc.c_in);
             for (int unsigned channel = 0; channel < desc.c_in; channel++)
-            $fwrite(dump_fd, "%0d ", int'($signed(fetch_byte(pixel_address + addr_t'(channel)))));
-            $fwrite(dump_fd, "\n");
+            $fwrite(sparse_dump_fd, "%0d ", int'($signed(fetch_byte(pixel_address + addr_t'(channel)))));
+            $fwrite(sparse_dump_fd, "\n");
           end
         end
       end else begin
-        $fwrite(dump_fd, "sjob %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.m, desc.n, desc.k,
+        $fwrite(sparse_dump_fd, "sjob %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.m, desc.n, desc.k,
                 desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi, kept);
         for (int unsigned row = 0; row < desc.m; row++) begin
-          for (int unsigned i = 0; i < desc.k; i++) $fwrite(dump_fd, "%0d ", a_values[row*desc.k+i]);
-          $fwrite(dump_fd, "\n");
+          for (int unsigned i = 0; i < desc.k; i++) $fwrite(sparse_dump_fd, "%0d ", a_values[row*desc.k+i]);
+          $fwrite(sparse_dump_fd, "\n");
         end
       end
       for (int unsigned col = 0; col < desc.n; col++) begin
         for (int unsigned j = 0; j < 2 * ((desc.k + 3) / 4); j++)
-        $fwrite(dump_fd, "%0d ", int'($signed(sparse_value(desc, col, j))));
-        $fwrite(dump_fd, "\n");
+        $fwrite(sparse_dump_fd, "%0d ", int'($signed(sparse_value(desc, col, j))));
+        $fwrite(sparse_dump_fd, "\n");
         for (int unsigned i = 0; i < (desc.k + 7) / 8; i++)
-        $fwrite(dump_fd, "%0d ", sparse_index(desc, col, i));
-        $fwrite(dump_fd, "\n");
+        $fwrite(sparse_dump_fd, "%0d ", sparse_index(desc, col, i));
+        $fwrite(sparse_dump_fd, "\n");
       end
-      dump_results(desc, 0, sums, bias, mult, shift);
+      dump_results(sparse_dump_fd, desc, 0, sums, bias, mult, shift);
     endfunction
 
     // Walk the ring from head to tail. Jobs before a rejected descriptor

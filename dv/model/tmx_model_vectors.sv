@@ -1130,12 +1130,14 @@ module tmx_model_vectors;
     $fclose(model.dump_fd);
     $display("%0d convolutions and %0d matrix jobs written to %s", int8_jobs, int8_jobs, int8_path);
 
-    model.dump_fd = $fopen(sparse_path, "w");
+    model.dump_fd = 0;
+    model.sparse_dump_fd = $fopen(sparse_path, "w");
     for (int job = 0; job < sparse_jobs; job++) begin
       errors += sparse_gemm_job(model, job);
       errors += sparse_conv_job(model, job);
     end
-    $fclose(model.dump_fd);
+    $fclose(model.sparse_dump_fd);
+    model.sparse_dump_fd = 0;
     $display("%0d sparse GEMMs and %0d sparse convolutions written to %s", sparse_jobs, sparse_jobs,
              sparse_path);
     if (errors != 0) $fatal(1, "%0d errors", errors);
