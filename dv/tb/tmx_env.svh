@@ -1411,7 +1411,9 @@ class tmx_env;
     job.sp_pattern = tmx_sp_pattern_e'($urandom_range(4));
     job.sp_packed = $urandom_range(3) != 0;
     job.sp_a_special = SPA_NONE;
-    if (job.fmt_a != FMT_INT8 && roll < 4) job.sp_a_special = tmx_sp_a_special_e'($urandom_range(3, 1));
+    // A convolution draws its images straight into memory, where sparsify() cannot reach them
+    if (job.fmt_a != FMT_INT8 && job.opcode != OP_CONV && roll < 4)
+      job.sp_a_special = tmx_sp_a_special_e'($urandom_range(3, 1));
   endfunction
 
   // Words that convolution and attention descriptors use differently

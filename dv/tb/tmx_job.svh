@@ -399,7 +399,9 @@ class tmx_fp_job extends tmx_gemm_job;
   // sp_index one nibble per group (bits 1:0 and 3:2 give the positions of
   // the first and second value), both column-major. b_values then holds the
   // decompressed B. A test may fill sp_values and sp_index itself, and the
-  // environment then only places them.
+  // environment then only places them. A test that writes the tensors in
+  // memory after placement must also update them here, because the dense
+  // equivalent is built from them. A specials go only into the A of a GEMM.
   tmx_sp_pattern_e sp_pattern = SP_RANDOM;
   bit sp_packed = 1'b1;
   tmx_sp_a_special_e sp_a_special = SPA_NONE;
