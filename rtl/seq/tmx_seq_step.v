@@ -5,7 +5,9 @@
 // also waits until the accumulator reports that entry's C written. A sweep
 // over tj that is shorter than the accumulator read-to-write distance is
 // padded with idle cycles, so two updates of one entry are never closer than
-// MIN_GAP cycles.
+// MIN_GAP cycles. A 2:4 sparse sweep reads two A lines per row, and we send
+// the lower one as a pre-read in the cycle before its first step, when no
+// other step reads the A banks.
 module tmx_seq_step #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -23,11 +25,13 @@ module tmx_seq_step #(
     chunk_par,
     chunk_need_prm,
     chunk_wide,
+    chunk_sparse,
     chunk_need_prior,
     chunk_ti_last,
     chunk_tj_last,
     chunk_k_last,
     chunk_k_short,
+    chunk_spzhi,
     chunk_row_mask,
     chunk_col_mask,
     chunk_first,
@@ -47,6 +51,10 @@ module tmx_seq_step #(
     m_step_aload,
     m_step_k,
     m_step_tag,
+    m_pre_valid,
+    m_pre_half,
+    m_pre_ti,
+    m_pre_line,
     release_valid,
     release_half,
     stall_load,
@@ -80,11 +88,13 @@ module tmx_seq_step #(
   input wire chunk_par;
   input wire chunk_need_prm;
   input wire chunk_wide;
+  input wire chunk_sparse;
   input wire chunk_need_prior;
   input wire [SUB_W-1:0] chunk_ti_last;
   input wire [SUB_W-1:0] chunk_tj_last;
   input wire [SLICE_W-1:0] chunk_k_last;
   input wire chunk_k_short;
+  input wire chunk_spzhi;
   input wire [LANES-1:0] chunk_row_mask;
   input wire [LANES-1:0] chunk_col_mask;
   input wire chunk_first;
@@ -107,6 +117,11 @@ module tmx_seq_step #(
   output wire [SLICE_W-1:0] m_step_k;
   output wire [TAG_W-1:0] m_step_tag;
 
+  output wire m_pre_valid;
+  output wire m_pre_half;
+  output wire [SUB_W-1:0] m_pre_ti;
+  output wire [SLICE_W-1:0] m_pre_line;
+
   output wire release_valid;
   output wire release_half;
   output wire stall_load;
@@ -124,6 +139,8 @@ module tmx_seq_step #(
   reg par_reg[0:1];
   reg need_prm_reg[0:1];
   reg wide_reg[0:1];
+  reg sparse_reg[0:1];
+  reg spzhi_reg[0:1];
   reg need_prior_reg[0:1];
   reg [SUB_W-1:0] ti_last_reg[0:1];
   reg [SUB_W-1:0] tj_last_reg[0:1];
@@ -144,6 +161,8 @@ module tmx_seq_step #(
       par_reg[chunk_half] <= chunk_par;
       need_prm_reg[chunk_half] <= chunk_need_prm;
       wide_reg[chunk_half] <= chunk_wide;
+      sparse_reg[chunk_half] <= chunk_sparse;
+      spzhi_reg[chunk_half] <= chunk_spzhi;
       need_prior_reg[chunk_half] <= chunk_need_prior;
       ti_last_reg[chunk_half] <= chunk_ti_last;
       tj_last_reg[chunk_half] <= chunk_tj_last;
@@ -222,7 +241,8 @@ module tmx_seq_step #(
   wire row_open = last_update && (tj_reg == {SUB_W{1'b0}});
   wire drain_ok = !row_open || !busy_reg[drain_slot_reg];
   wire inputs_ok = load_ok && prm_ok && prior_ok;
-  wire issue = active && inputs_ok && gap_ok && drain_ok && !record_hold[half_reg];
+  wire pre_ok;
+  wire issue = active && inputs_ok && pre_ok && gap_ok && drain_ok && !record_hold[half_reg];
 
   // A sweep of fewer than MIN_GAP steps is followed by MIN_GAP - steps idle cycles
   wire short_sweep = cur_tj_last < GAP_LIMIT;
@@ -274,6 +294,66 @@ module tmx_seq_step #(
     end
   end
 
+  // Sparse pre-read. It goes out exactly one cycle ahead of the first step
+  // of a sparse sweep, so it is sent only once that step is certain to issue
+  // in the next cycle. Every issue condition, once met, stays met until the
+  // step issues. Inside a chunk of wide sweeps the pre-read goes with the
+  // last step of the sweep before and costs nothing. Elsewhere (the first
+  // sweep of a chunk, after a wait) the walker sends it when the first step
+  // could issue, which adds one idle cycle, and after a narrow sweep it sends
+  // it in the last gap cycle.
+  wire aload_here = tj_reg == {SUB_W{1'b0}};
+  wire cur_sparse = sparse_reg[half_reg];
+  wire [SUB_W-1:0] next_ti = k_end ? ti_reg + 1'b1 : ti_reg;
+  wire [SSLICE_W-1:0] next_k = k_end ? {SSLICE_W{1'b0}} : k_reg[SSLICE_W-1:0] + 1'b1;
+  wire [SLICE_W-1:0] next_k_full = {{(SLICE_W - SSLICE_W) {1'b0}}, next_k};
+  wire next_first = first_reg[half_reg] && k_end;
+  wire next_last = last_reg[half_reg] && (next_k_full == k_last_reg[half_reg]);
+  wire [DRAIN_W-1:0] next_slot = drain_slot_reg + {{(DRAIN_W - 1) {1'b0}}, last_update};
+  wire next_prior_ok = !need_prior_reg[half_reg] || !next_first || cur_prior_done;
+  wire next_drain_ok = !next_last || !busy_reg[next_slot];
+  wire next_ok = !(ti_end && k_end) && !short_sweep && (groups > {1'b0, next_ti}) && next_prior_ok &&
+      next_drain_ok;
+  wire gap_due = gap_reg <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+
+  // A C written flag can be cleared before its entry's first update issues,
+  // so a sparse first update of a prior C block sends its pre-read only once
+  // all of the block's C is in, which no later event takes back
+  wire pre_prior_ok = !need_prior_reg[half_reg] || !first_update || cur_prior_done;
+
+  reg pre_valid_reg;
+  reg [SUB_W-1:0] pre_ti_reg;
+  reg [SSLICE_W-1:0] pre_k_reg;
+  reg pre_half_reg;
+
+  wire pre_ahead = issue && tj_end && !aload_here && cur_sparse && next_ok;
+  wire pre_here = active && aload_here && cur_sparse && !pre_valid_reg && inputs_ok && gap_due &&
+      drain_ok && !record_hold[half_reg] && pre_prior_ok;
+  wire pre_issue = pre_ahead || pre_here;
+
+  assign pre_ok = !(aload_here && cur_sparse) || pre_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pre_valid_reg <= 1'b0;
+    end else begin
+      pre_valid_reg <= pre_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pre_issue) begin
+      pre_half_reg <= half_reg;
+      pre_ti_reg <= pre_ahead ? next_ti : ti_reg;
+      pre_k_reg <= pre_ahead ? next_k : k_reg[SSLICE_W-1:0];
+    end
+  end
+
+  assign m_pre_valid = pre_valid_reg;
+  assign m_pre_half = pre_half_reg;
+  assign m_pre_ti = pre_ti_reg;
+  assign m_pre_line = {pre_k_reg, 1'b0};
+
   // Drain row slots, taken by the first final step of a sub-tile row
   wire [DRAIN_ROWS-1:0] busy_set = (issue && row_open) ?
       ({{(DRAIN_ROWS - 1) {1'b0}}, 1'b1} << drain_slot_reg) : {DRAIN_ROWS{1'b0}};
@@ -311,6 +391,8 @@ module tmx_seq_step #(
     tag[T_BLKEND] = last_update && tj_end && ti_end;
     tag[T_PAR] = cur_par;
     tag[T_KHALF] = khalf_reg;
+    tag[T_SPARSE] = cur_sparse;
+    tag[T_SPZHI] = cur_sparse && k_end && spzhi_reg[half_reg];
     tag[T_JOB+:JOB_W] = job_reg[half_reg];
   end
 
@@ -351,7 +433,7 @@ module tmx_seq_step #(
   always @(posedge clk) begin
     if (issue) begin
       step_half_reg <= half_reg;
-      step_aload_reg <= tj_reg == {SUB_W{1'b0}};
+      step_aload_reg <= aload_here;
       step_k_reg <= k_reg;
       step_tag_reg <= tag;
     end
