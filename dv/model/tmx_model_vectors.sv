@@ -441,6 +441,150 @@ module tmx_model_vectors;
     return run_job(model, desc, $sformatf("sparse int8 conv %0d", index));
   endfunction
 
+  // FP8 sparse GEMM against the dense GEMM on its decompressed B, both in the
+  // model. The two must agree bit for bit when every group has two distinct
+  // positions and A holds no infinity or NaN at a pruned position. A kept
+  // value at or past K meets a zero of A in the sparse job but has no place
+  // in the dense B, so those values are written as zeros here.
+  function automatic int sparse_fp8_pair_job(tmx_model model, int index, ref int compared);
+    tmx_desc desc = new();
+    tmx_desc dense = new();
+    addr_t base = 40'h70_0000_0000 + addr_t'(index) * 40'h100_0000;
+    int unsigned groups;
+    int unsigned value_tile = model.chunk_bytes / 2;
+    int unsigned index_tile = model.chunk_bytes / 8;
+    int errors = 0;
+    bit [3:0] nibbles[];
+    byte unsigned values[];
+    desc.opcode = OP_GEMM;
+    desc.sparse = 1'b1;
+    desc.fmt_a = $urandom_range(FMT_E4M3, FMT_E5M2);
+    desc.fmt_b = $urandom_range(FMT_E4M3, FMT_E5M2);
+    desc.acc = $urandom_range(ACC_FP32, ACC_FP16);
+    random_post(desc, 1'b0);
+    desc.m = $urandom_range(1, 12);
+    desc.n = $urandom_range(1, 40);
+    desc.k = $urandom_range(0, 2) == 0 ? $urandom_range(65, 300) : $urandom_range(1, 64);
+    groups = (desc.k + 3) / 4;
+    desc.a = base + addr_t'($urandom_range(0, 63));
+    desc.a_stride = desc.k + $urandom_range(0, 20);
+    desc.d = base + 40'h80_0000 + addr_t'($urandom_range(0, 63));
+    desc.d_stride = desc.row_bytes() + $urandom_range(0, 9);
+    desc.p = base + 40'hC0_0040;
+    random_ext(desc, base);
+    sparse_layout(model, desc, base);
+    for (int unsigned row = 0; row < desc.m; row++)
+    for (int unsigned i = 0; i < desc.k; i++) begin
+      bit [15:0] element = random_element(desc.fmt_a);
+      tmx_elem_t elem = elem_decode(element, desc.fmt_a);
+      // Specials of A stay rare, or hardly a job would keep them off the pruned positions
+      if ((elem.kind == NUM_INF || elem.kind == NUM_NAN) && $urandom_range(0, 19) != 0) element = 16'h0;
+      model.image.write_byte(desc.a + addr_t'(row * desc.a_stride + i), 8'(element));
+    end
+    random_params(model, desc);
+
+    // Two distinct positions in every group, and the values as stored
+    nibbles = new[desc.n * groups];
+    values = new[desc.n * 2 * groups];
+    for (int unsigned col = 0; col < desc.n; col++) begin
+      addr_t value_base = desc.b + addr_t'(longint'(col % model.blk) * desc.b_stride +
+                                           longint'(col / model.blk) * desc.b_blk_stride);
+      addr_t index_base = desc.sb + addr_t'(longint'(col % model.blk) * desc.sb_stride +
+                                            longint'(col / model.blk) * desc.sb_blk_stride);
+      for (int unsigned q = 0; q < groups; q++) begin
+        int first = $urandom_range(0, 3);
+        int second = (first + 1 + $urandom_range(0, 2)) % 4;
+        addr_t at = index_base + addr_t'(longint'((q / 2) / index_tile) * desc.sb_chunk_stride +
+                                         (q / 2) % index_tile);
+        byte unsigned old_byte = model.image.read_byte(at);
+        nibbles[col*groups+q] = {2'(second), 2'(first)};
+        if (q % 2 == 0) model.image.write_byte(at, {old_byte[7:4], 2'(second), 2'(first)});
+        else model.image.write_byte(at, {2'(second), 2'(first), old_byte[3:0]});
+        for (int slot = 0; slot < 2; slot++) begin
+          int unsigned j = 2 * q + slot;
+          addr_t value_at = value_base + addr_t'(longint'(j / value_tile) * desc.b_chunk_stride +
+                                                 j % value_tile);
+          if (4 * q + ((slot == 0) ? first : second) >= desc.k) model.image.write_byte(value_at, 8'h00);
+          values[col*2*groups+j] = model.image.read_byte(value_at);
+        end
+      end
+    end
+
+    // A specials at pruned positions leave the two jobs apart
+    for (int unsigned row = 0; row < desc.m; row++)
+    for (int unsigned i = 0; i < desc.k; i++) begin
+      tmx_elem_t elem = elem_decode(16'(model.image.read_byte(desc.a + addr_t'(row * desc.a_stride + i))),
+                                    desc.fmt_a);
+      if (elem.kind != NUM_INF && elem.kind != NUM_NAN) continue;
+      for (int unsigned col = 0; col < desc.n; col++) begin
+        bit [3:0] nibble = nibbles[col*groups+i/4];
+        if (nibble[1:0] != i % 4 && nibble[3:2] != i % 4) return 0;
+      end
+    end
+
+    // The dense job on the decompressed B, its own D
+    dense.opcode = OP_GEMM;
+    dense.fmt_a = desc.fmt_a;
+    dense.fmt_b = desc.fmt_b;
+    dense.fmt_d = desc.fmt_d;
+    dense.acc = desc.acc;
+    dense.init = desc.init;
+    dense.act = desc.act;
+    dense.m = desc.m;
+    dense.n = desc.n;
+    dense.k = desc.k;
+    dense.a = desc.a;
+    dense.a_stride = desc.a_stride;
+    dense.p = desc.p;
+    dense.has_ext = 1'b1;
+    dense.clamp_lo_f = desc.clamp_lo_f;
+    dense.clamp_hi_f = desc.clamp_hi_f;
+    dense.leaky = desc.leaky;
+    dense.b = base + 40'hA0_0000 + addr_t'($urandom_range(0, 63));
+    dense.b_stride = desc.k + $urandom_range(0, 20);
+    dense.b_blk_stride = longint'(model.blk) * dense.b_stride;
+    dense.b_chunk_stride = model.chunk_bytes;
+    dense.d = base + 40'hB0_0000 + addr_t'($urandom_range(0, 63));
+    dense.d_stride = desc.d_stride;
+    dense.sd = base + 40'hB8_0000 + addr_t'($urandom_range(0, 63));
+    dense.sd_stride = desc.sd_stride;
+    for (int unsigned col = 0; col < desc.n; col++) begin
+      addr_t row_base = dense.b + addr_t'(longint'(col) * dense.b_stride);
+      for (int unsigned i = 0; i < desc.k; i++) model.image.write_byte(row_base + addr_t'(i), 8'h00);
+      for (int unsigned q = 0; q < groups; q++)
+      for (int slot = 0; slot < 2; slot++) begin
+        bit [3:0] nibble = nibbles[col*groups+q];
+        int unsigned position = 4 * q + nibble[2*slot+:2];
+        if (position < desc.k)
+          model.image.write_byte(row_base + addr_t'(position), values[col*2*groups+2*q+slot]);
+      end
+    end
+
+    errors += run_job(model, desc, $sformatf("sparse fp8 %0d", index));
+    errors += run_job(model, dense, $sformatf("dense twin of sparse fp8 %0d", index));
+    for (int unsigned row = 0; row < desc.m; row++) begin
+      for (longint unsigned b = 0; b < desc.row_bytes(); b++) begin
+        byte unsigned one = model.image.read_byte(desc.d + addr_t'(row * desc.d_stride + b));
+        byte unsigned two = model.image.read_byte(dense.d + addr_t'(row * dense.d_stride + b));
+        if (one == two) continue;
+        $display("sparse fp8 %0d: D row %0d byte %0d sparse %02h dense %02h (%s)", index, row, b,
+                 one, two, desc.describe());
+        return errors + 1;
+      end
+      if (desc.mx_output())
+        for (int unsigned b = 0; b < (desc.n + 31) / 32; b++) begin
+          byte unsigned one = model.image.read_byte(desc.sd + addr_t'(row * desc.sd_stride + b));
+          byte unsigned two = model.image.read_byte(dense.sd + addr_t'(row * dense.sd_stride + b));
+          if (one == two) continue;
+          $display("sparse fp8 %0d: D scale row %0d byte %0d sparse %02h dense %02h", index, row, b,
+                   one, two);
+          return errors + 1;
+        end
+    end
+    compared++;
+    return errors;
+  endfunction
+
   function automatic void random_pair(tmx_desc desc);
     int pair = $urandom_range(0, PAIRS - 1);
     desc.fmt_a = PAIR_A[pair];
@@ -1140,6 +1284,16 @@ module tmx_model_vectors;
     model.sparse_dump_fd = 0;
     $display("%0d sparse GEMMs and %0d sparse convolutions written to %s", sparse_jobs, sparse_jobs,
              sparse_path);
+    begin
+      int compared = 0;
+      for (int job = 0; job < 4 * sparse_jobs; job++)
+        errors += sparse_fp8_pair_job(model, job, compared);
+      $display("%0d of %0d FP8 sparse GEMMs matched their dense twins", compared, 4 * sparse_jobs);
+      if (compared == 0) begin
+        $display("no FP8 sparse GEMM could be compared with a dense twin");
+        errors++;
+      end
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $finish;
   end

@@ -1299,12 +1299,19 @@ class tmx_env;
   endfunction
 
   // The dense job on the decompressed B gives the same bits only with two
-  // distinct positions in every group and no A infinity or NaN at a pruned
-  // position. Call after the job is placed.
+  // distinct positions in every group, no A infinity or NaN at a pruned
+  // position, and no infinity or NaN kept at or past K, where the sparse job
+  // multiplies it by a zero of A and the dense B has no place for it. Call
+  // after the job is placed.
   function bit dense_equivalence_holds(tmx_fp_job job);
     int unsigned groups = job.sp_groups();
     foreach (job.sp_index[i]) if (job.sp_index[i][1:0] == job.sp_index[i][3:2]) return 1'b0;
     if (job.fmt_a == FMT_INT8) return 1'b1;
+    foreach (job.sp_values[j]) begin
+      bit [3:0] nibble = job.sp_index[j/2];
+      int unsigned position = 4 * ((j % (2 * groups)) / 2) + ((j % 2) ? nibble[3:2] : nibble[1:0]);
+      if (position >= job.k && is_special(job.fmt_b, job.sp_values[j])) return 1'b0;
+    end
     for (int unsigned row = 0; row < job.m; row++)
     for (int unsigned k = 0; k < job.k; k++) begin
       if (!is_special(job.fmt_a, placed_a(job, row, k))) continue;
