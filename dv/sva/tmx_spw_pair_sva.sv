@@ -10,6 +10,8 @@ module tmx_spw_pair_sva #(
     s_step_valid,
     s_step_half,
     s_step_aload,
+    s_pre_valid,
+    s_pre_half,
     s_spw_valid,
     s_spw_ready,
     s_spw_half,
@@ -26,6 +28,8 @@ module tmx_spw_pair_sva #(
   input logic s_step_valid;
   input logic s_step_half;
   input logic s_step_aload;
+  input logic s_pre_valid;
+  input logic s_pre_half;
   input logic [3:0] s_spw_valid;
   input logic [3:0] s_spw_ready;
   input logic [3:0] s_spw_half;
@@ -39,8 +43,10 @@ module tmx_spw_pair_sva #(
     bank[port] = (int'(s_spw_row[port*BLK_W+:BLK_W]) + int'(s_spw_slice[port*SLICE_W+:SLICE_W])) % LANES;
   end
 
+  // A sparse pre-read of the lower A line also takes the A banks of its half
   function automatic logic group_read(input logic half, input logic operand_b);
-    group_read = s_step_valid && (s_step_half == half) && (operand_b || s_step_aload);
+    group_read = (s_step_valid && (s_step_half == half) && (operand_b || s_step_aload)) ||
+        (!operand_b && s_pre_valid && (s_pre_half == half));
   endfunction
 
   default clocking cb @(posedge clk);
@@ -62,8 +68,9 @@ module tmx_spw_pair_sva #(
       else $error("tmx_spm: lines of one pair in bank %0d of the same group", bank[LOW]);
 
       a_pair_wait :
-      assert property (s_spw_valid[HIGH] && !s_spw_ready[HIGH] |->
-                       sleep || group_read(s_spw_half[HIGH], pair == 1))
+      assert property (s_spw_valid[HIGH] && !s_spw_ready[HIGH] |-> sleep || group_read(
+          s_spw_half[HIGH], pair == 1
+      ))
       else $error("tmx_spm: port %0d held with no compute read of its banks", HIGH);
 
       c_pair_same_half :
@@ -84,6 +91,8 @@ bind tmx_spm tmx_spw_pair_sva #(
     .s_step_valid(s_step_valid),
     .s_step_half (s_step_half),
     .s_step_aload(s_step_aload),
+    .s_pre_valid (s_pre_valid),
+    .s_pre_half  (s_pre_half),
     .s_spw_valid (s_spw_valid),
     .s_spw_ready (s_spw_ready),
     .s_spw_half  (s_spw_half),
