@@ -176,7 +176,7 @@ module tmx_lane (
 
   // Sparse select. Multiplier 2p takes A term 4p + i0 and 2p + 1 takes
   // 4p + i1, with i0 and i1 from index nibble p. A terms at or above MULTS
-  // come from the high slots. The index bits change only on sparse steps.
+  // come from the high slots.
   wire [2*MULTS*DEC_SLOT_W-1:0] a_dense = {s_a_high, s_a};
   wire [  MULTS*DEC_SLOT_W-1:0] a_pick;
   wire [  MULTS*DEC_TERM_W-1:0] a_pick_terms;
