@@ -25,6 +25,7 @@ class tmx_tput_tests extends tmx_energy_tests;
       "utilization_int8_prior_c_256": test_util_gemm(PAIR_INT8, ACC_INT32, OUT_INT32, INIT_PRIOR, "int8_prior_c", 80.0);
       "utilization_int8_int8out_256": test_util_gemm(PAIR_INT8, ACC_INT32, OUT_INT8, INIT_BIAS, "int8_int8_out", 90.0);
       "utilization_fp8_e4m3out_256": test_util_gemm(PAIR_FP8, ACC_FP32, OUT_E4M3, INIT_ZERO, "fp8_e4m3_out", 90.0);
+      "mxfp4_first_step_events": test_first_step_events();
       default: super.run(name);
     endcase
   endtask
@@ -463,6 +464,9 @@ class tmx_tput_tests extends tmx_energy_tests;
     return ((m + env.lanes - 1) / env.lanes) * ((n + env.lanes - 1) / env.lanes) * ((k + terms - 1) / terms);
   endfunction
 
+  // Doorbell cycle of the last measured job
+  longint measure_bell;
+
   // A target of zero means the figure is reported without a target
   task automatic measure(tmx_fp_job job, string name, longint ideal, real target);
     tmx_gemm_job jobs[$];
@@ -476,6 +480,7 @@ class tmx_tput_tests extends tmx_energy_tests;
     env.doorbell();
     begin
       longint bell = env.axil.last_write_cycle;
+      measure_bell = bell;
       env.run_and_check(name, 4000000);
       cycles = env.irq_cycle - bell;
       report_phases(name, bell);
@@ -566,5 +571,85 @@ class tmx_tput_tests extends tmx_energy_tests;
     target_layout(job);
     measure(job, {"utilization_256x256x1024_", label}, ideal_steps(256, 256, 1024, (pair == PAIR_MXFP4) ? 64 : 32),
             target);
+  endtask
+
+  // Read IDs of the interface specification
+  localparam bit [3:0] ID_COMMAND = 4'd0;
+  localparam bit [3:0] ID_A = 4'd1;
+  localparam bit [3:0] ID_B = 4'd2;
+  localparam bit [3:0] ID_SCALE = 4'd3;
+  localparam bit [3:0] ID_PARAM = 4'd4;
+
+  // Cycle after the doorbell at which the first `beats` beats on one read ID
+  // are all in. Bursts of one ID return in order.
+  function longint beats_in(bit [3:0] id, int beats, longint bell);
+    int seen = 0;
+    foreach (env.axi.ar_log[i]) begin
+      tmx_read_record record = env.axi.ar_log[i];
+      if (record.id != id) continue;
+      seen += record.len + 1;
+      if (seen >= beats) return (record.done_cycle < 0) ? -1 : record.done_cycle - bell;
+    end
+    return -1;
+  endfunction
+
+  // Last burst on one read ID whose data was all in before the given cycle
+  function longint last_in_before(bit [3:0] id, longint cycle, longint bell);
+    longint last = -1;
+    foreach (env.axi.ar_log[i])
+    if (env.axi.ar_log[i].id == id && env.axi.ar_log[i].done_cycle >= 0 &&
+        env.axi.ar_log[i].done_cycle - bell < cycle && env.axi.ar_log[i].done_cycle - bell > last)
+      last = env.axi.ar_log[i].done_cycle - bell;
+    return last;
+  endfunction
+
+  // Start-up of the FP32-out MXFP4 job, event by event: descriptor, first A
+  // row group, B tile, scales and column parameters of the first chunk, and
+  // the first step. The first step must come after the operands and scales.
+  task automatic test_first_step_events();
+    tmx_fp_job job;
+    longint bell;
+    longint step;
+    longint a_issued = -1;
+    int a_seen = 0;
+    int group_beats = env.lanes * env.chunk_bytes / 64;
+    int tile_beats = env.blk * env.chunk_bytes / 64;
+    // A scales are read as one span over the tile's rows, B scales packed
+    int chunk_scales = 2 * env.chunk_bytes / 32;
+    int scale_beats;
+    longint events[string];
+    env.axi.set_mode_fixed();
+    start(4);
+    job = fp_job(PAIR_MXFP4, 0, 0, ACC_FP32, 256, 256, 1024, OUT_FP32);
+    target_layout(job);
+    scale_beats = int'(((env.blk - 1) * job.sa_stride + chunk_scales + 63) / 64) + env.blk * chunk_scales / 64;
+    env.axi.log_reads = 1'b1;
+    env.axi.ar_log.delete();
+    measure(job, "mxfp4_first_step_events", ideal_steps(256, 256, 1024, 64), 0.0);
+    env.axi.log_reads = 1'b0;
+    bell = measure_bell;
+    step = tmx_energy_probe::first_step + env.ctl.cycle - tmx_energy_probe::clock - bell;
+
+    foreach (env.axi.ar_log[i])
+    if (env.axi.ar_log[i].id == ID_A && a_seen < group_beats) begin
+      a_seen += env.axi.ar_log[i].len + 1;
+      a_issued = env.axi.ar_log[i].cycle - bell;
+    end
+    events["descriptor_in"] = beats_in(ID_COMMAND, 1, bell);
+    events["a_first_address"] = env.axi.id_first_ar[ID_A] - bell;
+    events["a_group_issued"] = a_issued;
+    events["a_group_in"] = beats_in(ID_A, group_beats, bell);
+    events["b_first_address"] = env.axi.id_first_ar[ID_B] - bell;
+    events["b_tile_in"] = beats_in(ID_B, tile_beats, bell);
+    events["scales_in"] = beats_in(ID_SCALE, scale_beats, bell);
+    events["param_first_address"] = env.axi.id_first_ar[ID_PARAM] - bell;
+    events["params_in"] = last_in_before(ID_PARAM, step, bell);
+    foreach (events[name]) begin
+      $display("RESULT mxfp4_first_step_events_%s = %0d cycles (no stated target)", name, events[name]);
+      if (events[name] < 0) tmx_report::error($sformatf("first step events: no %s seen", name));
+    end
+    foreach (events[name])
+    if (name inside {"a_group_in", "b_tile_in", "scales_in"} && events[name] >= step)
+      tmx_report::error($sformatf("first step at %0d, before %s at %0d", step, name, events[name]));
   endtask
 endclass

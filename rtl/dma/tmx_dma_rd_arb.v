@@ -1,8 +1,8 @@
 // AR arbitration for the read streams and descriptor reads. Descriptors go
-// first and always find one of the 16 read slots, then scales and parameters,
-// then B while it holds few slots, and otherwise the stream with the fewest
-// beats in flight. One AR register holds the granted burst until the port
-// takes it.
+// first and always find one of the 16 read slots, then the first A row group
+// of each A command, then scales and parameters, then B while it holds few
+// slots, and otherwise the stream with the fewest beats in flight. One AR
+// register holds the granted burst until the port takes it.
 module tmx_dma_rd_arb #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -49,6 +49,8 @@ module tmx_dma_rd_arb #(
   localparam integer INFLIGHT_W = 9;
   localparam [4:0] B_FIRST = 5'd6;  // read slots B may take ahead of A
   localparam [4:0] B_FIRST_SAME = 5'd12;  // the same, while A loads the same half
+  localparam integer GROUP_BEATS = LANES * CHUNK_BYTES / 64;
+  localparam integer GROUP_W = $clog2(GROUP_BEATS + 16) + 1;
 
   input wire clk;
   input wire rst_n;
@@ -91,17 +93,18 @@ module tmx_dma_rd_arb #(
   input wire r_done;
   output wire quiet;
 
-  // Descriptors go first, then scales and parameters. Those two streams have
-  // few bursts in flight and each burst waits behind every beat already
-  // queued in memory, so they lose most at start-up if they queue behind B as
-  // well. B comes next while it holds fewer than 12 read slots and A fills
-  // the same scratchpad half, or fewer than 6 while A still fills the other
-  // half. A chunk starts once its whole B tile and its first A row group are
-  // in, so in a job's first chunk every further A row read ahead of B delays
-  // the first step. Six slots are enough for the port at 120 cycles, and the
-  // slots left keep the older half's A rows coming. Otherwise the stream with
-  // the fewest beats in flight wins, so that short A bursts and long B bursts
-  // share the read bandwidth evenly. Ties go to the lower stream number.
+  // Descriptors go first, then the open A row group (below), then scales and
+  // parameters. Those two streams have few bursts in flight and each burst
+  // waits behind every beat already queued in memory, so they lose most at
+  // start-up if they queue behind B as well. B comes next while it holds
+  // fewer than 12 read slots and A fills the same scratchpad half, or fewer
+  // than 6 while A still fills the other half. A chunk starts once its whole
+  // B tile and its first A row group are in, so in a job's first chunk every
+  // further A row read ahead of B delays the first step. Six slots are enough
+  // for the port at 120 cycles, and the slots left keep the older half's A
+  // rows coming. Otherwise the stream with the fewest beats in flight wins,
+  // so that short A bursts and long B bursts share the read bandwidth evenly.
+  // Ties go to the lower stream number.
   reg ar_valid_reg;
   reg [3:0] ar_id_reg;
   reg [AXI_AW-1:0] ar_addr_reg;
@@ -153,6 +156,36 @@ module tmx_dma_rd_arb #(
     end
   end
 
+  // First A row group. A chunk cannot start before its first LANES A rows
+  // are in, and an A burst queued in memory behind a few 16-beat B bursts
+  // arrives hundreds of cycles later, so the first GROUP_BEATS beats of every
+  // A command (one row group of full chunk rows) win over the other data
+  // streams. The A burst generator spends
+  // one idle cycle on each new row and two on a new command, and the other
+  // streams wait out those gaps too while the group is open. The group ends
+  // after at most 47 beats, so B and the scales lose about ten bursts per
+  // chunk at most, and the descriptor slot is never taken.
+  reg [GROUP_W-1:0] group_beats_reg;
+  reg [1:0] group_gap_reg;
+  wire group_open = (group_beats_reg < GROUP_BEATS[GROUP_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      group_beats_reg <= GROUP_BEATS[GROUP_W-1:0];
+      group_gap_reg   <= 2'd0;
+    end else if (a_cmd_take) begin
+      group_beats_reg <= {GROUP_W{1'b0}};
+      group_gap_reg   <= 2'd2;
+    end else if (s_burst_ready[SA]) begin
+      if (group_open) begin
+        group_beats_reg <= group_beats_reg + {{(GROUP_W - 4) {1'b0}}, burst_len[SA]} + 1'b1;
+      end
+      group_gap_reg <= 2'd1;
+    end else if (group_gap_reg != 2'd0) begin
+      group_gap_reg <= group_gap_reg - 2'd1;
+    end
+  end
+
   wire [4:0] b_first_slots = (a_half_reg == b_half_reg) ? B_FIRST_SAME : B_FIRST;
   wire [STREAMS-1:0] ready_stream = s_burst_valid & info_room;
   wire b_first = ready_stream[SB] && (stream_count[SB] < b_first_slots);
@@ -177,8 +210,10 @@ module tmx_dma_rd_arb #(
   wire [STREAMS-1:0] serial_pick = ready_stream[SS] ? (4'b0001 << SS) : (4'b0001 << SP);
   wire serial_first = ready_stream[SS] || ready_stream[SP];
   wire [STREAMS-1:0] pick = serial_first ? serial_pick : (b_first ? (4'b0001 << SB) : fewest);
+  wire a_group = group_open && (ready_stream[SA] || (group_gap_reg != 2'd0));
+  wire [STREAMS-1:0] group_pick = ready_stream[SA] ? (4'b0001 << SA) : {STREAMS{1'b0}};
 
-  assign s_burst_ready = data_open ? pick : {STREAMS{1'b0}};
+  assign s_burst_ready = !data_open ? {STREAMS{1'b0}} : (a_group ? group_pick : pick);
   assign s_dsc_ready   = grant_cmd;
 
   wire ar_load = grant_cmd || (|s_burst_ready);
