@@ -34,7 +34,7 @@ package tmx_model_pkg;
   localparam bit [11:0] REG_CNT_ZERO_SKIP = 12'h058;
   localparam bit [11:0] REG_CNT_JOBS = 12'h05C;
 
-  localparam bit [31:0] ID_VALUE = 32'h544D_5810;
+  localparam bit [31:0] ID_VALUE = 32'h544D_5811;
 
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
   localparam bit [31:0] CTRL_ABORT = 32'h2;
@@ -547,6 +547,50 @@ package tmx_model_pkg;
     return group_sum_elems(left, 0, right, 0, terms, group_window(fmt_a), scale_a, scale_b);
   endfunction
 
+  // One group of a 2:4 sparse step. Kept value j multiplies the dense A element
+  // 4(j div 2) plus its 2-bit index, and the pruned A elements never enter.
+  function automatic tmx_gs_t tmx_sparse_group_sum(int fmt_a, int fmt_b, bit [15:0] a[],
+                                                   bit [15:0] v[], bit [63:0] idx, int group);
+    tmx_gs_t result;
+    tmx_elem_t left[];
+    tmx_elem_t right[];
+    int first;
+    int count;
+    result.spc  = SPC_FINITE;
+    result.mant = 0;
+    result.exp  = 0;
+
+    // INT8 takes all 32 kept values in one group
+    if (fmt_a == FMT_INT8) begin
+      first = 0;
+      count = 32;
+    end else begin
+      first = 16 * group;
+      count = 16;
+    end
+
+    if (fmt_a == FMT_INT8) begin
+      for (int j = first; j < first + count; j++) begin
+        int position = 4 * (j / 2) + int'(idx[4*(j/2)+2*(j%2)+:2]);
+        longint x = (position < a.size()) ? longint'($signed(a[position][7:0])) : 0;
+        longint y = (j < v.size()) ? longint'($signed(v[j][7:0])) : 0;
+        result.mant += x * y;
+      end
+      return result;
+    end
+
+    // Selected A terms against the kept values
+    left  = new[count];
+    right = new[count];
+    for (int i = 0; i < count; i++) begin
+      int j = first + i;
+      int position = 4 * (j / 2) + int'(idx[4*(j/2)+2*(j%2)+:2]);
+      left[i]  = elem_decode((position < a.size()) ? a[position] : 16'h0, fmt_a);
+      right[i] = elem_decode((j < v.size()) ? v[j] : 16'h0, fmt_b);
+    end
+    return group_sum_elems(left, 0, right, 0, count, group_window(fmt_a), 8'd127, 8'd127);
+  endfunction
+
   function automatic bit [49:0] tmx_gs_pack(tmx_gs_t g);
     return {2'(g.spc), 12'(g.exp), 36'(g.mant)};
   endfunction
@@ -730,6 +774,137 @@ package tmx_model_pkg;
     return 1;
   endfunction
 
+  function automatic int sparse_selfcheck();
+    int errors = 0;
+    bit [15:0] a[];
+    bit [15:0] v[];
+    tmx_gs_t g;
+    tmx_gs_t g1;
+    bit [31:0] acc;
+
+    // INT8, exact over all 32 kept values
+    a = new[64];
+    v = new[32];
+    foreach (a[t]) a[t] = 16'(t);
+    foreach (v[j]) v[j] = 16'h1;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'hDDDD_DDDD_DDDD_DDDD, 0);
+    errors += selfcheck_group("sparse int8 positions 1 and 3", g, SPC_FINITE, 1024, 0);
+    foreach (a[t]) a[t] = 16'(8'(t * 37));
+    foreach (v[j]) v[j] = 16'(8'(j * 91 + 5));
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0123_4567_89AB_CDEF, 0);
+    errors += selfcheck_group("sparse int8 mixed signs", g, SPC_FINITE, 15600, 0);
+    foreach (a[t]) a[t] = 16'h80;
+    foreach (v[j]) v[j] = 16'h80;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0, 0);
+    errors += selfcheck_group("sparse int8 extremes", g, SPC_FINITE, 32 * 16384, 0);
+
+    // Interface example column: values 05 FE 07 00, index byte 0x0D
+    foreach (a[t]) a[t] = 16'h0;
+    foreach (v[j]) v[j] = 16'h0;
+    a[0] = 16'h64;
+    a[1] = 16'h03;
+    a[2] = 16'h64;
+    a[3] = 16'h0A;
+    a[4] = 16'h09;
+    a[5] = 16'h64;
+    v[0] = 16'h05;
+    v[1] = 16'hFE;
+    v[2] = 16'h07;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0D, 0);
+    errors += selfcheck_group("sparse int8 interface example", g, SPC_FINITE, 15 - 20 + 63, 0);
+
+    // Equal indices count the same element twice
+    a[2] = 16'h07;
+    v[0] = 16'h03;
+    v[1] = 16'h05;
+    v[2] = 16'h00;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0A, 0);
+    errors += selfcheck_group("sparse int8 equal indices", g, SPC_FINITE, 56, 0);
+
+    // Positions past a short K select zeros
+    a = new[6];
+    foreach (a[t]) a[t] = 16'h01;
+    v[0] = 16'h01;
+    v[1] = 16'h01;
+    v[2] = 16'h01;
+    v[3] = 16'h01;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'hD4, 0);
+    errors += selfcheck_group("sparse int8 past K", g, SPC_FINITE, 3, 0);
+
+    // All kept values zero
+    a = new[64];
+    foreach (a[t]) a[t] = 16'h7F;
+    foreach (v[j]) v[j] = 16'h0;
+    g = tmx_sparse_group_sum(FMT_INT8, FMT_INT8, a, v, 64'h0123_4567_89AB_CDEF, 0);
+    errors += selfcheck_group("sparse int8 zero values", g, SPC_FINITE, 0, 0);
+    foreach (a[t]) a[t] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h0123_4567_89AB_CDEF, 0);
+    errors += selfcheck_group("sparse fp8 zero values", g, SPC_FINITE, 0, 0);
+
+    // README example: NaN of A at pruned positions 0 and 2
+    foreach (a[t]) a[t] = 16'h0;
+    a[0] = 16'h7F;
+    a[1] = 16'h40;
+    a[2] = 16'h7F;
+    a[3] = 16'h38;
+    v[0] = 16'h38;
+    v[1] = 16'h00;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hD, 0);
+    errors += selfcheck_group("sparse fp8 NaN pruned", g, SPC_FINITE, 16384, -13);
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h9, 0);
+    errors += selfcheck_group("sparse fp8 NaN kept as zero", g, SPC_NAN, 0, 0);
+
+    // A large pruned element sets no window
+    a[0] = 16'h7E;
+    a[2] = 16'h7E;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hD, 0);
+    errors += selfcheck_group("sparse fp8 pruned maximum", g, SPC_FINITE, 16384, -13);
+
+    // Two FP8 groups on their own halves, lower K first
+    foreach (a[t]) a[t] = 16'h0;
+    foreach (v[j]) v[j] = 16'h0;
+    a[1] = 16'h40;
+    v[0] = 16'h38;
+    a[34] = 16'h48;
+    v[16] = 16'h40;
+    a[63] = 16'h7F;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h0000_0002_0000_0001, 0);
+    errors += selfcheck_group("sparse fp8 group 0", g, SPC_FINITE, 16384, -13);
+    g1 = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h0000_0002_0000_0001, 1);
+    errors += selfcheck_group("sparse fp8 group 1", g1, SPC_FINITE, 16384, -11);
+    acc = tmx_acc_add(ACC_FP32, tmx_acc_add(ACC_FP32, 32'h0, g), g1);
+    errors += selfcheck_expect("sparse fp8 two groups acc", acc, 32'h4120_0000);
+    g1 = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hC000_0002_0000_0001, 1);
+    errors += selfcheck_group("sparse fp8 group 1 NaN kept", g1, SPC_NAN, 0, 0);
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'hC000_0002_0000_0001, 0);
+    errors += selfcheck_group("sparse fp8 group 0 beside NaN", g, SPC_FINITE, 16384, -13);
+
+    // Equal FP8 indices
+    v[1] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E4M3, FMT_E4M3, a, v, 64'h5, 0);
+    errors += selfcheck_group("sparse fp8 equal indices", g, SPC_FINITE, 32768, -13);
+
+    // E5M2 infinities of A, pruned and kept
+    foreach (a[t]) a[t] = 16'h0;
+    foreach (v[j]) v[j] = 16'h0;
+    a[0] = 16'h7C;
+    a[1] = 16'h40;
+    a[2] = 16'hFC;
+    v[0] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'hD, 0);
+    errors += selfcheck_group("sparse e5m2 inf pruned", g, SPC_FINITE, 16384, -13);
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'hC, 0);
+    errors += selfcheck_group("sparse e5m2 inf kept", g, SPC_PINF, 0, 0);
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'hE, 0);
+    errors += selfcheck_group("sparse e5m2 -inf kept", g, SPC_NINF, 0, 0);
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'h1, 0);
+    errors += selfcheck_group("sparse e5m2 inf times kept zero", g, SPC_NAN, 0, 0);
+    v[1] = 16'h38;
+    g = tmx_sparse_group_sum(FMT_E5M2, FMT_E4M3, a, v, 64'h8, 0);
+    errors += selfcheck_group("sparse e5m2 opposite infinities", g, SPC_NAN, 0, 0);
+    return errors;
+  endfunction
+
   function automatic int tmx_model_selfcheck();
     int errors = 0;
     bit [15:0] a[];
@@ -889,6 +1064,7 @@ package tmx_model_pkg;
     errors += selfcheck_expect("fp16 bias overflow", tmx_acc_start(ACC_FP16, INIT_BIAS,
                                                                     32'h477F_F000), 32'h7C00);
     errors += selfcheck_expect("zero start", tmx_acc_start(ACC_FP32, INIT_ZERO, 32'h1234_5678), 0);
+    errors += sparse_selfcheck();
     return errors;
   endfunction
 
@@ -1102,7 +1278,7 @@ package tmx_model_pkg;
     function bit needs_ext();
       return computes() && (fmt_a == FMT_MXE4M3 || fmt_a == FMT_MXE5M2 || fmt_a == FMT_MXFP4 ||
                             fmt_b == FMT_MXE4M3 || fmt_b == FMT_MXE5M2 || fmt_b == FMT_MXFP4 ||
-                            float_output() || act == ACT_LEAKY);
+                            float_output() || act == ACT_LEAKY || sparse);
     endfunction
 
     // Output element size in bytes (MXFP4 counts one)
@@ -1203,6 +1379,9 @@ package tmx_model_pkg;
     int fp_dump_fd;
     longint unsigned fp_dump_limit;
 
+    // Sparse INT8 jobs with integer output, for dv/py/xcheck_sparse.py
+    int sparse_dump_fd;
+
     // Opcodes this release executes, whether it takes b_kn, and which of
     // them it runs with non-MX operands only. With full_acceptance set,
     // check() takes every job of the specification.
@@ -1211,6 +1390,10 @@ package tmx_model_pkg;
     bit [6:0] release_plain_only;
     bit release_b_kn_plain_only;
     bit full_acceptance;
+
+    // 2:4 sparse B runs from release 1.1 on. Compile with TMX_SPARSE_REJECT
+    // for a tmx_cmd that still rejects every sparse descriptor.
+    bit release_sparse;
 
     // Addresses stored since the bench last cleared the set
     bit track_stores;
@@ -1231,6 +1414,7 @@ package tmx_model_pkg;
       dump_fd = 0;
       dump_limit = 64'd4_000_000;
       fp_dump_fd = 0;
+      sparse_dump_fd = 0;
       fp_dump_limit = 64'd300_000;
       release_opcodes = '0;
       release_opcodes[OP_GEMM] = 1'b1;
@@ -1244,6 +1428,11 @@ package tmx_model_pkg;
       release_plain_only = '0;
       release_b_kn_plain_only = 1'b0;
       full_acceptance = 1'b0;
+`ifdef TMX_SPARSE_REJECT
+      release_sparse = 1'b0;
+`else
+      release_sparse = 1'b1;
+`endif
       track_stores = 1'b0;
       cached_valid = 1'b0;
     endfunction
@@ -1353,8 +1542,8 @@ package tmx_model_pkg;
       if (desc.opcode == OP_SEM_WAIT || desc.opcode == OP_SEM_SIGNAL)
         return (desc.sem_address[1:0] != 0) ? ERR_SHAPE : ERR_NONE;
       if (!formats_accepted(desc)) return ERR_FORMAT;
-      // This release executes no 2:4 sparse job
-      if (!full_acceptance && desc.sparse) return ERR_FORMAT;
+      if (desc.sparse && !sparse_accepted(desc)) return ERR_FORMAT;
+      if (!full_acceptance && !release_sparse && desc.sparse) return ERR_FORMAT;
       if (!full_acceptance && !release_b_kn && desc.opcode == OP_GEMM && desc.b_kn) return ERR_FORMAT;
       if (!full_acceptance && (mx_format(desc.fmt_a) || mx_format(desc.fmt_b)) &&
           (release_plain_only[desc.opcode] ||
@@ -1398,6 +1587,48 @@ package tmx_model_pkg;
       if (desc.act > ACT_LEAKY) return 1'b0;
       if (desc.act == ACT_LEAKY && !desc.float_output()) return 1'b0;
       return 1'b1;
+    endfunction
+
+    // Sparse B: GEMM with Bᵀ or CONV, INT8 x INT8 or a pair of non-MX FP8
+    static function bit sparse_accepted(tmx_desc desc);
+      bit fp8_a = desc.fmt_a == FMT_E4M3 || desc.fmt_a == FMT_E5M2;
+      bit fp8_b = desc.fmt_b == FMT_E4M3 || desc.fmt_b == FMT_E5M2;
+      if (!(desc.opcode == OP_GEMM && !desc.b_kn) && desc.opcode != OP_CONV) return 1'b0;
+      return (desc.fmt_a == FMT_INT8 && desc.fmt_b == FMT_INT8) || (fp8_a && fp8_b);
+    endfunction
+
+    // Kept values and index bytes of a sparse column, each in the Bᵀ
+    // address form with the chunk tile cut to a half and an eighth
+    function byte unsigned sparse_value(tmx_desc desc, int unsigned n, int unsigned j);
+      int unsigned tile = chunk_bytes / 2;
+      return fetch_byte(desc.b + addr_t'(longint'(n % blk) * desc.b_stride +
+                                         longint'(n / blk) * desc.b_blk_stride +
+                                         longint'(j / tile) * desc.b_chunk_stride + j % tile));
+    endfunction
+
+    function byte unsigned sparse_index(tmx_desc desc, int unsigned n, int unsigned i);
+      int unsigned tile = chunk_bytes / 8;
+      return fetch_byte(desc.sb + addr_t'(longint'(n % blk) * desc.sb_stride +
+                                          longint'(n / blk) * desc.sb_blk_stride +
+                                          longint'(i / tile) * desc.sb_chunk_stride + i % tile));
+    endfunction
+
+    // Kept values of column n and the dense position of each. The stored
+    // count is 2*ceil(K/4), and the rest up to whole steps of 64 positions
+    // are zeros as the realigner fills them.
+    function void sparse_column(tmx_desc desc, int unsigned n, int unsigned kept, ref int values[],
+                                ref int positions[], input int unsigned base);
+      int unsigned stored = 2 * ((desc.k + 3) / 4);
+      for (int unsigned j = 0; j < kept; j++) begin
+        byte unsigned index_byte;
+        int unsigned q = j / 2;
+        values[base+j] = 0;
+        positions[base+j] = int'(4 * q);
+        if (j >= stored) continue;
+        values[base+j] = int'(sparse_value(desc, n, j));
+        index_byte = sparse_index(desc, n, q / 2);
+        positions[base+j] = int'(4 * q) + int'((index_byte >> (4 * (q % 2) + 2 * (j % 2))) & 3);
+      end
     endfunction
 
     // Bᵀ byte address for column n and byte offset k along the row
@@ -1677,9 +1908,36 @@ package tmx_model_pkg;
       string traces[];
       bit tracing;
       bit [31:0] activated[];
+      int kept = 32 * int'((k + 63) / 64);
+      int sp_values[];
+      int sp_positions[];
+      tmx_elem_t sp_elems[];
+      tmx_elem_t left[];
+      tmx_elem_t right[];
+      tmx_elem_t a_zero = elem_decode(16'h0, desc.fmt_a);
 
       // Operands
-      if (integer_path) begin
+      if (desc.sparse) begin
+        sp_values = new[n * kept];
+        sp_positions = new[n * kept];
+        for (int unsigned col = 0; col < n; col++)
+        sparse_column(desc, col, kept, sp_values, sp_positions, col * kept);
+        if (integer_path) begin
+          a_values = new[m * k];
+          for (int unsigned row = 0; row < m; row++)
+          for (int unsigned i = 0; i < k; i++)
+          a_values[row*k+i] = int'($signed(8'(a_element(desc, batch_index, row, i))));
+        end else begin
+          a_elems  = new[m * k];
+          sp_elems = new[n * kept];
+          left     = new[16];
+          right    = new[16];
+          for (int unsigned row = 0; row < m; row++)
+          for (int unsigned i = 0; i < k; i++)
+          a_elems[row*k+i] = elem_decode(a_element(desc, batch_index, row, i), desc.fmt_a);
+          foreach (sp_values[i]) sp_elems[i] = elem_decode(16'(sp_values[i]), desc.fmt_b);
+        end
+      end else if (integer_path) begin
         a_values = new[m * k];
         b_values = new[n * k];
         for (int unsigned row = 0; row < m; row++)
@@ -1727,7 +1985,7 @@ package tmx_model_pkg;
         end
       end
 
-      tracing = fp_dump_fd != 0 && !(integer_path && (desc.fmt_d == OUT_INT32 ||
+      tracing = fp_dump_fd != 0 && !desc.sparse && !(integer_path && (desc.fmt_d == OUT_INT32 ||
                                                        desc.fmt_d == OUT_INT8)) &&
           longint'(m) * n * (groups + 1) + longint'(m + n) * k <= fp_dump_limit;
       if (tracing)
@@ -1750,7 +2008,33 @@ package tmx_model_pkg;
           endcase
           value = tmx_acc_start(desc.acc, desc.init, start);
           starts[row*n+col] = value;
-          if (integer_path) begin
+          if (desc.sparse && integer_path) begin
+            int total = 0;
+            int a_base = int'(row * k);
+            int v_base = int'(col) * kept;
+            for (int j = 0; j < kept; j++) begin
+              int position = sp_positions[v_base+j];
+              if (position < int'(k))
+                total += a_values[a_base+position] * int'($signed(8'(sp_values[v_base+j])));
+            end
+            sums[row*n+col] = total;
+            value = value + total;
+          end else if (desc.sparse) begin
+            // Group g holds kept values 16g to 16g+15, dense positions 32g to 32g+31
+            int v_base = int'(col) * kept;
+            int a_base = int'(row * k);
+            for (int g = 0; g < groups; g++) begin
+              tmx_gs_t sum;
+              for (int i = 0; i < 16; i++) begin
+                int position;
+                position = sp_positions[v_base+16*g+i];
+                left[i]  = (position < int'(k)) ? a_elems[a_base+position] : a_zero;
+                right[i] = sp_elems[v_base+16*g+i];
+              end
+              sum = group_sum_elems(left, 0, right, 0, 16, window, 8'd127, 8'd127);
+              value = tmx_acc_add(desc.acc, value, sum);
+            end
+          end else if (integer_path) begin
             int total = 0;
             int a_base = int'(row * k);
             int b_base = int'(col * k);
@@ -1823,7 +2107,10 @@ package tmx_model_pkg;
 
       // Both dumps take the stored values back out of the image, so the
       // Python checks also see where each result landed.
-      if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
+      if (desc.sparse) begin
+        if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8))
+          dump_sparse(desc, a_values, kept, sums, bias, mult, shift);
+      end else if (integer_path && (desc.fmt_d == OUT_INT32 || desc.fmt_d == OUT_INT8)) begin
         if (desc.opcode == OP_CONV) dump_conv(desc, sums, bias, mult, shift);
         else dump(desc, batch_index, a_values, b_values, sums, bias, mult, shift);
       end
@@ -1924,22 +2211,22 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", b_values[col*desc.k+i]);
         $fwrite(dump_fd, "\n");
       end
-      dump_results(desc, batch_index, sums, bias, mult, shift);
+      dump_results(dump_fd, desc, batch_index, sums, bias, mult, shift);
     endfunction
 
     // Parameters, then the exact sum and the stored value of every element
-    function void dump_results(tmx_desc desc, int unsigned batch_index, const ref int sums[],
+    function void dump_results(int fd, tmx_desc desc, int unsigned batch_index, const ref int sums[],
                                const ref bit [31:0] bias[], const ref int mult[],
                                const ref int shift[]);
       for (int unsigned col = 0; col < desc.n; col++)
-      $fwrite(dump_fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
+      $fwrite(fd, "%0d %0d %0d\n", int'(bias[col]), mult[col], shift[col]);
       for (int unsigned row = 0; row < desc.m; row++) begin
         for (int unsigned col = 0; col < desc.n; col++) begin
           bit [31:0] bits = stored_element(desc, batch_index, row, col);
           int y = (desc.fmt_d == OUT_INT8) ? int'($signed(bits[7:0])) : int'(bits);
-          $fwrite(dump_fd, "%0d %0d ", sums[row*desc.n+col], y);
+          $fwrite(fd, "%0d %0d ", sums[row*desc.n+col], y);
         end
-        $fwrite(dump_fd, "\n");
+        $fwrite(fd, "\n");
       end
     endfunction
 
@@ -1974,7 +2261,52 @@ package tmx_model_pkg;
         $fwrite(dump_fd, "%0d ", int'($signed(8'(b_element(desc, 0, col, tap * padded + channel)))));
         $fwrite(dump_fd, "\n");
       end
-      dump_results(desc, 0, sums, bias, mult, shift);
+      dump_results(dump_fd, desc, 0, sums, bias, mult, shift);
+    endfunction
+
+    // A sparse INT8 job goes out with its stored values and index bytes, so
+    // the cross-check decodes the positions and builds the dense B on its own. A GEMM
+    // also writes its A rows, a convolution its NHWC input.
+    function void dump_sparse(tmx_desc desc, const ref int a_values[], input int kept,
+                              const ref int sums[],
+                              const ref bit [31:0] bias[], const ref int mult[],
+                              const ref int shift[]);
+      longint unsigned size;
+      if (sparse_dump_fd == 0) return;
+      size = longint'(desc.m) * desc.k + longint'(desc.n) * kept * 2 + longint'(desc.m) * desc.n;
+      if (size > dump_limit) return;
+      if (desc.opcode == OP_CONV) begin
+        $fwrite(sparse_dump_fd, "sconv %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                desc.batch, desc.ih, desc.iw, desc.c_in, desc.c_out, desc.kernel_h, desc.kernel_w,
+                desc.stride_y, desc.stride_x, desc.dil_y, desc.dil_x, desc.pad_top, desc.pad_left,
+                desc.oh, desc.ow, desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi,
+                kept);
+        for (int unsigned image_row = 0; image_row < desc.batch * desc.ih; image_row++) begin
+          addr_t row_address = desc.a + addr_t'(longint'(image_row) * desc.a_stride);
+          for (int unsigned ix = 0; ix < desc.iw; ix++) begin
+            addr_t pixel_address = row_address + addr_t'(longint'(ix) * desc.c_in);
+            for (int unsigned channel = 0; channel < desc.c_in; channel++)
+            $fwrite(sparse_dump_fd, "%0d ", int'($signed(fetch_byte(pixel_address + addr_t'(channel)))));
+            $fwrite(sparse_dump_fd, "\n");
+          end
+        end
+      end else begin
+        $fwrite(sparse_dump_fd, "sjob %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.m, desc.n, desc.k,
+                desc.fmt_d, desc.init, desc.act, desc.clamp_lo, desc.clamp_hi, kept);
+        for (int unsigned row = 0; row < desc.m; row++) begin
+          for (int unsigned i = 0; i < desc.k; i++) $fwrite(sparse_dump_fd, "%0d ", a_values[row*desc.k+i]);
+          $fwrite(sparse_dump_fd, "\n");
+        end
+      end
+      for (int unsigned col = 0; col < desc.n; col++) begin
+        for (int unsigned j = 0; j < 2 * ((desc.k + 3) / 4); j++)
+        $fwrite(sparse_dump_fd, "%0d ", int'($signed(sparse_value(desc, col, j))));
+        $fwrite(sparse_dump_fd, "\n");
+        for (int unsigned i = 0; i < (desc.k + 7) / 8; i++)
+        $fwrite(sparse_dump_fd, "%0d ", sparse_index(desc, col, i));
+        $fwrite(sparse_dump_fd, "\n");
+      end
+      dump_results(sparse_dump_fd, desc, 0, sums, bias, mult, shift);
     endfunction
 
     // Walk the ring from head to tail. Jobs before a rejected descriptor
