@@ -465,6 +465,21 @@ Top-level tests
        column-strided B, FP8 A specials at pruned and kept positions, and
        dense jobs of the same formats between them, under random, throttled
        and fast memory (finding 21)
+   * - ``sparse_random_a``, ``sparse_random_b``, ``sparse_random_c``,
+       ``sparse_random_d``
+     - layout
+     - Random sparse GEMMs and convolutions in INT8 and FP8 on one ring with
+       random dense jobs of every format, and sparse and dense jobs of the
+       same shape and formats back to back in either order, under random,
+       throttled, fast and fixed memory. A run that draws no sparse job fails
+   * - ``sparse_dense_equiv_a``, ``sparse_dense_equiv_b``,
+       ``sparse_dense_equiv_c``
+     - layout
+     - Random sparse GEMMs and convolutions with distinct indices, each
+       followed on the ring by the dense job on its decompressed B. Where A
+       holds no infinity or NaN at a pruned position, the two outputs must
+       match bit for bit in the model's image and in the design's memory,
+       and a run that compares no pair fails (finding 19)
    * - ``latency_sparse_64x64x64``
      - shipped
      - The 64×64×64 sparse INT8 GEMM with INT32 and INT8 output, against the
@@ -579,8 +594,9 @@ pass, as do ``nn_conv_random_a``, ``nn_bkn_random``, ``stall_counters`` and
 Unit tests
 ----------
 
-Four units have testbenches of their own, and the transposer and the
-RAM-backed FIFO have small ones. ``make test-unit`` runs all of them. Each
+The lane, the accumulator, the post-processor and the DMA have testbenches
+of their own. The scratchpad and the unpacker have small ones for the sparse
+paths, and so do the transposer and the RAM-backed FIFO. ``make test-unit`` runs all of them. Each
 bench takes its expected values from the reference model's functions, never
 from its own arithmetic, and runs with the unit's assertions bound in. The
 DMA bench is the exception for stores and semaphore writes, whose bytes it
@@ -645,6 +661,23 @@ whose specification assertions run there too.
      - Random sweeps of every format class, FP4 half skips with held rows,
        and specials with NaN scales, on lanes of ``n`` = 32, 4 and 2
        multipliers
+   * - ``sparse_int8``
+     - 2:4 sparse INT8 sweeps with random and equal indices, zero pairs,
+       extremes, the upper A line past K, masks and bubbles, each group sum
+       against the model's sparse group sum
+   * - ``sparse_fp8_pairs``
+     - Sparse FP8 in the four pairs of E4M3 and E5M2, with subnormals beside
+       large values, cancellation and the upper A line past K
+   * - ``sparse_fp8_specials``
+     - A infinities and NaNs at pruned positions only, which must not reach
+       the sums, then at kept positions, then anywhere with B specials and
+       kept zeros beside them (finding 19)
+   * - ``sparse_fp8_group_skips``, ``sparse_skip_isolation``
+     - The two groups of a sparse FP8 step skipping on their own, and a zero
+       A row on lane row 0 of sparse sweeps, whose lanes must not move
+   * - ``sparse_dense_switch``
+     - Sparse and dense INT8 and FP8 sweeps back to back with FP4 and BF16
+       sweeps between them, holds and bubbles (finding 22)
 
 Accumulator
 ~~~~~~~~~~~
@@ -696,6 +729,13 @@ binds the prior C checker.
      - both
      - Short blocks back to back, each in another accumulation and start
        value
+   * - ``sparse``, ``sparse_narrow``
+     - both
+     - Dense, FP4 and sparse steps picked anew for every update, so the two
+       sparse FP8 group sums join in series and one entry sees every change
+       of step kind, and the same on narrow blocks that reach every
+       forwarding point. A run without a sparse INT8 step, a step of each
+       kind in FP32 and FP16, or a change between each kind and sparse fails
 
 Post-processor
 ~~~~~~~~~~~~~~
@@ -849,6 +889,32 @@ below, and every error against the interface specification's drain rules.
        transposed 128-column B tile, and the load time of a transposed MXFP4
        B-scale tile. These print their figures and have no threshold
        (finding 17)
+   * - ``sp_index``
+     - unit, layout
+     - Sparse value and index tiles, packed and column-strided, with K of
+       1, 102, one and four chunks, a chunk plus 27, a chunk less 3 and two
+       chunks plus 45 (findings 18 and 20), partial block columns and
+       unaligned starts, then random sparse jobs between MX jobs that share
+       the scale stream
+   * - ``sp_index_stall``
+     - unit, layout
+     - The index store refuses 80% of the index lines, and must refuse at
+       least one
+   * - ``sp_index_slverr``, ``sp_index_decerr``
+     - unit, and layout for ``sp_index_slverr``
+     - A read error on the last row of one job's index tile while earlier
+       jobs store: one error report, the older blocks stored, the failed
+       read inside the index tile, and a clean sparse job after the flush
+   * - ``sp_index_abort``, ``sp_index_reset``
+     - unit, layout
+     - An abort, and a reset, while an index read is outstanding at a read
+       latency of 100 to 120 cycles, then more sparse jobs, after the reset
+       from its first cycle
+   * - ``sp_index_rate``
+     - unit
+     - Load rate of four packed 128-column index tiles at a 120-cycle read
+       latency and three beats in four. It prints its figure and has no
+       threshold
 
 Transposer and FIFO
 ~~~~~~~~~~~~~~~~~~~
@@ -863,6 +929,22 @@ middle. The FIFO testbench (``dv/unit/fifo``) pushes and pops tmx_fifo_ram
 at random and at full rate against a queue, with flushes, once on the
 behavioral RAM (``fifo_model``) and once on the ASAP7 macro models
 (``fifo_macros``).
+
+Scratchpad and unpacker
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scratchpad testbench (``dv/unit/spm``) runs twelve dense and sparse
+chunks in random order on alternating halves in both builds (the shipped one
+on the macro models) while its DMA side writes the other half, index lines
+included, and counts the A pre-reads and the ones that share a cycle with a
+step. The bound tmx_spm checker compares every line, index line and stall
+against its own copy of the writes. The unpacker testbench
+(``dv/unit/unpack``) sends 4,000 random steps, three in four of them sparse
+(INT8 or any FP8 pair, with the upper A line sometimes past K), the rest
+dense in every format, with random masks and bubbles, and checks every
+decoded sparse term and index field against the reference model's element
+decode, and that a dense step leaves the index bits alone. Each bench is one case and prints its count of passed steps or
+chunks.
 
 Load model
 ~~~~~~~~~~
