@@ -1047,6 +1047,19 @@ tmx_csr commits them. ``make formal`` also proves mutant m34 (a reset value of
 the read realigner) equivalent to the original at the realigner's ports by
 k-induction.
 
+Sparse B is part of three of these proofs. The seq proof shows that a
+sparse half takes its index tile once per chunk after its B tile, that a
+sparse step issues only on a half whose index tile is reported, and that the
+A pre-read goes out only for a row group that is in and never beside an
+A-load step, and its cover task reaches a sparse sweep and a sparse chunk
+after a dense one. The INT8 and FP8 lane proofs pick a dense or a sparse
+sweep freely on every sweep, so the 4:1 select sees every index pair, equal
+ones included, and a pruned A byte may hold any value, infinities and NaNs
+included. The cmd proof's ``sparse_decode`` task shows, without a bound,
+that every descriptor with the sparse bit set decodes exactly as without it
+apart from the sparse rule's ``ERR_FORMAT``, the sparse bit and the read of
+the extension record, which every sparse compute job makes.
+
 ``make formal-full`` adds, outside CI, the proofs that take too long for it.
 It proves the INT8 multipliers of a lane with one multiplier of each quad
 position (four), takes the lane control proofs on INT8 and FP4 steps from 9
