@@ -165,9 +165,9 @@ and wrap.
    * - 0x000
      - ``ID``
      - RO
-     - ``0x544D5810``
+     - ``0x544D5811``
      - [31:8] block identifier ``0x544D58`` ("TMX"), [7:4] major and [3:0]
-       minor release number (1.0)
+       minor release number (1.1)
    * - 0x004
      - ``CONFIG``
      - RO
@@ -627,8 +627,9 @@ record words 12 to 14) after those of entry ``i − 1``. Within one entry the
 key matrix of ATTN_QK is a plain Bᵀ array, element ``(n, k)`` at
 ``B + n·b_stride + kb(k)``, and the value matrix of ATTN_PV has element
 ``(k, n)`` at ``B + k·b_stride + n·esize``. The scales follow the formulas of
-Memory layouts. The prior C start value is not available to attention jobs,
-and ``init`` of prior C is rejected with ``ERR_FORMAT``. A zero ``M``, ``N``,
+Memory layouts. The prior C start value and sparse B are not available to
+attention jobs, and ``init`` of prior C or ``sparse`` set is rejected with
+``ERR_FORMAT``. A zero ``M``, ``N``,
 ``K`` or ``batch``, or ``d_stride < N·esize``, is rejected with
 ``ERR_SHAPE``.
 
@@ -745,7 +746,10 @@ This release executes GEMM, with B stored either way (``b_kn`` clear or
 set), in every combination of the table below with zero, bias or prior C
 start values and every activation. CONV, ATTN_QK and ATTN_PV run in the same
 combinations with zero or bias start values, and FENCE, SEM_WAIT and
-SEM_SIGNAL run as described above. A SEM_WAIT poll is a single-beat read on the
+SEM_SIGNAL run as described above. GEMM with ``b_kn`` clear and CONV also
+run with a 2:4 sparse B (``sparse`` set) in INT8 × INT8 and in the four
+pairs of E4M3 and E5M2, with every accumulation, start value, activation and
+output that the dense pair allows. A SEM_WAIT poll is a single-beat read on the
 descriptor stream (AXI ID 0) of the 64-byte beat that holds the word, and a
 read error on a poll fails the job like one on a descriptor. With its fence
 bit set, the first poll waits until every earlier job has retired. Every
@@ -761,10 +765,10 @@ matching code of this list:
    in the table; an INT8 pair with an accumulation other than INT32; any
    other pair with an accumulation other than FP32 or FP16 or with INT32 or
    INT8 output; leaky ReLU with INT32 or INT8 output; prior C with a job other
-   than GEMM; ``sparse`` with a job other than GEMM and CONV, with ``b_kn``
-   set on a GEMM, or with operands other than INT8 × INT8 and the pairs of
-   E4M3 and E5M2. This release executes no sparse job, so ``sparse`` set on
-   any job other than FENCE, SEM_WAIT and SEM_SIGNAL is rejected.
+   than GEMM; ``sparse`` with ATTN_QK or ATTN_PV, with ``b_kn`` set on a
+   GEMM, or with operands other than INT8 × INT8 and the pairs of E4M3 and
+   E5M2. A CONV ignores ``b_kn``, and FENCE, SEM_WAIT and SEM_SIGNAL ignore
+   ``sparse``.
 #. ``ERR_SHAPE``: a zero dimension (``M``, ``N`` or ``K``, for attention also
    ``batch``, for CONV the fields listed in its section), ``d_stride`` below
    the row length, which is ``N·esize`` (``C_out·esize`` for CONV) and
@@ -949,8 +953,8 @@ position 0 for the spare zero.
 Sparse B is defined for GEMM with ``b_kn`` clear and for CONV, with INT8 × INT8
 or a pair of E4M3 and E5M2 operands, and with every accumulation, start
 value, activation and output format that the dense pair allows. Any other
-job with ``sparse`` set is rejected with ``ERR_FORMAT`` (see What this
-release executes). The extension record is read for every sparse job.
+compute job with ``sparse`` set is rejected with ``ERR_FORMAT`` (see What
+this release executes). The extension record is read for every sparse job.
 
 Per-column parameters
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1026,7 +1030,7 @@ non-cacheable, bufferable) and ``axprot`` is ``0b000``.
      - B
    * - 3
      - read
-     - MX scales
+     - MX scales and 2:4 index tiles
    * - 4
      - read
      - Parameters and prior C
@@ -1075,7 +1079,8 @@ Errors and abort
      - Descriptor with an unsupported opcode
    * - 2
      - ``ERR_FORMAT``
-     - Unsupported format, accumulation, start value, activation or layout
+     - Unsupported format, accumulation, start value, activation, layout or
+       sparse B
    * - 3
      - ``ERR_SHAPE``
      - Zero dimension, short ``d_stride``, zero or unusable convolution
@@ -1281,5 +1286,5 @@ Both load and drain stalls are counted two cycles after the cycle they
 describe. ``CNT_ZERO_SKIP`` adds, per
 cycle, the number of lane groups skipped because an operand group was all
 zero, counting only lanes inside the edge masks and both groups of an FP4
-step separately. ``CNT_JOBS`` counts every retired descriptor, FENCE and
+or sparse FP8 step separately. ``CNT_JOBS`` counts every retired descriptor, FENCE and
 semaphore jobs included. Rejected and stopped descriptors are not counted.
