@@ -43,6 +43,12 @@ scratchpad half holds exactly one A tile and one B tile.
    * - Steps per 8-bit chunk
      - 2,048
      - 1,024
+   * - Steps per 2:4 sparse chunk
+     - 1,024
+     - 512
+   * - Index store per half
+     - 4 KB (64 × 512 bits)
+     - 512 bytes (32 × 128 bits)
 
 Because ``SUB`` is 16 in both builds, the ``tj`` sweep is 16 steps long
 everywhere and two updates of one accumulator entry are always 16 steps apart.
@@ -199,6 +205,99 @@ row's bytes in the scale fields of its decoded groups, and puts the E8M0 value
 127 there for formats without scales. The scale store of a half is never
 written while compute may read it, because both scale loads belong to the
 B-side semaphore.
+
+2:4 sparse B
+------------
+
+A sparse chunk covers the same dense K as a dense chunk (``CHUNK_BYTES``
+positions), so the A tile is unchanged. The B tile holds only the kept
+values, two per group of four, and beside it an index tile of one byte per
+eight positions. A sparse slice ``ks`` spans 64 dense positions: A lines
+``2ks`` and ``2ks + 1`` of each row, B value line ``ks`` of each column (32
+kept values) and 64 index bits per column. A chunk has ``SLICES/2`` sparse
+slices, so the walk (ti, ks, tj) takes 1,024 steps in the shipped build and
+512 in the layout build, half the dense count for the same MACs. The 16-step
+distance between two updates of one entry is unchanged.
+
+For a sparse half tmx_seq sends ``LD_A`` as usual, ``LD_B`` with
+``2·ceil(Kc/4)`` bytes per column for a chunk of ``Kc`` positions, and
+``LD_INDEX`` with ``ceil(Kc/8)`` bytes per column, all from the Bᵀ address
+form with the strides of the descriptor and of the extension record. The
+index tile takes the scale stream (AXI ID 3), which a sparse job does not
+otherwise use, and the scale writer gathers ``LANES`` columns and writes one
+index line per sparse slice on the ``isw`` port. Bytes past the command's
+length are written as zeros, like any K tail. The index tile reports on the
+same ``m_ld_sdone`` event as a scale tile, so the B side of a half is
+complete after ``m_ld_bdone`` and two ``sdone`` pulses for MX, one for
+sparse and none otherwise. A job is never both, because sparse B has no MX
+formats.
+
+The index store sits in tmx_spm beside the scale store, one 1R1W RAM per
+half with line ``{tj, ks}`` holding the ``LANES`` columns of a column group.
+Every sparse step reads its line, and the bits come out with the B lines.
+The shipped build maps each half to eight ``fakeregfile_64x64`` macros, and
+the layout build's 4,096 bits per half stay in flops. The index tile belongs
+to the B side, so a DMA write never meets a compute read of its RAM. If one
+did, compute would win and the cycle would count as a bank stall.
+
+An A-load step of a sparse sweep needs two lines from each of the eight A
+rows, sixteen lines from eight banks, which takes two bank reads. We read
+the lower line ``2ks`` as a pre-read (``m_pre_*``) in the cycle before the
+sweep's first step, and tmx_spm holds it in a register until the step's own
+read of line ``2ks + 1`` comes out, so tmx_unpack sees both lines in one
+cycle. The pre-read goes out only once that first step is certain to issue
+in the next cycle. Inside a chunk the last step of the previous sweep reads
+no A, so the pre-read shares its cycle and costs nothing. The first sweep of
+a chunk and a sweep after a wait pay one idle cycle, and after a sweep
+shorter than the update spacing the pre-read goes in the last gap cycle. A
+sparse first update of a prior C block sends its pre-read only once all of
+the block's C is in, because the per-entry C flags can still be cleared by a
+later C load and nothing would take a pre-read back. When the last dense
+slice of a chunk is even, the upper A line of its last sparse slice lies
+wholly past K, and the step carries ``T_SPZHI`` so that tmx_unpack decodes
+that line as zeros instead of the stale bank contents.
+
+tmx_unpack decodes a sparse A row into 64 terms, the lower line into the
+usual slots and the upper one into the extra slots (``DR_XSLOT``), so the A
+row registers and their broadcast are twice as wide on sparse steps. A B
+column carries its 32 kept values in slots 0 to 31 and its index bits in
+``DR_IDX``, which load on sparse steps only and hold on dense ones. In each
+lane, multiplier ``2p`` takes A term ``4p + i0`` and multiplier ``2p + 1``
+takes ``4p + i1`` through a 4:1 select, with ``i0`` in bits 1:0 and ``i1``
+in bits 3:2 of index nibble ``p``. Because the selected A operand changes
+with B's indices, the lane's A operand registers load on every live sparse
+step instead of once per sweep. The decoded-A and B registers of tmx_unpack
+still load as on dense steps.
+
+An INT8 sparse step is one group of 32 products, summed exactly. An FP8
+sparse step uses the split mode of FP4: multipliers 0 to 15 form group 0
+(dense positions 0 to 31 of the slice) and multipliers 16 to 31 group 1
+(positions 32 to 63), each half of the tree with its own largest exponent
+and window, and each group special only from its own terms. tmx_acc adds
+group 0 on the first adder and group 1 on the second, in series as for FP4,
+so the two join lower K first with one rounding each.
+
+Zero skipping keeps the dense rule per group: a group is skipped when either
+operand group is all zero and the other holds no infinity or NaN. For a
+sparse step the B group is the kept values (all 32 for INT8, 16 per FP8
+group) and the A group is every dense position of the group, kept or pruned
+(64 for INT8, 32 per FP8 group). An A infinity or NaN at a pruned position
+therefore stops a group of zero kept values from skipping, although the
+group sum is exactly zero either way. This costs toggles only in that rare
+case and keeps the flags independent of the indices. ``CNT_ZERO_SKIP``
+counts the two FP8 groups separately.
+
+The sparse bit travels in every step tag (``T_SPARSE``). tmx_unpack, the
+lanes and tmx_acc take it from the tag, so a dense and a sparse chunk of the
+same formats can follow each other in the pipeline with no gap.
+
+The architecture budgets a 256×256×1024 sparse GEMM with packed weights at
+about 80% of the sparse peak of 4,096 dense MACs a cycle with INT8 or FP8
+output, bound by its loads: 52 KB a chunk (32 KB of A in 128 row reads, a
+16 KB value tile and a 4 KB index tile in long bursts) against 1,024 steps.
+With INT32 or FP32 output the store path bounds it at about 70%, because
+the last chunk of a block makes 64 KB of finals in 1,024 steps. The
+measured figures are in the README.
 
 Prior C
 -------
@@ -1081,8 +1180,9 @@ after the clock input, behind the delay buffers that clock tree synthesis
 put before the register clock root, so the 125 ps minimum input delay and
 144 ps of input path miss the 22.8 ps hold time. The flow's hold repair,
 which ran at a zero margin, left it, and neither the constraints nor the
-flow settings were changed for it. ``syn/config.mk`` now gives hold repair a
-margin of 20 ps for this reason, and no layout has been run with it yet.
+flow settings were changed for it. Hold repair has had a margin since, 20 ps
+for the later tmx_cmd, tmx_unpack and tmx_acc_lane layouts and 5 ps in
+``syn/config.mk`` now, and tmx_array has not been laid out again.
 
 The units that were not laid out are these:
 
