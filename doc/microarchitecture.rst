@@ -1173,6 +1173,12 @@ layout (about 10 flops, +1,140.5 ps alone in ``make sta-block
 SYN_BLOCK=acc_lane``), and tmx_seq its per-entry prior C flags and the
 next-chunk hold, and neither was laid out again.
 
+The README's layout table also holds later runs of tmx_cmd, tmx_unpack and
+tmx_acc_lane, whose areas are not in the table above. They are of this
+release's RTL before tmx_cmd was split into four modules and tmx_unpack
+gained its sparse decode, laid out with a hold repair margin of 20 ps. All
+other layouts ran at a zero margin.
+
 The tmx_array layout misses hold at the slow corner by 0.18 ps on exactly
 one path, from the input port ``s_dec_tag[7]`` to ``tag_reg[0][7]``, and the
 next worst hold path has +1.51 ps. The clock reaches that register 246 ps
@@ -1189,9 +1195,12 @@ The units that were not laid out are these:
 * tmx_seq (24,725 cells) and tmx_spm at 8 KB (35,899 cells and 8 macros).
   Both stop in clock tree synthesis, at a hold repair margin of 20 ps and
   of 5 ps, when hold repair reaches the flow's limit of added buffers. Their
-  ports' 5% minimum input delay is far shorter than the clock tree's delay
-  to the registers and macros that the inputs reach, so nearly 2,000
-  (tmx_seq) and 6,300 (tmx_spm) endpoints start short of hold.
+  ports' 5% minimum input delay lies 140 ps (tmx_seq) and 421 ps (tmx_spm,
+  at the macro write data) short of the clock tree's delay to the registers
+  and macros that the inputs reach, so nearly 2,000 (tmx_seq) and 6,300
+  (tmx_spm) endpoints start short of hold. At the 5 ps margin the worst hold
+  slack left when repair stops is −43.4 ps for tmx_seq after 5,289 hold
+  buffers and −273.7 ps for tmx_spm after 8,033.
 * tmx_acc is 54,127 cells at ``LANES=1``. The drain buffer's flop banks
   (21,620), the prior C entry flags (7,923) and the bias banks, drain control
   and step pipeline (12,764) scale with the 32-element block edge, not with

@@ -970,8 +970,16 @@ elements, FP4 scale pairs, scale rows of a second row group, parameter
 records and an im2col row with padding. It also runs random convolutions,
 K×N GEMMs and attention batches through the model alone, with every INT8
 one compared with ConvInteger or MatMulInteger and the floating-point ones
-through the exact-arithmetic check. ``make test`` runs the reference model
-alone through the Python cross-check as well.
+through the exact-arithmetic check. Random 2:4 sparse INT8 GEMMs and
+convolutions, packed and column-strided, go the same way: the script
+rebuilds two dense B halves from the value and index bytes, one for the
+first and one for the second kept value of each group, so that equal
+indices are summed, and compares the model with MatMulInteger or
+ConvInteger bit for bit. Sparse FP8 has no such check of its own. Its model
+results are compared with the model's dense FP8 results by the
+dense-equivalence runs, and where they cannot be (A specials at pruned
+positions) only by ``sparse_fp8_a_specials``. ``make test`` runs the
+reference model alone through the Python cross-check as well.
 
 Coverage
 --------
