@@ -1063,6 +1063,14 @@ a report of their own paths. The accumulator's two forwarding selects are
 compared a cycle early in every lane because one gate driving the select of
 all 64 lanes took 1,272 ps alone in a netlist without a buffer tree.
 
+Whole, the shipped build is 5,494,827 cells: tmx_array 3,396,444 with its
+64 lanes of 52,869, tmx_acc 792,342 with its lanes, tmx_dma 571,842,
+tmx_post 428,499, tmx_unpack 155,732, tmx_spm 94,284, tmx_cmd 28,041,
+tmx_seq 24,409, tmx_csr 2,815 and tmx_pmu 482. The layout build is 1,040,143
+cells: tmx_dma 444,238, tmx_array 212,875, tmx_post 129,172, tmx_acc
+105,270, tmx_spm 53,983, tmx_unpack 39,049, tmx_cmd 28,041, tmx_seq 24,584,
+tmx_csr 2,679 and tmx_pmu 251 (``make synth``).
+
 Every block of the shipped build was also timed alone by ``make sta-block``
 at the slow corner (SS, RVT) at 2.5 ns with ideal clocks, no wire load and
 30% of the cycle at every port. Cell counts include submodules, and the
