@@ -1243,6 +1243,9 @@ Limits of the checks
 * The accumulator unit test ``queue`` reaches its meet and wait points only
   because the testbench drives the ready signal between tmx_acc and tmx_post
   into them.
+* The transposer shape bins are counted from each job's descriptor as the
+  specification tiles it, not at the DMA's load command port, so a
+  sequencer that cut its loads differently would still hit them.
 * The single-lane tmx_acc of the reduced layout size passed 13 accumulator
   unit tests run by hand, which the test list does not run.
 
