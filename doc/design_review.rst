@@ -312,9 +312,11 @@ continue the numbering above.
        gives about 80% with INT8 or FP8 output and about 70% with INT32 or
        FP32 output.
      - ``utilization_sparse_int8_256`` and ``utilization_sparse_fp8_256``,
-       each with ``_2`` to ``_5`` (75% target), and
+       each with ``_2`` to ``_5`` (75% test limit), and
        ``utilization_sparse_int8_int32out_256`` and
-       ``utilization_sparse_fp8_fp32out_256`` (reported)
+       ``utilization_sparse_fp8_fp32out_256`` (reported), all with packed
+       weights. ``sp_index`` and ``sp_index_rate`` (DMA unit testbench)
+       load packed and column-strided index tiles
    * - 19
      - An E4M3 NaN or E5M2 infinity of A at a pruned position makes the dense
        job's group NaN (NaN or infinity times the stored zero), while the
@@ -328,7 +330,10 @@ continue the numbering above.
      - ``sparse_fp8_a_specials`` (A NaN and infinity at pruned and at kept
        positions, the model's row classes checked against the specification
        and the design against the model), ``sparse_random_chunks_a`` to
-       ``_c`` (generated specials at pruned and kept positions)
+       ``_c`` (generated specials at pruned and kept positions),
+       ``sparse_dense_equiv_a`` to ``_c`` (the dense twin only where no A
+       special sits at a pruned position), and ``sparse_fp8_specials``
+       (lane unit testbench)
    * - 20
      - With K = 102 the last group of a column holds positions 100 and 101,
        both nonzero, but a value tensor of K/2 = 51 bytes loses the second
@@ -340,7 +345,9 @@ continue the numbering above.
        at or past K meets the zeros that the realigner inserts for the K
        tail.
      - ``sparse_k_tail`` (both builds, K mod 4 of 1, 2 and 3 with both tail
-       values nonzero, K = 102 among them), ``sparse_conv_c3``
+       values nonzero, K = 102 among them), ``sparse_conv_c3``, and
+       ``sp_index`` (DMA unit testbench, value and index tiles of K = 102
+       and of every K mod 4)
    * - 21
      - A sparse chunk of 256 dense positions needs 8 KB of A per half in the
        layout build, whose A region holds 4 KB (one 128-byte chunk of 32
@@ -350,8 +357,9 @@ continue the numbering above.
        which in the layout build is 128 positions, 512 steps and a 512-byte
        index slot.
      - ``sparse_random_chunks_a``, ``_b`` and ``_c`` (random sparse jobs of
-       one to four chunks in the layout build), and every other layout-build
-       sparse test
+       one to four chunks in the layout build), ``sparse_random_a`` to
+       ``_d``, every other layout-build sparse test, and the scratchpad
+       testbench's sparse chunks in the layout build
    * - 22
      - A dense E4M3 job followed by a sparse E4M3 job with the same
        accumulation carries identical step tags, yet unpack, the lanes and
@@ -362,4 +370,6 @@ continue the numbering above.
        sparse half is complete only with both its value tile and its index
        tile.
      - ``sparse_dense_back_to_back`` (both builds, dense and sparse jobs of
-       the same formats in both orders with no gap)
+       the same formats in both orders with no gap), ``sparse_random_a`` to
+       ``_d``, ``sparse_dense_switch`` (lane unit testbench) and ``sparse``
+       (accumulator unit testbench)
