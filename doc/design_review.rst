@@ -315,8 +315,8 @@ continue the numbering above.
        each with ``_2`` to ``_5`` (75% test limit), and
        ``utilization_sparse_int8_int32out_256`` and
        ``utilization_sparse_fp8_fp32out_256`` (reported), all with packed
-       weights. ``sp_index`` and ``sp_index_rate`` (DMA unit testbench)
-       load packed and column-strided index tiles
+       weights, ``sp_index`` (DMA unit testbench, packed and column-strided
+       tiles) and ``sp_index_rate`` (packed index tile load rate)
    * - 19
      - An E4M3 NaN or E5M2 infinity of A at a pruned position makes the dense
        job's group NaN (NaN or infinity times the stored zero), while the
