@@ -1286,9 +1286,10 @@ Reference model (test-model)                          15          48            
 ====================================================  ==========  ============  =====
 
 The shipped simulator was not measured this way. The runs are small beside
-the builds. The 37 shipped tests take about 561 CPU seconds (the longest,
-``prior_c_ragged_ship``, 73) and the layout tests about 4 seconds each, as
-each test's ``cpu`` line reports. The unit bench runs take 68 (accumulator),
+the builds. When the list held 37 shipped tests they took about 561 CPU
+seconds (the longest, ``prior_c_ragged_ship``, 73) and the layout tests
+about 4 seconds each, as each test's ``cpu`` line reports. The list now
+holds 82 shipped tests, which were not timed together. The unit bench runs take 68 (accumulator),
 40 (DMA), 30 (lane), 23 (post-processor) and under 2 seconds (transposer,
 FIFO). A new shipped utilization run costs about 12 to 15 CPU seconds and a
 new layout test about 4.
