@@ -240,8 +240,8 @@ the layout build's 4,096 bits per half stay in flops. The index tile belongs
 to the B side, so a DMA write never meets a compute read of its RAM. If one
 did, compute would win and the cycle would count as a bank stall.
 
-An A-load step of a sparse sweep needs two lines from each of the eight A
-rows, sixteen lines from eight banks, which takes two bank reads. We read
+An A-load step of a sparse sweep needs two lines from each of its ``LANES``
+A rows, which the ``LANES`` A banks give in two reads. We read
 the lower line ``2ks`` as a pre-read (``m_pre_*``) in the cycle before the
 sweep's first step, and tmx_spm holds it in a register until the step's own
 read of line ``2ks + 1`` comes out, so tmx_unpack sees both lines in one
@@ -251,15 +251,16 @@ no A, so the pre-read shares its cycle and costs nothing. The first sweep of
 a chunk and a sweep after a wait pay one idle cycle, and after a sweep
 shorter than the update spacing the pre-read goes in the last gap cycle. A
 sparse first update of a prior C block sends its pre-read only once all of
-the block's C is in, because the per-entry C flags can still be cleared by a
-later C load and nothing would take a pre-read back. When the last dense
+the block's C is in. The per-entry C flags are cleared when any prior C load
+completes, and the seq proof cannot show that a flag survives until its
+update issues, while "all C in" is never taken back. When the last dense
 slice of a chunk is even, the upper A line of its last sparse slice lies
 wholly past K, and the step carries ``T_SPZHI`` so that tmx_unpack decodes
 that line as zeros instead of the stale bank contents.
 
 tmx_unpack decodes a sparse A row into 64 terms, the lower line into the
 usual slots and the upper one into the extra slots (``DR_XSLOT``), so the A
-row registers and their broadcast are twice as wide on sparse steps. A B
+row registers and their broadcast to the lanes have twice the dense width. A B
 column carries its 32 kept values in slots 0 to 31 and its index bits in
 ``DR_IDX``, which load on sparse steps only and hold on dense ones. In each
 lane, multiplier ``2p`` takes A term ``4p + i0`` and multiplier ``2p + 1``
