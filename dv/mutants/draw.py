@@ -109,14 +109,16 @@ def mutate(text, row):
 
 
 def add_rows(root, out, args):
-    """Append one new row per unit, on lines not yet in the table."""
+    """Append one new row per unit, on lines not yet in the table, and with
+    --since on lines changed since that reference only."""
     tests = dict(line.split("\t")[:2] for line in (root / args.tests).read_text().splitlines()
                  if line and not line.startswith("#"))
     lines = out.read_text().splitlines()
     taken = {(line.split("\t")[2], line.split("\t")[3]) for line in lines[1:]}
     row = max(int(line.split("\t")[0][1:]) for line in lines[1:]) + 1
+    only = changed_lines(root, args.since) if args.since else None
     for unit in args.add:
-        pool = [c for c in shuffle(candidates(root, [unit]), f"{args.seed}-add{row}")
+        pool = [c for c in shuffle(candidates(root, [unit], only), f"{args.seed}-add{row}")
                 if (c[1], str(c[2])) not in taken]
         _, path, number, text = pool[0]
         name, new = mutate(text, row)
@@ -172,7 +174,8 @@ def main():
     parser.add_argument("--add", nargs="*", default=None, metavar="UNIT",
                         help="add one row per named unit to the existing table")
     parser.add_argument("--since", metavar="REF",
-                        help="add rows drawn from the lines changed since this git reference")
+                        help="draw only from the lines changed since this git reference: "
+                        "a share of rows, or with --add one row per unit")
     args = parser.parse_args()
     root = pathlib.Path(args.root)
     out = root / args.out
