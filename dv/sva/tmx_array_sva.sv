@@ -12,7 +12,8 @@ module tmx_array_sva (
     m_gs_tag,
     m_gs_data,
     skip_valid,
-    skip_count
+    skip_count,
+    live
 );
 
   parameter integer LANES = 8;
@@ -33,6 +34,7 @@ module tmx_array_sva (
   input wire [NLANE*GS_LANE_W-1:0] m_gs_data;
   input wire skip_valid;
   input wire [7:0] skip_count;
+  input wire [2*NLANE-1:0] live;
 
   // Expected step pipeline, cleared by reset and flush like the design
   reg [ARRAY_LAT-1:0] valid_shadow;
@@ -40,7 +42,9 @@ module tmx_array_sva (
   reg [2*NLANE-1:0] zero_shadow[0:ARRAY_LAT-1];
   reg [ARRAY_LAT-1:0] split_shadow;
   reg [NLANE-1:0] busy_shadow[0:ARRAY_LAT-1];
+  reg [7:0] skips_shadow[0:ARRAY_LAT-1];
   wire [2*NLANE-1:0] zero_now;
+  wire [2*NLANE-1:0] skip_now;
   wire [FMT_W-1:0] fmt_now = s_dec_tag[T_FMT_A+:FMT_W];
   wire fp8_now = (fmt_now == FMT_E4M3) || (fmt_now == FMT_E5M2) || (fmt_now == FMT_MXE4M3) ||
       (fmt_now == FMT_MXE5M2);
@@ -55,14 +59,16 @@ module tmx_array_sva (
     end else begin
       valid_shadow <= {valid_shadow[ARRAY_LAT-2:0], s_dec_valid};
     end
-    tag_shadow[0]  <= s_dec_tag;
-    split_shadow   <= {split_shadow[ARRAY_LAT-2:0], split_now};
+    tag_shadow[0] <= s_dec_tag;
+    split_shadow <= {split_shadow[ARRAY_LAT-2:0], split_now};
     zero_shadow[0] <= zero_now;
     busy_shadow[0] <= busy_now;
+    skips_shadow[0] <= 8'($countones(skip_now));
     for (k = 1; k < ARRAY_LAT; k = k + 1) begin
-      tag_shadow[k]  <= tag_shadow[k-1];
-      zero_shadow[k] <= zero_shadow[k-1];
-      busy_shadow[k] <= busy_shadow[k-1];
+      tag_shadow[k]   <= tag_shadow[k-1];
+      zero_shadow[k]  <= zero_shadow[k-1];
+      busy_shadow[k]  <= busy_shadow[k-1];
+      skips_shadow[k] <= skips_shadow[k-1];
     end
   end
 
@@ -82,6 +88,32 @@ module tmx_array_sva (
   a_skip_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       skip_valid |-> skip_count != 8'd0 && 32'(skip_count) <= 2 * NLANE);
+
+  // A step's skipped groups are reported three cycles later, and only when
+  // there are some
+  a_skip_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid == (valid_shadow[2] && skips_shadow[2] != 8'd0));
+
+  a_skip_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid |-> skip_count == skips_shadow[2]);
+
+  // Zero and special flags over the A terms that a sparse group keeps: kept
+  // value v of the column multiplies dense position 4(v div 2) plus its
+  // index, from bits 1:0 of nibble v div 2 for even v and bits 3:2 for odd v
+  function automatic bit [1:0] kept_a_flags(logic [DEC_TERMS*DEC_TERM_W-1:0] terms,
+                                            logic [SPIDX_W-1:0] index, int first, int count);
+    bit zero = 1'b1;
+    bit special = 1'b0;
+    for (int v = first; v < first + count; v++) begin
+      int position = 4 * (v / 2) + int'(index[4*(v/2)+2*(v%2)+:2]);
+      logic [DEC_TERM_W-1:0] term = terms[DEC_TERM_W*position+:DEC_TERM_W];
+      if (!term[DT_ZERO]) zero = 1'b0;
+      if (term[DT_INF] || term[DT_NAN]) special = 1'b1;
+    end
+    return {special, zero};
+  endfunction
 
   // Both operands of a step are of one class (tmx_cmd rejects other pairs)
   function automatic int fmt_class(logic [FMT_W-1:0] fmt);
@@ -119,16 +151,39 @@ module tmx_array_sva (
         wire stage_busy;
 
         // Zero groups without specials or NaN scales, and masked lanes. Group
-        // 1 is zero on every step but FP4 and sparse FP8 steps.
+        // 1 is zero on every step but FP4 and sparse FP8 steps. On sparse
+        // steps A's flags cover only the A terms that the lane keeps: all 32
+        // kept values on INT8 steps, 16 per group on FP8 steps.
         for (g = 0; g < 2; g = g + 1) begin : g_group
           wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
           wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
+          wire [1:0] kept = kept_a_flags(
+              s_dec_rows[DROW_W*i+DR_TERM+:DEC_TERMS*DEC_TERM_W],
+              s_dec_cols[DROW_W*j+DR_IDX+:SPIDX_W],
+              split_now ? 16 * g : 0,
+              split_now ? 16 : 32
+          );
+          wire a_zero = s_dec_tag[T_SPARSE] ? kept[0] : a_group[DG_ZERO];
+          wire a_special = s_dec_tag[T_SPARSE] ? kept[1] : a_group[DG_SPC];
 
           assign zero_now[2*LANE+g] = !in_mask ||
-              (((a_group[DG_ZERO] && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_group[DG_SPC])) &&
+              (((a_zero && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_special)) &&
                a_group[DG_SCALE+:E8M0_W] != E8M0_NAN && b_group[DG_SCALE+:E8M0_W] != E8M0_NAN);
         end
         assign busy_now[LANE] = s_dec_valid && in_mask;
+        assign skip_now[2*LANE] = s_dec_valid && in_mask && zero_now[2*LANE];
+        assign skip_now[2*LANE+1] = s_dec_valid && in_mask && split_now && zero_now[2*LANE+1];
+
+        // Exactly the groups that are not skipped load, and both halves
+        // follow group 0 on steps with one group
+        a_live_group0 :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            s_dec_valid |-> live[2*LANE] == (in_mask && !zero_now[2*LANE]));
+
+        a_live_group1 :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            s_dec_valid |-> live[2*LANE+1] ==
+            (in_mask && !zero_now[split_now ? 2*LANE+1 : 2*LANE]));
 
         a_zero_group0_delivers_zero :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,7 +290,8 @@ bind tmx_array tmx_array_sva #(
     .m_gs_tag   (m_gs_tag),
     .m_gs_data  (m_gs_data),
     .skip_valid (skip_valid),
-    .skip_count (skip_count)
+    .skip_count (skip_count),
+    .live       (live)
 );
 
 bind tmx_lane tmx_lane_sva #(

@@ -2,10 +2,11 @@
 // column j and produces the group sums of output element (i, j) of the step's
 // sub-tile, ARRAY_LAT cycles after the step arrives. A group whose A or B
 // group is all zero, or a lane that the step masks off, keeps its operands and
-// pipeline still and delivers an exact zero. The two groups of an FP4 step
-// skip on their own, and so do the two groups of a sparse FP8 step. The
-// valid, tag and per-lane control bits travel beside the lanes on the
-// free-running clock.
+// pipeline still and delivers an exact zero. On sparse steps A's side of that
+// rule looks only at the A terms that column j's indices select for the lane.
+// The two groups of an FP4 step skip on their own, and so do the two groups of
+// a sparse FP8 step. The valid, tag and per-lane control bits travel beside
+// the lanes on the free-running clock.
 module tmx_array (
     clk,
     rst_n,
@@ -35,6 +36,7 @@ module tmx_array (
 
   localparam integer COUNT_W = 8;
   localparam integer ROW_COUNT_W = $clog2(2 * LANES + 1);
+  localparam integer HALF = MULTS / 2;
 
   input wire clk;
   input wire rst_n;
@@ -87,7 +89,7 @@ module tmx_array (
   // Per-lane step decision. A group is skipped when either operand's group
   // is all zero, unless the other one holds an infinity or NaN or a scale is
   // NaN. Group 1 only exists on FP4 and sparse FP8 steps.
-  genvar i, j, g, k;
+  genvar i, j, g, k, s;
 
   // Sparse A rows hold 2*DEC_SLOTS dense terms, the upper half in the extra
   // slots. A lane of MULTS multipliers takes terms MULTS to 2*MULTS-1 as its
@@ -104,25 +106,68 @@ module tmx_array (
     end
   endgenerate
 
+  // Zero and special flags of the dense A terms a lane can select
+  wire [2*MULTS-1:0] a_term_zero[0:LANES-1];
+  wire [2*MULTS-1:0] a_term_special[0:LANES-1];
+
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_term_flags
+      for (k = 0; k < 2 * MULTS; k = k + 1) begin : g_term
+        wire [DEC_TERM_W-1:0] term = s_dec_rows[DROW_W*i+DR_TERM+DEC_TERM_W*k+:DEC_TERM_W];
+
+        assign a_term_zero[i][k] = term[DT_ZERO];
+        assign a_term_special[i][k] = term[DT_INF] || term[DT_NAN];
+      end
+    end
+  endgenerate
+
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       for (j = 0; j < LANES; j = j + 1) begin : g_col
         localparam integer LANE = i * LANES + j;
         wire active = s_dec_valid && row_mask[i] && col_mask[j];
         wire [1:0] zero_group;
+        wire [2*MULTS-1:0] index = s_dec_cols[DROW_W*j+DR_IDX+:2*MULTS];
+        wire [MULTS-1:0] kept_zero;
+        wire [MULTS-1:0] kept_special;
         wire lane_clk;
         wire [GS_LANE_W-1:0] lane_gs;
         wire [DEC_GRP*E8M0_W-1:0] a_scales;
         wire [DEC_GRP*E8M0_W-1:0] b_scales;
+
+        // Kept A terms, picked as the lane's sparse select picks them:
+        // multiplier s takes term 4(s/2) plus its 2-bit index
+        for (s = 0; s < MULTS; s = s + 1) begin : g_kept
+          localparam integer BASE = 4 * (s / 2);
+          wire [1:0] position = index[2*s+:2];
+          wire [3:0] zeros = a_term_zero[i][BASE+:4];
+          wire [3:0] specials = a_term_special[i][BASE+:4];
+
+          assign kept_zero[s] = zeros[position];
+          assign kept_special[s] = specials[position];
+        end
+
+        // An INT8 step has one group over every multiplier, and a sparse FP8
+        // step one per lane half
+        wire low_zero = &kept_zero[HALF-1:0];
+        wire high_zero = &kept_zero[MULTS-1:HALF];
+        wire low_special = |kept_special[HALF-1:0];
+        wire high_special = |kept_special[MULTS-1:HALF];
+        wire [1:0] kept_group_zero = {high_zero, split_step ? low_zero : low_zero && high_zero};
+        wire [1:0] kept_group_special = {
+          high_special, split_step ? low_special : low_special || high_special
+        };
 
         for (g = 0; g < DEC_GRP; g = g + 1) begin : g_group
           wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
           wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
           wire scale_nan = (a_group[DG_SCALE+:E8M0_W] == E8M0_NAN) ||
               (b_group[DG_SCALE+:E8M0_W] == E8M0_NAN);
+          wire a_zero = sparse_step ? kept_group_zero[g] : a_group[DG_ZERO];
+          wire a_special = sparse_step ? kept_group_special[g] : a_group[DG_SPC];
 
-          assign zero_group[g] = ((a_group[DG_ZERO] && !b_group[DG_SPC]) ||
-                                  (b_group[DG_ZERO] && !a_group[DG_SPC])) && !scale_nan;
+          assign zero_group[g] = ((a_zero && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_special)) &&
+              !scale_nan;
           assign a_scales[E8M0_W*g+:E8M0_W] = a_group[DG_SCALE+:E8M0_W];
           assign b_scales[E8M0_W*g+:E8M0_W] = b_group[DG_SCALE+:E8M0_W];
         end

@@ -205,8 +205,8 @@ module tb_lane;
 
     // Sparse steps: 64 dense A positions (the upper line reads as zeros past
     // K), 32 kept B values and their indices. INT8 is one group, FP8 two. A
-    // group skips under the dense rule, with A's group taken over all of its
-    // dense positions and B's over its kept values.
+    // group skips under the dense rule, taken over its kept B values and the
+    // A elements that they select, so pruned A elements never count.
     function lane_expect apply_sparse(lane_step step);
       lane_expect e = new;
       bit [FMT_W-1:0] fmt_a = step.tag[T_FMT_A+:FMT_W];
@@ -232,14 +232,16 @@ module tb_lane;
             v[t] = {8'd0, step.b[j][t]};
           end
           for (int g = 0; g < groups; g++) begin
-            int a_first = (groups == 1) ? 0 : TERMS * g;
-            int a_count = (groups == 1) ? 2 * TERMS : TERMS;
             int v_first = (groups == 1) ? 0 : TERMS / 2 * g;
             int v_count = (groups == 1) ? TERMS : TERMS / 2;
-            bit [15:0] ea[] = new[a_count];
+            bit [15:0] ea[] = new[v_count];
             bit [15:0] eb[] = new[v_count];
-            for (int k = 0; k < a_count; k++) ea[k] = a[a_first+k];
-            for (int k = 0; k < v_count; k++) eb[k] = v[v_first+k];
+            for (int k = 0; k < v_count; k++) begin
+              int kept = v_first + k;
+              int position = 4 * (kept / 2) + int'(step.idx[j][4*(kept/2)+2*(kept%2)+:2]);
+              ea[k] = a[position];
+              eb[k] = v[kept];
+            end
             if ((all_zero(
                     fmt_a, ea
                 ) && !any_special(
@@ -355,6 +357,13 @@ module tb_lane;
   localparam integer SPA_KEPT = 2;
   localparam integer SPA_ANY = 3;
 
+  // Rows of pruned_rows keep dense positions 0 and 1 of every group of four,
+  // which every column's indices then select. PRUNE_ZERO gives them zero
+  // kept and nonzero pruned elements, PRUNE_SPECIAL finite kept elements and
+  // an infinity or NaN at every pruned position (FP8).
+  localparam integer PRUNE_ZERO = 0;
+  localparam integer PRUNE_SPECIAL = 1;
+
   // Byte choices
   localparam integer FILL_DENSE = 0;
   localparam integer FILL_SPARSE = 1;
@@ -379,6 +388,12 @@ module tb_lane;
   function automatic bit [7:0] finite_byte(bit [FMT_W-1:0] fmt);
     bit [7:0] v = 8'($urandom);
     if (is_fp8(fmt)) while (!fp8_finite(v, is_e5m2(fmt))) v = 8'($urandom);
+    return v;
+  endfunction
+
+  function automatic bit [7:0] nonzero_byte(bit [FMT_W-1:0] fmt);
+    bit [7:0] v = finite_byte(fmt);
+    while (v[6:0] == 7'h00 && (is_fp8(fmt) || v[7] == 1'b0)) v = finite_byte(fmt);
     return v;
   endfunction
 
@@ -546,6 +561,8 @@ module tb_lane;
   int b_special_pct;
   int b_zero_group_pct;
   int b_pair_zero_pct;
+  bit [LANES-1:0] pruned_rows;
+  int pruned_mode;
 
   task automatic drive_idle();
     line_valid = 0;
@@ -613,7 +630,10 @@ module tb_lane;
       bit [3:0] marked = special[4*q+:4];
       bit [1:0] p0 = 2'($urandom);
       bit [1:0] p1 = 2'($urandom);
-      if (a_special_at == SPA_PRUNED && marked != 4'hF) begin
+      if (pruned_rows != '0) begin
+        p0 = 2'($urandom_range(1));
+        p1 = 2'($urandom_range(1));
+      end else if (a_special_at == SPA_PRUNED && marked != 4'hF) begin
         while (marked[p0]) p0 = 2'($urandom);
         while (marked[p1]) p1 = 2'($urandom);
       end else if (a_special_at == SPA_KEPT && marked != 4'h0) begin
@@ -645,6 +665,14 @@ module tb_lane;
       a_scale_keep[i] = scale_bytes(fmt_a);
       for (int t = 0; t < 2 * TERMS; t++)
       row[t] = zero_row ? zero_byte(fmt_a) : fill_byte(a_fill, fmt_a);
+      if (pruned_rows[i]) begin
+        for (int t = 0; t < 2 * TERMS; t++) begin
+          if (t % 4 < 2)
+            row[t] = (pruned_mode == PRUNE_ZERO) ? zero_byte(fmt_a) : nonzero_byte(fmt_a);
+          else if (pruned_mode == PRUNE_SPECIAL && is_fp8(fmt_a)) row[t] = special_byte(fmt_a);
+          else row[t] = nonzero_byte(fmt_a);
+        end
+      end
       if (is_fp8(
               fmt_a
           ) && !zero_row && a_special_at != SPA_NONE && $urandom_range(
@@ -790,6 +818,8 @@ module tb_lane;
     b_special_pct = 0;
     b_zero_group_pct = 0;
     b_pair_zero_pct = 0;
+    pruned_rows = '0;
+    pruned_mode = PRUNE_ZERO;
     enable_all = 0;
   endtask
 
@@ -961,6 +991,8 @@ module tb_lane;
     DO_B_SPECIAL_PCT,
     DO_B_ZERO_GROUP_PCT,
     DO_B_PAIR_ZERO_PCT,
+    DO_PRUNED_ROWS,
+    DO_PRUNED_MODE,
     DO_SWEEPS,
     DO_BUBBLES,
     DO_WATCH,
@@ -1359,6 +1391,35 @@ module tb_lane;
     add(DO_SWEEPS, 1);
     add(DO_FINISH, 0, "sparse_skip_isolation");
 
+    // Lane row 0 selects only zero A elements while its pruned ones are
+    // nonzero, so its lanes skip and must not move. Then every row carries
+    // infinities and NaNs at pruned positions only, and zero B columns must
+    // still skip against them.
+    add(DO_DEFAULTS);
+    add(DO_SPARSE, SPARSE_ON);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_PRUNED_ROWS, 1);
+    add(DO_WATCH, WATCH_ROWS01);
+    add(DO_SWEEPS, 1);
+    add(DO_KIND, KIND_FP8);
+    add(DO_BUBBLE_PCT, 40);
+    add(DO_SWEEPS, 1);
+    add(DO_BUBBLES, ARRAY_LAT + 2);
+    add(DO_CHECK_SKIP);
+    add(DO_PRUNED_ROWS, ALL);
+    add(DO_PRUNED_MODE, PRUNE_SPECIAL);
+    add(DO_ZERO_COLS_PCT, 40);
+    add(DO_B_ZERO_GROUP_PCT, 40);
+    add(DO_SWEEPS, 3);
+    add(DO_RANDOM_MASKS, 1);
+    add(DO_PRUNED_ROWS, 32'h5555_5555 & ALL);
+    add(DO_PRUNED_MODE, PRUNE_ZERO);
+    add(DO_SWEEPS, 2);
+    add(DO_KIND, KIND_INT8);
+    add(DO_SWEEPS, 2);
+    add(DO_FINISH, 0, "sparse_kept_zero_skips");
+
     // Single lanes of 32, 4 and 2 multipliers
     add(DO_SINGLE_LANES);
   endfunction
@@ -1468,6 +1529,8 @@ module tb_lane;
         DO_B_SPECIAL_PCT: b_special_pct = plan[p].arg;
         DO_B_ZERO_GROUP_PCT: b_zero_group_pct = plan[p].arg;
         DO_B_PAIR_ZERO_PCT: b_pair_zero_pct = plan[p].arg;
+        DO_PRUNED_ROWS: pruned_rows = LANES'(plan[p].arg);
+        DO_PRUNED_MODE: pruned_mode = plan[p].arg;
         DO_SWEEPS: repeat (plan[p].arg) sweep();
         DO_BUBBLES: bubbles(plan[p].arg);
         DO_WATCH: set_watch(plan[p].arg);
