@@ -36,7 +36,6 @@ module tmx_array (
 
   localparam integer COUNT_W = 8;
   localparam integer ROW_COUNT_W = $clog2(2 * LANES + 1);
-  localparam integer HALF = MULTS / 2;
 
   input wire clk;
   input wire rst_n;
@@ -89,7 +88,7 @@ module tmx_array (
   // Per-lane step decision. A group is skipped when either operand's group
   // is all zero, unless the other one holds an infinity or NaN or a scale is
   // NaN. Group 1 only exists on FP4 and sparse FP8 steps.
-  genvar i, j, g, k, s;
+  genvar i, j, g, k;
 
   // Sparse A rows hold 2*DEC_SLOTS dense terms, the upper half in the extra
   // slots. A lane of MULTS multipliers takes terms MULTS to 2*MULTS-1 as its
@@ -106,17 +105,29 @@ module tmx_array (
     end
   endgenerate
 
-  // Zero and special flags of the dense A terms a lane can select
-  wire [2*MULTS-1:0] a_term_zero[0:LANES-1];
+  // Per-term flags of every A row, and the dense positions that the indices
+  // of every B column select (two of each group of four, as the lane's 4:1
+  // select picks them). A sparse group of lane (i, j) keeps only the A terms
+  // in both sets.
+  wire [2*MULTS-1:0] a_term_live[0:LANES-1];
   wire [2*MULTS-1:0] a_term_special[0:LANES-1];
+  wire [2*MULTS-1:0] kept_mask[0:LANES-1];
 
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_term_flags
       for (k = 0; k < 2 * MULTS; k = k + 1) begin : g_term
         wire [DEC_TERM_W-1:0] term = s_dec_rows[DROW_W*i+DR_TERM+DEC_TERM_W*k+:DEC_TERM_W];
 
-        assign a_term_zero[i][k] = term[DT_ZERO];
+        assign a_term_live[i][k] = !term[DT_ZERO];
         assign a_term_special[i][k] = term[DT_INF] || term[DT_NAN];
+      end
+    end
+
+    for (j = 0; j < LANES; j = j + 1) begin : g_kept_mask
+      for (k = 0; k < MULTS / 2; k = k + 1) begin : g_quad
+        wire [3:0] pair = s_dec_cols[DROW_W*j+DR_IDX+4*k+:4];
+
+        assign kept_mask[j][4*k+:4] = (4'b0001 << pair[1:0]) | (4'b0001 << pair[3:2]);
       end
     end
   endgenerate
@@ -127,32 +138,20 @@ module tmx_array (
         localparam integer LANE = i * LANES + j;
         wire active = s_dec_valid && row_mask[i] && col_mask[j];
         wire [1:0] zero_group;
-        wire [2*MULTS-1:0] index = s_dec_cols[DROW_W*j+DR_IDX+:2*MULTS];
-        wire [MULTS-1:0] kept_zero;
-        wire [MULTS-1:0] kept_special;
         wire lane_clk;
         wire [GS_LANE_W-1:0] lane_gs;
         wire [DEC_GRP*E8M0_W-1:0] a_scales;
         wire [DEC_GRP*E8M0_W-1:0] b_scales;
 
-        // Kept A terms, picked as the lane's sparse select picks them:
-        // multiplier s takes term 4(s/2) plus its 2-bit index
-        for (s = 0; s < MULTS; s = s + 1) begin : g_kept
-          localparam integer BASE = 4 * (s / 2);
-          wire [1:0] position = index[2*s+:2];
-          wire [3:0] zeros = a_term_zero[i][BASE+:4];
-          wire [3:0] specials = a_term_special[i][BASE+:4];
-
-          assign kept_zero[s] = zeros[position];
-          assign kept_special[s] = specials[position];
-        end
-
-        // An INT8 step has one group over every multiplier, and a sparse FP8
-        // step one per lane half
-        wire low_zero = &kept_zero[HALF-1:0];
-        wire high_zero = &kept_zero[MULTS-1:HALF];
-        wire low_special = |kept_special[HALF-1:0];
-        wire high_special = |kept_special[MULTS-1:HALF];
+        // Kept A terms. An INT8 step has one group over every multiplier,
+        // and a sparse FP8 step one per lane half, whose multipliers take
+        // the lower and the upper MULTS dense positions.
+        wire [2*MULTS-1:0] kept_live = a_term_live[i] & kept_mask[j];
+        wire [2*MULTS-1:0] kept_special = a_term_special[i] & kept_mask[j];
+        wire low_zero = ~|kept_live[MULTS-1:0];
+        wire high_zero = ~|kept_live[2*MULTS-1:MULTS];
+        wire low_special = |kept_special[MULTS-1:0];
+        wire high_special = |kept_special[2*MULTS-1:MULTS];
         wire [1:0] kept_group_zero = {high_zero, split_step ? low_zero : low_zero && high_zero};
         wire [1:0] kept_group_special = {
           high_special, split_step ? low_special : low_special || high_special
