@@ -2,10 +2,11 @@
 // column j and produces the group sums of output element (i, j) of the step's
 // sub-tile, ARRAY_LAT cycles after the step arrives. A group whose A or B
 // group is all zero, or a lane that the step masks off, keeps its operands and
-// pipeline still and delivers an exact zero. The two groups of an FP4 step
-// skip on their own, and so do the two groups of a sparse FP8 step. The
-// valid, tag and per-lane control bits travel beside the lanes on the
-// free-running clock.
+// pipeline still and delivers an exact zero. On sparse steps A's side of that
+// rule looks only at the A terms that column j's indices select for the lane.
+// The two groups of an FP4 step skip on their own, and so do the two groups of
+// a sparse FP8 step. The valid, tag and per-lane control bits travel beside
+// the lanes on the free-running clock.
 module tmx_array (
     clk,
     rst_n,
@@ -104,6 +105,33 @@ module tmx_array (
     end
   endgenerate
 
+  // Per-term flags of every A row, and the dense positions that the indices
+  // of every B column select (two of each group of four, as the lane's 4:1
+  // select picks them). A sparse group of lane (i, j) keeps only the A terms
+  // in both sets.
+  wire [2*MULTS-1:0] a_term_live[0:LANES-1];
+  wire [2*MULTS-1:0] a_term_special[0:LANES-1];
+  wire [2*MULTS-1:0] kept_mask[0:LANES-1];
+
+  generate
+    for (i = 0; i < LANES; i = i + 1) begin : g_term_flags
+      for (k = 0; k < 2 * MULTS; k = k + 1) begin : g_term
+        wire [DEC_TERM_W-1:0] term = s_dec_rows[DROW_W*i+DR_TERM+DEC_TERM_W*k+:DEC_TERM_W];
+
+        assign a_term_live[i][k] = !term[DT_ZERO];
+        assign a_term_special[i][k] = term[DT_INF] || term[DT_NAN];
+      end
+    end
+
+    for (j = 0; j < LANES; j = j + 1) begin : g_kept_mask
+      for (k = 0; k < MULTS / 2; k = k + 1) begin : g_quad
+        wire [3:0] pair = s_dec_cols[DROW_W*j+DR_IDX+4*k+:4];
+
+        assign kept_mask[j][4*k+:4] = (4'b0001 << pair[1:0]) | (4'b0001 << pair[3:2]);
+      end
+    end
+  endgenerate
+
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_row
       for (j = 0; j < LANES; j = j + 1) begin : g_col
@@ -115,14 +143,30 @@ module tmx_array (
         wire [DEC_GRP*E8M0_W-1:0] a_scales;
         wire [DEC_GRP*E8M0_W-1:0] b_scales;
 
+        // Kept A terms. An INT8 step has one group over every multiplier,
+        // and a sparse FP8 step one per lane half, whose multipliers take
+        // the lower and the upper MULTS dense positions.
+        wire [2*MULTS-1:0] kept_live = a_term_live[i] & kept_mask[j];
+        wire [2*MULTS-1:0] kept_special = a_term_special[i] & kept_mask[j];
+        wire low_zero = ~|kept_live[MULTS-1:0];
+        wire high_zero = ~|kept_live[2*MULTS-1:MULTS];
+        wire low_special = |kept_special[MULTS-1:0];
+        wire high_special = |kept_special[2*MULTS-1:MULTS];
+        wire [1:0] kept_group_zero = {high_zero, split_step ? low_zero : low_zero && high_zero};
+        wire [1:0] kept_group_special = {
+          high_special, split_step ? low_special : low_special || high_special
+        };
+
         for (g = 0; g < DEC_GRP; g = g + 1) begin : g_group
           wire [DEC_GRP_W-1:0] a_group = s_dec_rows[DROW_W*i+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
           wire [DEC_GRP_W-1:0] b_group = s_dec_cols[DROW_W*j+DR_GRP+DEC_GRP_W*g+:DEC_GRP_W];
           wire scale_nan = (a_group[DG_SCALE+:E8M0_W] == E8M0_NAN) ||
               (b_group[DG_SCALE+:E8M0_W] == E8M0_NAN);
+          wire a_zero = sparse_step ? kept_group_zero[g] : a_group[DG_ZERO];
+          wire a_special = sparse_step ? kept_group_special[g] : a_group[DG_SPC];
 
-          assign zero_group[g] = ((a_group[DG_ZERO] && !b_group[DG_SPC]) ||
-                                  (b_group[DG_ZERO] && !a_group[DG_SPC])) && !scale_nan;
+          assign zero_group[g] = ((a_zero && !b_group[DG_SPC]) || (b_group[DG_ZERO] && !a_special)) &&
+              !scale_nan;
           assign a_scales[E8M0_W*g+:E8M0_W] = a_group[DG_SCALE+:E8M0_W];
           assign b_scales[E8M0_W*g+:E8M0_W] = b_group[DG_SCALE+:E8M0_W];
         end
