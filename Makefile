@@ -104,6 +104,7 @@ formal:
 	sby -f --prefix $(BUILD)/formal/cmd dv/formal/tmx_cmd.sby
 	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby $(LANE_TASKS)
 	sby -f --prefix $(BUILD)/formal/align_equiv dv/formal/tmx_dma_rd_align_equiv.sby
+	sby -f --prefix $(BUILD)/formal/array_skip dv/formal/tmx_array_skip.sby
 
 formal-full: formal
 	sby -f --prefix $(BUILD)/formal/lane dv/formal/tmx_lane.sby $(LANE_FULL_TASKS)

@@ -125,7 +125,9 @@ def result(name, value, unit, target, met):
 def check(words, load):
     kind, name = words[0], words[1]
     if kind == "ratio":
-        scopes, select, path, reference, limit = words[2], words[3], words[4], words[5], float(words[6])
+        scopes, select, path, reference = words[2], words[3], words[4], words[5]
+        # a limit of "none" reports the ratio without a target
+        limit = None if words[6] == "none" else float(words[6])
         measured = selected(load(path), scopes, select)
         base = selected(load(reference), scopes, select)
         if not base or sum(base.values()) == 0:
@@ -138,6 +140,9 @@ def check(words, load):
         lanes_base = per_lane(base)
         for lane in sorted(lanes_base):
             print(f"INFO {name}: {lane} {lanes_measured.get(lane, 0)} of {lanes_base[lane]}")
+        if limit is None:
+            print(f"RESULT {name} = {ratio:.2f} % (no stated target)")
+            return True
         result(name, ratio, "%", f"<= {limit:g}", ratio <= limit)
         return ratio <= limit
     if kind == "zero":
