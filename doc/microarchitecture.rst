@@ -279,14 +279,21 @@ group 0 on the first adder and group 1 on the second, in series as for FP4,
 so the two join lower K first with one rounding each.
 
 Zero skipping keeps the dense rule per group: a group is skipped when either
-operand group is all zero and the other holds no infinity or NaN. For a
-sparse step the B group is the kept values (all 32 for INT8, 16 per FP8
-group) and the A group is every dense position of the group, kept or pruned
-(64 for INT8, 32 per FP8 group). An A infinity or NaN at a pruned position
-therefore stops a group of zero kept values from skipping, although the
-group sum is exactly zero either way. This costs toggles only in that rare
-case and keeps the flags independent of the indices. ``CNT_ZERO_SKIP``
-counts the two FP8 groups separately.
+operand group is all zero and the other holds no infinity or NaN. On a sparse
+step both groups are the kept terms. The B group is the kept values (all 32
+for INT8, 16 per FP8 group). For the A group, tmx_array turns the index pairs
+of each B column once into a mask of the dense positions they select (two of
+every group of four), and lane (i, j) masks A row i's per-term zero and
+infinity or NaN flags with column j's mask and reduces them over the 64
+positions of an INT8 step or over each half of 32 of an FP8 step. A group
+whose kept A terms are all zero is therefore skipped even when a pruned A
+term is not, and an A infinity or NaN at a pruned position never keeps a zero
+B group running. The decision is made in the same cycle as the dense one,
+and its longest path, from a B index bit through the mask and the
+reductions into the lane's B load, leaves 844.6 ps of slack at 2.5 ns
+(``make synth-block-array`` and ``make sta-block SYN_BLOCK=array``).
+``CNT_ZERO_SKIP`` counts the two FP8 groups separately. The A-row group flags
+that tmx_unpack still forms on sparse steps are not used by the lanes.
 
 The sparse bit travels in every step tag (``T_SPARSE``). tmx_unpack, the
 lanes and tmx_acc take it from the tag, so a dense and a sparse chunk of the
