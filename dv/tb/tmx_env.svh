@@ -1621,9 +1621,11 @@ class tmx_env;
   // Expected image for the jobs from head up to the tail
   function tmx_ring_result predict();
     tmx_ring_result result = model.run(ring_base, ring_size, head, tail);
+    tmx_desc run_descs[$];
     axi.written.delete();
     for (int unsigned index = head; index != result.head; index = advance(index)) begin
       tmx_desc desc = model.decode(ring_base + addr_t'(DESC_BYTES * index), index);
+      run_descs.push_back(desc);
       cov.sample(desc, blk, chunk_bytes);
       trans_cov.sample(desc, blk, model.chunk_elements(desc.fmt_b));
       if (fp_jobs.exists(index)) begin
@@ -1631,6 +1633,7 @@ class tmx_env;
         fp_cov.sample_outputs(fp_jobs[index], model.image);
       end
     end
+    trans_cov.sample_ring(run_descs);
     // Every generated job is an accepted combination, so a rejection here is a model fault
     if (result.err_code != ERR_NONE && fp_jobs.exists(result.err_index))
       tmx_report::error($sformatf(

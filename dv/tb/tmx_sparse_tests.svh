@@ -56,6 +56,7 @@ class tmx_sparse_tests extends tmx_ring_tests;
       "reject_sparse": test_reject_sparse();
       "sparse_dense_back_to_back": test_sparse_back_to_back();
       "sparse_random_chunks": test_sparse_random_chunks();
+      "sparse_dense_equiv_sweep": test_sparse_equiv_sweep();
       "latency_sparse_64x64x64": test_sparse_latency64();
       "utilization_sparse_int8_256":
       test_util_sparse(PAIR_INT8, ACC_INT32, OUT_INT8, "int8_int8_out", 75.0);
@@ -696,8 +697,9 @@ class tmx_sparse_tests extends tmx_ring_tests;
       stop_sparse_job(second, "second job");
       env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT);
       env.axi.stop_cycle = ctl.cycle;
+      // The round tests nothing of its own when the reads ended first
       if (reads_on(INDEX_ID) == 0)
-        tmx_report::info($sformatf("%s: index reads done before the abort took effect", label));
+        tmx_report::error($sformatf("%s: index reads done before the abort took effect", label));
       wait_stop(label, IRQ_ABORT);
       settle_halt(label, ERR_ABORT);
       begin
@@ -869,17 +871,17 @@ class tmx_sparse_tests extends tmx_ring_tests;
   // to back with no gap: dense, sparse, sparse, dense, sparse, dense, dense,
   // sparse, which covers every order of the two kinds
   task automatic test_sparse_back_to_back();
-    tmx_pair_e pairs[4] = '{PAIR_INT8, PAIR_FP8, PAIR_FP8, PAIR_FP8};
+    tmx_pair_e pairs[5] = '{PAIR_INT8, PAIR_FP8, PAIR_FP8, PAIR_FP8, PAIR_FP8};
     bit order[8] = '{0, 1, 1, 0, 1, 0, 0, 1};
     full_semantics();
     memory_mode_from_plusargs();
     start(10);
     foreach (pairs[p]) begin
       tmx_gemm_job jobs[$];
-      bit a_e5m2 = (p == 2);
-      bit b_e5m2 = (p == 3);
+      bit a_e5m2 = (p == 2 || p == 4);
+      bit b_e5m2 = (p == 3 || p == 4);
       int fmt_d = (p == 0) ? OUT_INT8 : (p == 1) ? OUT_E4M3 : OUT_FP32;
-      int acc = (p == 0) ? ACC_INT32 : (p == 3) ? ACC_FP16 : ACC_FP32;
+      int acc = (p == 0) ? ACC_INT32 : (p >= 3) ? ACC_FP16 : ACC_FP32;
       int unsigned depth = env.chunk_bytes + 40 + 8 * p;
       foreach (order[i]) begin
         tmx_fp_job job = fp_job(pairs[p], a_e5m2, b_e5m2, acc, env.blk + 3, env.blk, depth, fmt_d, INIT_BIAS);
@@ -897,11 +899,12 @@ class tmx_sparse_tests extends tmx_ring_tests;
   // ragged edges, every pattern, packed and column-strided B, and dense jobs
   // of the same formats between them
   task automatic test_sparse_random_chunks();
+    tmx_pair_e dense_pairs[7] = '{PAIR_FP16, PAIR_MXFP4, PAIR_MX8, PAIR_BF16, PAIR_FP4, PAIR_INT8, PAIR_FP8};
     int batches;
     if (!$value$plusargs("BATCHES=%d", batches)) batches = 4;
     full_semantics();
     memory_mode_from_plusargs();
-    start(8);
+    start(12);
     for (int b = 0; b < batches; b++) begin
       tmx_gemm_job jobs[$];
       int count = 2 + $urandom_range(2);
@@ -921,19 +924,132 @@ class tmx_sparse_tests extends tmx_ring_tests;
         end
         random_pattern(job);
         jobs.push_back(job);
-        // A dense job of the same formats follows now and then
+        // A dense job of the same formats follows now and then, or comes first
         if ($urandom_range(2) == 0) begin
           tmx_fp_job dense = fp_job(pair, job.fmt_a == FMT_E5M2, job.fmt_b == FMT_E5M2, job.acc,
                                     1 + $urandom_range(env.blk), 1 + $urandom_range(env.blk),
                                     1 + $urandom_range(2 * env.chunk_bytes), job.fmt_d, INIT_ZERO);
-          jobs.push_back(dense);
+          if ($urandom_range(1)) jobs.push_back(dense);
+          else jobs.insert(jobs.size() - 1, dense);
         end
+      end
+      // Two dense jobs of other pairs, which walk through all seven pairs
+      // every four batches
+      for (int i = 0; i < 2; i++) begin
+        tmx_pair_e pair = dense_pairs[(2 * b + i) % 7];
+        tmx_fp_job dense = fp_job(pair, $urandom_range(1), $urandom_range(1), ACC_FP32,
+                                  1 + $urandom_range(env.blk + 4), 1 + $urandom_range(env.blk + 4),
+                                  1 + $urandom_range(env.chunk_bytes + 40), OUT_FP32);
+        if (pair == PAIR_INT8) begin
+          dense.acc = ACC_INT32;
+          dense.fmt_d = OUT_INT32;
+        end else begin
+          dense.acc = $urandom_range(1) ? ACC_FP16 : ACC_FP32;
+          dense.fmt_d = $urandom_range(OUT_MXFP4, OUT_FP32);
+        end
+        dense.make_params();
+        jobs.insert($urandom_range(jobs.size()), dense);
       end
       last_irq(jobs);
       env.submit(jobs);
       env.run_and_check($sformatf("random chunks batch %0d", b), 1000000);
       if ($urandom_range(3) == 0) env.axi.set_mode_random($urandom_range(5));
     end
+  endtask
+
+  // Dense equivalence over every pair, accumulation and output
+
+  // A sparse job of one combination with distinct indices and no A infinity
+  // or NaN at a pruned position, a GEMM or now and then a convolution
+  function tmx_fp_job equiv_job(tmx_pair_e pair, bit a_e5m2, bit b_e5m2, int acc, int fmt_d);
+    tmx_profile_e profiles[5] = '{PROF_TYPICAL, PROF_WIDE, PROF_SUBNORMAL, PROF_SPARSE, PROF_EXTREME};
+    tmx_sp_pattern_e patterns[3] = '{SP_RANDOM, SP_ZERO_GROUPS, SP_ONE_NONZERO};
+    tmx_fp_job job;
+    if ($urandom_range(3) == 0) begin
+      job = sparse_conv(pair, 3 + $urandom_range(4), 1 + $urandom_range(40), 1 + $urandom_range(env.blk + 8),
+                        1 + $urandom_range(1));
+      job.init = $urandom_range(INIT_BIAS, INIT_ZERO);
+    end else begin
+      job = sparse_gemm(pair, a_e5m2, b_e5m2, 1 + $urandom_range(env.blk + 8), 1 + $urandom_range(env.blk + 8),
+                        1 + $urandom_range(2 * env.chunk_bytes + 40), fmt_d, $urandom_range(INIT_PRIOR, INIT_ZERO));
+      if (pair == PAIR_FP8 && $urandom_range(1)) job.sp_a_special = SPA_KEPT;
+    end
+    job.fmt_a = tmx_fp_job::format_of_pair(pair, a_e5m2);
+    job.fmt_b = tmx_fp_job::format_of_pair(pair, b_e5m2);
+    job.acc = acc;
+    job.fmt_d = fmt_d;
+    job.act = random_act(fmt_d);
+    job.make_params();
+    job.a_profile = profiles[$urandom_range(4)];
+    job.sp_pattern = patterns[$urandom_range(2)];
+    job.sp_packed = ($urandom_range(3) != 0);
+    return job;
+  endfunction
+
+  // INT8 with every output, then the four FP8 pairs with both accumulations
+  // and every output: 74 combinations, five sparse jobs and their dense
+  // twins on each ring run. Both memory images must match bit for bit, in
+  // the model and in the design. A drawn job that breaks the conditions
+  // runs without a twin and its combination is drawn again.
+  task automatic test_sparse_equiv_sweep();
+    tmx_fp_job pending[$];
+    int compared = 0;
+    int redrawn = 0;
+    int total;
+    full_semantics();
+    memory_mode_from_plusargs();
+    start(12);
+    for (int fmt_d = OUT_INT32; fmt_d <= OUT_MXFP4; fmt_d++)
+    pending.push_back(equiv_job(PAIR_INT8, 0, 0, ACC_INT32, fmt_d));
+    for (int code = 0; code < 8; code++)
+    for (int fmt_d = OUT_FP32; fmt_d <= OUT_MXFP4; fmt_d++)
+    pending.push_back(equiv_job(PAIR_FP8, code[2], code[1], code[0] ? ACC_FP16 : ACC_FP32, fmt_d));
+    total = pending.size();
+    pending.shuffle();
+
+    for (int round = 0; pending.size() > 0 && round < 40; round++) begin
+      tmx_gemm_job sparse_list[$];
+      tmx_gemm_job twin_list[$];
+      tmx_fp_job pairs[$];
+      while (sparse_list.size() < 5 && pending.size() > 0) sparse_list.push_back(pending.pop_front());
+      env.submit(sparse_list, 1'b0);
+      foreach (sparse_list[i]) begin
+        tmx_fp_job job;
+        void'($cast(job, sparse_list[i]));
+        if (!env.dense_equivalence_holds(job)) begin
+          tmx_report::info($sformatf("slot %0d breaks the conditions of dense equivalence, drawn again",
+                                     job.ring_index));
+          pending.push_back(equiv_job(job.pair, job.fmt_a == FMT_E5M2, job.fmt_b == FMT_E5M2, job.acc,
+                                      job.fmt_d));
+          redrawn++;
+          continue;
+        end
+        begin
+          tmx_fp_job twin = env.dense_equivalent(job);
+          twin_list.push_back(twin);
+          pairs.push_back(job);
+          pairs.push_back(twin);
+        end
+      end
+      if (twin_list.size() == 0) twin_list.push_back(shaped(4, 4, 4, OUT_INT32));
+      last_irq(twin_list);
+      env.submit(twin_list);
+      env.run_and_check($sformatf("equivalence sweep round %0d", round));
+      for (int i = 0; i < pairs.size(); i += 2) begin
+        string label = $sformatf("formats %0d x %0d acc %0d out %0d, sparse slot %0d against dense slot %0d",
+                                 pairs[i].fmt_a, pairs[i].fmt_b, pairs[i].acc, pairs[i].fmt_d,
+                                 pairs[i].ring_index, pairs[i+1].ring_index);
+        if (compare_outputs(pairs[i], pairs[i+1], env.model.image, {label, " in the model"}) == 0 &&
+            compare_outputs(pairs[i], pairs[i+1], env.mem, {label, " in the design"}) == 0) begin
+          env.trans_cov.sample_equivalence(pairs[i].fmt_a, pairs[i].fmt_b, pairs[i].acc, pairs[i].fmt_d);
+          compared++;
+        end
+      end
+    end
+    tmx_report::info($sformatf("equivalence sweep: %0d of %0d combinations matched their dense twins, %0d redrawn",
+                               compared, total, redrawn));
+    if (compared != total)
+      tmx_report::error($sformatf("equivalence sweep: %0d combinations did not match", total - compared));
   endtask
 
   // Targets under the conditions of the GEMM targets

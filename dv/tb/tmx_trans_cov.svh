@@ -22,6 +22,16 @@ class tmx_trans_cov;
   int order_code;
   int value_code;
 
+  // Format pair, accumulation and output of a sparse job, -1 outside the family
+  int int8_output;
+  int fp8_pair_acc;
+  int fp8_output;
+
+  // Dense jobs on a ring run that holds a sparse job, and neighbours of one kind each
+  int dense_pair;
+  int adjacent_order;
+  int adjacent_pair;
+
   // Width index (0 for 4-bit, 1 for 8-bit, 2 for 16-bit elements) times 16,
   // plus the 32-byte groups of one block column's row segment. Only the
   // shipped build has more than two groups.
@@ -90,6 +100,58 @@ class tmx_trans_cov;
     cp_init: coverpoint init_code {bins zero = {0}; bins bias = {1}; bins prior = {2};}
     cp_opcode: coverpoint opcode_code {bins gemm = {0}; bins conv = {1};}
     cp_k_tail: coverpoint k_tail_code {bins whole = {0}; bins one = {1}; bins two = {2}; bins three = {3};}
+    cp_int8_output: coverpoint int8_output {
+      bins int32 = {0}; bins int8 = {1}; bins fp32 = {2}; bins fp16 = {3}; bins bf16 = {4};
+      bins e4m3 = {5}; bins e5m2 = {6}; bins mxe4m3 = {7}; bins mxe5m2 = {8}; bins mxfp4 = {9};
+    }
+    cp_fp8_pair_acc: coverpoint fp8_pair_acc {
+      bins e4m3_e4m3_fp32 = {0}; bins e4m3_e4m3_fp16 = {1}; bins e4m3_e5m2_fp32 = {2};
+      bins e4m3_e5m2_fp16 = {3}; bins e5m2_e4m3_fp32 = {4}; bins e5m2_e4m3_fp16 = {5};
+      bins e5m2_e5m2_fp32 = {6}; bins e5m2_e5m2_fp16 = {7};
+    }
+    cp_fp8_output: coverpoint fp8_output {
+      bins fp32 = {2}; bins fp16 = {3}; bins bf16 = {4}; bins e4m3 = {5}; bins e5m2 = {6};
+      bins mxe4m3 = {7}; bins mxe5m2 = {8}; bins mxfp4 = {9};
+    }
+    cx_fp8: cross cp_fp8_pair_acc, cp_fp8_output;
+  endgroup
+
+  // Sparse jobs whose output matched that of the dense job on the
+  // decompressed B, by pair, accumulation and output
+  covergroup cg_sparse_equiv;
+    cp_int8_output: coverpoint int8_output {
+      bins int32 = {0}; bins int8 = {1}; bins fp32 = {2}; bins fp16 = {3}; bins bf16 = {4};
+      bins e4m3 = {5}; bins e5m2 = {6}; bins mxe4m3 = {7}; bins mxe5m2 = {8}; bins mxfp4 = {9};
+    }
+    cp_fp8_pair_acc: coverpoint fp8_pair_acc {
+      bins e4m3_e4m3_fp32 = {0}; bins e4m3_e4m3_fp16 = {1}; bins e4m3_e5m2_fp32 = {2};
+      bins e4m3_e5m2_fp16 = {3}; bins e5m2_e4m3_fp32 = {4}; bins e5m2_e4m3_fp16 = {5};
+      bins e5m2_e5m2_fp32 = {6}; bins e5m2_e5m2_fp16 = {7};
+    }
+    cp_fp8_output: coverpoint fp8_output {
+      bins fp32 = {2}; bins fp16 = {3}; bins bf16 = {4}; bins e4m3 = {5}; bins e5m2 = {6};
+      bins mxe4m3 = {7}; bins mxe5m2 = {8}; bins mxfp4 = {9};
+    }
+    cx_fp8: cross cp_fp8_pair_acc, cp_fp8_output;
+  endgroup
+
+  // Pair of every dense compute job that runs beside a sparse job, and
+  // neighbouring dense and sparse jobs of one pair and accumulation, in
+  // either order
+  covergroup cg_sparse_ring;
+    cp_dense_pair: coverpoint dense_pair {
+      bins int8 = {0}; bins fp8 = {1}; bins mxfp8 = {2}; bins fp4 = {3}; bins mxfp4 = {4};
+      bins fp16 = {5}; bins bf16 = {6};
+    }
+  endgroup
+
+  covergroup cg_sparse_adjacent;
+    cp_order: coverpoint adjacent_order {bins dense_sparse = {0}; bins sparse_dense = {1};}
+    cp_pair: coverpoint adjacent_pair {
+      bins int8 = {0}; bins e4m3_e4m3 = {1}; bins e4m3_e5m2 = {2}; bins e5m2_e4m3 = {3};
+      bins e5m2_e5m2 = {4};
+    }
+    cx_order_pair: cross cp_order, cp_pair;
   endgroup
 
   // One sample per group of four: the six distinct position pairs, the
@@ -112,6 +174,9 @@ class tmx_trans_cov;
   function new();
     cg_sparse_job = new();
     cg_sparse_group = new();
+    cg_sparse_equiv = new();
+    cg_sparse_ring = new();
+    cg_sparse_adjacent = new();
     cg_trans_shape = new();
     cg_trans_last = new();
     cg_trans_tail = new();
@@ -179,6 +244,7 @@ class tmx_trans_cov;
     init_code = desc.init;
     opcode_code = (desc.opcode == OP_CONV);
     k_tail_code = desc.k % 4;
+    set_combination(desc.fmt_a, desc.fmt_b, desc.acc, desc.fmt_d);
     cg_sparse_job.sample();
     for (int unsigned col = 0; col < desc.n; col++) begin
       longint unsigned value_row = longint'(col % blk) * desc.b_stride + longint'(col / blk) * desc.b_blk_stride;
@@ -201,6 +267,67 @@ class tmx_trans_cov;
         value_code = 2 * zero_value(desc.fmt_b, second_value) + zero_value(desc.fmt_b, first_value);
         cg_sparse_group.sample();
       end
+    end
+  endfunction
+
+  // INT8 by output, and FP8 by pair and accumulation (A E5M2 is 4, B E5M2
+  // is 2, FP16 accumulation is 1) and output
+  function void set_combination(int fmt_a, int fmt_b, int acc, int fmt_d);
+    int8_output = -1;
+    fp8_pair_acc = -1;
+    fp8_output = -1;
+    if (fmt_a == FMT_INT8) begin
+      int8_output = fmt_d;
+      return;
+    end
+    fp8_pair_acc = 4 * (fmt_a == FMT_E5M2) + 2 * (fmt_b == FMT_E5M2) + (acc == ACC_FP16);
+    fp8_output = fmt_d;
+  endfunction
+
+  function void sample_equivalence(int fmt_a, int fmt_b, int acc, int fmt_d);
+    set_combination(fmt_a, fmt_b, acc, fmt_d);
+    cg_sparse_equiv.sample();
+  endfunction
+
+  static function int pair_of(int fmt);
+    case (fmt)
+      FMT_INT8: return 0;
+      FMT_E4M3, FMT_E5M2: return 1;
+      FMT_MXE4M3, FMT_MXE5M2: return 2;
+      FMT_FP4: return 3;
+      FMT_MXFP4: return 4;
+      FMT_FP16: return 5;
+      default: return 6;
+    endcase
+  endfunction
+
+  // The compute jobs of one ring run in slot order
+  function void sample_ring(tmx_desc descs[$]);
+    tmx_desc compute[$];
+    bit any_sparse = 1'b0;
+    foreach (descs[i]) begin
+      if (descs[i].opcode > OP_ATTN_PV) continue;
+      compute.push_back(descs[i]);
+      any_sparse |= descs[i].sparse;
+    end
+    if (!any_sparse) return;
+    foreach (compute[i]) begin
+      tmx_desc left;
+      tmx_desc right;
+      if (!compute[i].sparse) begin
+        dense_pair = pair_of(compute[i].fmt_a);
+        cg_sparse_ring.sample();
+      end
+      if (i == 0) continue;
+      left = compute[i-1];
+      right = compute[i];
+      if (left.sparse == right.sparse || left.fmt_a != right.fmt_a || left.fmt_b != right.fmt_b ||
+          left.acc != right.acc)
+        continue;
+      adjacent_order = left.sparse;
+      adjacent_pair = (left.fmt_a == FMT_INT8) ? 0 :
+          1 + 2 * (left.fmt_a == FMT_E5M2) + (left.fmt_b == FMT_E5M2);
+      cg_sparse_adjacent.sample();
     end
   endfunction
 endclass
