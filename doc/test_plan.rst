@@ -480,6 +480,14 @@ Top-level tests
        holds no infinity or NaN at a pruned position, the two outputs must
        match bit for bit in the model's image and in the design's memory,
        and a run that compares no pair fails (finding 19)
+   * - ``sparse_dense_equiv_sweep``
+     - layout
+     - One sparse job for each of the 74 combinations of pair, accumulation
+       and output (INT8 with its 10 outputs, the four FP8 pairs with FP32
+       and FP16 accumulation and 8 outputs each), about a third of them
+       convolutions, each followed by the dense job on its decompressed B.
+       Both outputs must match bit for bit in the model and in the design,
+       and ``cg_sparse_equiv`` bins every matched combination
    * - ``latency_sparse_64x64x64``
      - shipped
      - The 64×64×64 sparse INT8 GEMM with INT32 and INT8 output, against the

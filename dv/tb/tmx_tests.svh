@@ -1467,8 +1467,11 @@ class tmx_tests;
         string label = $sformatf("sparse slot %0d against dense slot %0d", pairs[i].ring_index,
                                  pairs[i+1].ring_index);
         if (compare_outputs(pairs[i], pairs[i+1], env.model.image, {label, " in the model"}) == 0 &&
-            compare_outputs(pairs[i], pairs[i+1], env.mem, {label, " in the design"}) == 0)
+            compare_outputs(pairs[i], pairs[i+1], env.mem, {label, " in the design"}) == 0) begin
           tmx_report::info({label, ": outputs match"});
+          env.trans_cov.sample_equivalence(pairs[i].fmt_a, pairs[i].fmt_b, pairs[i].acc,
+                                           pairs[i].fmt_d);
+        end
         compared++;
       end
     end
