@@ -312,7 +312,7 @@ continue the numbering above.
        gives about 80% with INT8 or FP8 output and about 70% with INT32 or
        FP32 output.
      - ``utilization_sparse_int8_256`` and ``utilization_sparse_fp8_256``,
-       each with ``_2`` to ``_5`` (75% test limit), and
+       each with ``_2`` to ``_5`` (target at least 75%), and
        ``utilization_sparse_int8_int32out_256`` and
        ``utilization_sparse_fp8_fp32out_256`` (reported), all with packed
        weights, ``sp_index`` (DMA unit testbench, packed and column-strided
