@@ -27,6 +27,7 @@ module tmx_dma_rd_sva #(
     input wire [4*SLICE_W-1:0] m_spw_slice,
     input wire [1023:0] m_spw_data,
     input wire [4:0] outstanding,
+    input wire r_done,
     input wire [7:0] p_reserved,
     input wire [4:0] p_grant_beats,
     input wire [5:0] s_reserved,
@@ -108,7 +109,7 @@ module tmx_dma_rd_sva #(
   assert property (outstanding <= 5'd16)
   else $error("more than 16 read bursts outstanding");
   a_cmd_slot :
-  assert property ((burst_grant != 4'b0000) |-> outstanding < 5'd15)
+  assert property ((burst_grant != 4'b0000) |-> outstanding - {4'd0, r_done} < 5'd15)
   else $error("a stream took the slot kept for descriptors");
 
   // Destination room. Parameter beats are reserved at issue, every burst
@@ -403,6 +404,7 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
     .m_spw_slice     (m_spw_slice),
     .m_spw_data      (m_spw_data),
     .outstanding     (u_arb.outstanding_reg),
+    .r_done          (r_done),
     .p_reserved      (p_reserved_reg),
     .p_grant_beats   (p_grant_beats),
     .burst_grant     (burst_grant),

@@ -47,7 +47,7 @@ module tmx_dma_rd_arb #(
   localparam integer SS = 3;
   localparam integer MAX_OUTSTANDING = 16;
   localparam integer INFLIGHT_W = 9;
-  localparam [4:0] B_FIRST = 5'd6;  // read slots B may take ahead of A
+  localparam [4:0] B_FIRST = 5'd2;  // read slots B may take ahead of A
   localparam [4:0] B_FIRST_SAME = 5'd12;  // the same, while A loads the same half
   localparam integer GROUP_BEATS = LANES * CHUNK_BYTES / 64;
   localparam integer GROUP_W = $clog2(GROUP_BEATS + 16) + 1;
@@ -98,11 +98,14 @@ module tmx_dma_rd_arb #(
   // waits behind every beat already queued in memory, so they lose most at
   // start-up if they queue behind B as well. B comes next while it holds
   // fewer than 12 read slots and A fills the same scratchpad half, or fewer
-  // than 6 while A still fills the other half. A chunk starts once its whole
+  // than 2 while A still fills the other half. A chunk starts once its whole
   // B tile and its first A row group are in, so in a job's first chunk every
-  // further A row read ahead of B delays the first step. Six slots are enough
-  // for the port at 120 cycles, and the slots left keep the older half's A
-  // rows coming. Otherwise the stream with the fewest beats in flight wins,
+  // further A row read ahead of B delays the first step. While A fills the
+  // other half, B has a whole chunk of compute to arrive, and the few slots
+  // spread its 16-beat bursts among the A rows. A run of B bursts would hold
+  // the data port for about 21 cycles each while the A rows behind them wait
+  // with their slots taken, which cost a 2:4 sparse chunk about 45 cycles
+  // at six slots. Otherwise the stream with the fewest beats in flight wins,
   // so that short A bursts and long B bursts share the read bandwidth evenly.
   // Ties go to the lower stream number.
   reg ar_valid_reg;
@@ -134,7 +137,9 @@ module tmx_dma_rd_arb #(
 
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire cmd_slot = (outstanding_reg < MAX_OUTSTANDING[4:0]);
-  wire data_slot = (outstanding_reg < MAX_OUTSTANDING[4:0] - 5'd1);
+  // A burst's last beat frees its slot for a grant in the same cycle, which
+  // saves one cycle of every read's round trip while the slots are full
+  wire data_slot = (outstanding_reg - {4'd0, r_done} < MAX_OUTSTANDING[4:0] - 5'd1);
   wire grant_cmd = rst_n && !flush && ar_free && s_dsc_valid && cmd_slot;
   wire data_open = rst_n && !flush && ar_free && !grant_cmd && data_slot;
 

@@ -402,8 +402,12 @@ module tmx_dma_wr #(
 
   wire aw_take = aw_valid_reg && m_axi_awready;
   wire aw_store_take = aw_take && !aw_sem_reg;
+  // A store response frees its slot for an address in the same cycle. At a
+  // 48-cycle response four bursts of one output row each bound the store
+  // rate, so every cycle of the round trip counts.
+  wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE) && (in_flight != 0);
   wire [SLOT_W:0] committed = in_flight + {{SLOT_W{1'b0}}, aw_valid_reg} +
-      {{SLOT_W{1'b0}}, sem_out_reg};
+      {{SLOT_W{1'b0}}, sem_out_reg} - {{SLOT_W{1'b0}}, b_take};
   wire aw_room = (committed < MAX_WRITES[SLOT_W:0]);
   wire aw_load = (sem_ok || data_ok || scale_ok) && (!aw_valid_reg || m_axi_awready) && aw_room;
 
@@ -538,7 +542,6 @@ module tmx_dma_wr #(
 
   // Write responses. Store bursts answer in order on their ID, and the
   // semaphore write on its own.
-  wire b_take = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_STORE) && (in_flight != 0);
   wire sem_resp = m_axi_bvalid && m_axi_bready && (m_axi_bid == AXI_ID_SEM) && sem_out_reg &&
       !sem_beat_reg;
   wire [JOB_W-1:0] resp_job = slot_job_reg[resp_slot];
