@@ -150,7 +150,7 @@ register, and one of the 16 read slots is always left for descriptors.
 Descriptor reads go first, then scale and parameter bursts, which have few
 bursts in flight and would otherwise wait behind every operand beat already
 queued in memory. B comes next while it holds fewer than 12 slots and the A
-stream loads the same half, or fewer than 6 while A still loads the other
+stream loads the same half, or fewer than 2 while A still loads the other
 half. Any other slot goes to the stream with the fewest beats in flight, so
 4-beat A bursts and 16-beat B bursts share the port evenly. Each stream's
 half is taken from the load command that its burst generator is working on.
@@ -166,8 +166,13 @@ five seeds of the test list, where a single limit of 6 slots gives 1,301 at
 seed 77 (``make test``, ``utilization_mxfp4_256``, shipped build). The test
 plan gives the seeds at which the two limits help less. Later in a job, the next
 chunk's B tile loads while A still fills the half that compute is working
-through. Six slots of 16 beats then cover the port at a 120-cycle latency,
-and the other nine keep A's rows ahead of compute.
+through. B then goes first for 2 slots only, and the fewest-beats rule gives
+it about 3 or 4 in steady state, so its 16-beat bursts mix with the A rows
+instead of arriving in a clump that holds the data port for about 21 cycles
+each. A slot is free again in the cycle that its burst's last beat arrives,
+and a write slot in the cycle of its response. With a limit of 6, the sparse
+utilization jobs ran about 3 points lower (``make test``,
+``utilization_sparse_int8_256``, shipped build).
 
 tmx_seq keeps its own copy of each half's A row count for this hold,
 because tmx_seq_step's copy is not a port, and only the assertion
