@@ -309,8 +309,22 @@ about 80% of the sparse peak of 4,096 dense MACs a cycle with INT8 or FP8
 output, bound by its loads: 52 KB a chunk (32 KB of A in 128 row reads, a
 16 KB value tile and a 4 KB index tile in long bursts) against 1,024 steps.
 With INT32 or FP32 output the store path bounds it at about 70%, because
-the last chunk of a block makes 64 KB of finals in 1,024 steps. The
-measured figures are in the README.
+the last chunk of a block makes 64 KB of finals in 1,024 steps.
+
+That budget counts bytes only, and the read slots bind first. A chunk takes
+148 reads (128 A rows of 4 beats, 16 value and 4 index bursts of 16 beats),
+and each holds one of the 15 operand read slots for the 120-cycle latency
+plus its beats, at least 127 cycles for an A row and 143 for a burst of 16.
+The slots alone then need about 1,264 cycles a chunk against 1,024 steps,
+which caps the job near 81% before its first load and its last block's
+store. Counting outstanding reads in every cycle showed the 15 slots
+about 14.9 full on average past the first 500 cycles, and the average hold
+near 140 cycles, because a read whose data is ready waits behind the 16-beat
+bursts ahead of it on the 75% port. The block's 128 output rows of 128 bytes
+then drain through 4 outstanding writes at about 13 cycles a row. The
+jobs reach 67% to 70%, under the 75% target, and a wider read window would
+need more outstanding reads or longer bursts than the specification allows.
+The measured figures are in the README.
 
 Prior C
 -------
