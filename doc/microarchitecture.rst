@@ -161,10 +161,10 @@ both streams fill half 0, every A row read beyond group 0 only delays the
 first step. With 12 slots of 16 beats for B and 3 slots of 4 beats for A, A
 holds about 6% of the beats in flight while the first B tile of the MXFP4
 utilization job loads, where a single limit of 6 slots leaves it about 27%.
-The first step then comes 1,253 to 1,297 cycles after the doorbell over the
-five seeds of the test list, where a single limit of 6 slots gives 1,301 at
-seed 77 (``make test``, ``utilization_mxfp4_256``, shipped build). The test
-plan gives the seeds at which the two limits help less. Later in a job, the next
+The first step then comes 1,224 to 1,249 cycles after the doorbell over the
+five seeds of the test list (``make test``, ``utilization_mxfp4_256``,
+shipped build), where the MX scales, not A, arrive last. The test plan
+gives the trace. Later in a job, the next
 chunk's B tile loads while A still fills the half that compute is working
 through. B then goes first for 2 slots only, and the fewest-beats rule gives
 it about 3 or 4 in steady state, so its 16-beat bursts mix with the A rows
@@ -641,7 +641,7 @@ transposed load reserves its beats in the 64-beat B queue at issue, as an
 im2col A load does, and plain B beats are reserved while the transposer
 drains. A transposed load whose rows merge into long bursts is then held to
 about 30 bytes a cycle by the queue at a 120-cycle latency and to 32 by the
-transposer, and loads at 24.86 operand bytes a cycle (``load_rate_trans_b``).
+transposer, and loads at 24.25 operand bytes a cycle (``load_rate_trans_b``).
 Rows that do not merge are held by the read slots to about 15 bytes a cycle,
 well below either limit. A transposed load of
 another element width or column count is not issued until the transposer is
