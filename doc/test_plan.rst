@@ -561,19 +561,26 @@ seeds of the test list, ten more seeds of each MXFP4 job were run by hand on
 the shipped simulator of ``make test`` (``+TEST=<test>
 +verilator+seed+<seed> +verilator+rand+reset+2 +MEM=fixed``):
 
-=========================  =====================  ==================  ======================
-Job                        Seeds                  Utilization         First step (cycles)
-=========================  =====================  ==================  ======================
-FP32 output                177, 377, 877, 977,    91.96, 91.85,       1,224 to 1,268
-                           1077                   91.82, 91.95, 91.73
-FP32 output, page-crossing 277, 577, 677, 777,    90.47, 90.22,       1,226 to 1,280
-rows in the last block     1177                   90.28, 90.17, 90.34
-MXFP4 output               178, 278, 378, 478,    91.64, 91.78,       1,225 to 1,279
-                           578, 678, 778, 878,    91.69, 91.74,
-                           978, 1078              91.85, 91.84,
-                                                  91.90, 91.56,
-                                                  91.82, 91.80
-=========================  =====================  ==================  ======================
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Seeds
+     - Utilization
+     - First step
+   * - FP32 output
+     - 177, 377, 877, 977, 1077
+     - 91.96%, 91.85%, 91.82%, 91.95%, 91.73%
+     - 1,224 to 1,268 cycles
+   * - FP32 output, page-crossing rows in the last block
+     - 277, 577, 677, 777, 1177
+     - 90.47%, 90.22%, 90.28%, 90.17%, 90.34%
+     - 1,226 to 1,280 cycles
+   * - MXFP4 output
+     - 178, 278, 378, 478, 578, 678, 778, 878, 978, 1078
+     - 91.64%, 91.78%, 91.69%, 91.74%, 91.85%, 91.84%, 91.90%, 91.56%,
+       91.82%, 91.80%
+     - 1,225 to 1,279 cycles
 
 Every seed meets 90%, the closest at 90.17% (seed 777, about 34 cycles of
 margin). The first step comes about 1,230 to 1,280 cycles after the doorbell
