@@ -1249,9 +1249,19 @@ The units that were not laid out are these:
 
 The cell counts are those of ``make pnr PNR_BLOCK=<unit> PNR_MAX_CELLS=0``
 with the size given, which stops after synthesis, except for tmx_dma, whose
-count is that of the layout build's ``make synth``. Parts of the last three
-fit under 40,000 cells, but none was laid out: in the layout build's
-synthesis hierarchy they are tmx_dma_rd_align (25,089, or 24,119 alone),
-tmx_post_mx (18,321), tmx_dma_rd_gather (17,962), tmx_post_elem (17,634),
-tmx_dma_rd_cv (14,797), tmx_dma_wr_pack (12,523), tmx_dma_rd_shift (5,891)
-and tmx_acc_prior (2,793).
+count is that of the layout build's ``make synth``.
+
+tmx_post and tmx_dma are laid out by their submodules instead, each alone
+with ``make pnr PNR_BLOCK=<submodule>`` at the layout build's size and a
+hold repair margin of 5 ps. A submodule whose width comes from its parent
+takes it from ``PNR_PARAMS_<submodule>`` (``ENT_W 287`` for the read
+stream's beat queues). tmx_post_elem, tmx_post_mx and tmx_post_cvt are laid
+out (the README's table), tmx_post_mul and tmx_post_round sit inside
+tmx_post_elem, and tmx_post's own top level (about 33,000 cells with its
+column parameters and 512-bit packing) has not been laid out. Of tmx_dma,
+tmx_dma_rd_cv is laid out. tmx_dma_rd_align reached detailed routing twice
+and was stopped both times when the machine ran out of memory beside other
+builds, and tmx_dma_rd_agen, tmx_dma_rd_gather, tmx_dma_rd_spw,
+tmx_dma_rd_prm, tmx_dma_rd_pc, tmx_dma_rd_scl, tmx_dma_rd_arb, tmx_dma_wr and
+tmx_dma_wr_pack have not been started. tmx_dma_rd_xpose is 122,373 cells at
+the layout build's size and needs a reduced size of its own parameters.
