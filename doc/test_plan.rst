@@ -1146,10 +1146,18 @@ it in the last full run (``dv/mutants/order.tsv``, written by ``run.py
 --save-order``), and runs that test first. A survivor still runs every listed
 test of those benches.
 
-The table has 41 rows. Rows m17, m21, m23, m26, m27 and m28 (drain buffer),
+The table has 47 rows. Rows m17, m21, m23, m26, m27 and m28 (drain buffer),
 m30 (post parameters) and m54 (transposer) left it because the rework
-removed their statements, and row m58 was left out because it does not
-build. No later draw has added rows. Two rows survive under written waivers
+removed their statements, and an earlier m58 was left out because it did not
+build. A later draw (``draw.py --since``) added the share of the 2:4 sparse
+RTL, six rows from the lines added or changed for it: m58 and m64 to m65
+(tmx_seq_load and tmx_seq_addr) and m61 to m63 (the lane's sparse special
+groups), after m59 and m60 left because they do not build. Because the
+address walker moved into its own file, git counts its lines as new, so
+every new control row landed in it and none in the sparse decode of tmx_cmd,
+the B-side count of tmx_seq or the index stream of tmx_dma. m64 is killed by
+the prior C tests, because the sparse random tests no longer draw an FP16
+prior C. Two rows survive under written waivers
 in ``dv/mutants/waivers.tsv``. m34 is proved equivalent at the realigner's
 ports by ``make formal``, and m52 is equivalent by inspection and not proved,
 because it is equivalent only at the level of the whole block. m53 survives
