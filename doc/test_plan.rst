@@ -1150,7 +1150,7 @@ The table has 47 rows. Rows m17, m21, m23, m26, m27 and m28 (drain buffer),
 m30 (post parameters) and m54 (transposer) left it because the rework
 removed their statements, and an earlier m58 was left out because it did not
 build. A later draw (``draw.py --since``) added the share of the 2:4 sparse
-RTL, six rows from the lines added or changed for it: m58 and m64 to m65
+RTL, six rows from the lines added or changed for it: m58, m64 and m65
 (tmx_seq_load and tmx_seq_addr) and m61 to m63 (the lane's sparse special
 groups), after m59 and m60 left because they do not build. Because the
 address walker moved into its own file, git counts its lines as new, so
