@@ -310,7 +310,8 @@ continue the numbering above.
        with block and chunk strides, so packed weights put each chunk's value
        tile and index tile in one piece. The budget assumes packed weights and
        gives about 80% with INT8 or FP8 output and about 70% with INT32 or
-       FP32 output.
+       FP32 output. The read slots bind first, at about 1,264 cycles a chunk,
+       and the jobs reach 67% to 70%, a listed known issue.
      - ``utilization_sparse_int8_256`` and ``utilization_sparse_fp8_256``,
        each with ``_2`` to ``_5`` (target at least 75%), and
        ``utilization_sparse_int8_int32out_256`` and
@@ -332,7 +333,8 @@ continue the numbering above.
        and the design against the model), ``sparse_random_chunks_a`` to
        ``_c`` (generated specials at pruned and kept positions),
        ``sparse_dense_equiv_a`` to ``_c`` (the dense twin only where no A
-       special sits at a pruned position), and ``sparse_fp8_specials``
+       special sits at a pruned position), ``sparse_dense_equiv_sweep``
+       (every pair, accumulation and output), and ``sparse_fp8_specials``
        (lane unit testbench)
    * - 20
      - With K = 102 the last group of a column holds positions 100 and 101,
