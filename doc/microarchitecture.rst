@@ -1110,8 +1110,8 @@ their current cells are those of the whole-build table in the README.
 =====================================  =====================  ===========  =====================================
 Unit                                   Cells                  Setup slack  Make target
 =====================================  =====================  ===========  =====================================
-tmx_lane (one of 64)                   52,869                 +186.9 ps    ``make synth-lane``
-tmx_array                              12,764 without lanes   +905 ps      ``make sta-block SYN_BLOCK=array``
+tmx_lane (one of 64)                   57,410                 +95.4 ps     ``make synth-lane``
+tmx_array                              24,814 without lanes   +844.6 ps    ``make sta-block SYN_BLOCK=array``
 tmx_acc with its 64 accumulator lanes  792,342                +422.7 ps    ``make sta-block SYN_BLOCK=acc``
 tmx_acc_lane (one of 64)               10,977                 +1,140.5 ps  ``make sta-block SYN_BLOCK=acc_lane``
 tmx_dma                                571,842 and 50 macros  +282 ps      ``make sta-block SYN_BLOCK=dma``
@@ -1124,7 +1124,9 @@ tmx_csr                                2,722                  +819 ps      ``mak
 tmx_pmu                                499                    +839 ps      ``make sta-block SYN_BLOCK=pmu``
 =====================================  =====================  ===========  =====================================
 
-The lane is 52,869 cells (``make synth-lane``): 13,216 multipliers (9×9
+Before the 2:4 select and the second FP8 group, which added 4,541 cells and
+moved the worst lane path to the exponent maximum (``key_reg`` to
+``max0_reg``, +95.4 ps), the lane was 52,869 cells (``make synth-lane``): 13,216 multipliers (9×9
 signed), 13,072 alignment shifters, 4,736 slot keys and exponent sums, 3,136
 FP4 products and selects, 2,900 tree halves, 2,561 exponent maximum, 2,478
 registers, 1,040 FP16 quad joins, 674 final join, and about 9,056 of
