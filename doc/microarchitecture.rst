@@ -1090,10 +1090,11 @@ a report of their own paths. The accumulator's two forwarding selects are
 compared a cycle early in every lane because one gate driving the select of
 all 64 lanes took 1,272 ps alone in a netlist without a buffer tree.
 
-Whole, the shipped build is 5,494,827 cells: tmx_array 3,396,444 with its
-64 lanes of 52,869, tmx_acc 792,342 with its lanes, tmx_dma 571,842,
-tmx_post 428,499, tmx_unpack 155,732, tmx_spm 94,284, tmx_cmd 28,041,
-tmx_seq 24,409, tmx_csr 2,815 and tmx_pmu 482. The layout build is 1,040,143
+Whole, the shipped build is 5,874,344 cells: tmx_array 3,699,054 with its
+64 lanes of 57,410, tmx_acc 790,305 with its lanes, tmx_dma 584,483,
+tmx_post 446,672, tmx_unpack 190,141, tmx_spm 106,777, tmx_cmd 28,649,
+tmx_seq 25,068, tmx_csr 2,768 and tmx_pmu 490. Its worst setup slack is
++55.1 ps, inside tmx_dma, and +95.4 ps inside a lane. The layout build is 1,040,143
 cells: tmx_dma 444,238, tmx_array 212,875, tmx_post 129,172, tmx_acc
 105,270, tmx_spm 53,983, tmx_unpack 39,049, tmx_cmd 28,041, tmx_seq 24,584,
 tmx_csr 2,679 and tmx_pmu 251 (``make synth``).
@@ -1261,9 +1262,7 @@ stream's beat queues). tmx_post_elem, tmx_post_mx and tmx_post_cvt are laid
 out (the README's table), tmx_post_mul and tmx_post_round sit inside
 tmx_post_elem, and tmx_post's own top level (about 33,000 cells with its
 column parameters and 512-bit packing) has not been laid out. Of tmx_dma,
-tmx_dma_rd_cv is laid out. tmx_dma_rd_align reached detailed routing twice
-and was stopped both times when the machine ran out of memory beside other
-builds, and tmx_dma_rd_agen, tmx_dma_rd_gather, tmx_dma_rd_spw,
+tmx_dma_rd_cv and tmx_dma_rd_align are laid out, and tmx_dma_rd_agen, tmx_dma_rd_gather, tmx_dma_rd_spw,
 tmx_dma_rd_prm, tmx_dma_rd_pc, tmx_dma_rd_scl, tmx_dma_rd_arb, tmx_dma_wr and
 tmx_dma_wr_pack have not been started. tmx_dma_rd_xpose is 122,373 cells at
 the layout build's size and needs a reduced size of its own parameters.
