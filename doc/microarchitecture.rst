@@ -1094,10 +1094,13 @@ Whole, the shipped build is 5,874,344 cells: tmx_array 3,699,054 with its
 64 lanes of 57,410, tmx_acc 790,305 with its lanes, tmx_dma 584,483,
 tmx_post 446,672, tmx_unpack 190,141, tmx_spm 106,777, tmx_cmd 28,649,
 tmx_seq 25,068, tmx_csr 2,768 and tmx_pmu 490. Its worst setup slack is
-+55.1 ps, inside tmx_dma, and +95.4 ps inside a lane. The layout build is 1,040,143
-cells: tmx_dma 444,238, tmx_array 212,875, tmx_post 129,172, tmx_acc
-105,270, tmx_spm 53,983, tmx_unpack 39,049, tmx_cmd 28,041, tmx_seq 24,584,
-tmx_csr 2,679 and tmx_pmu 251 (``make synth``).
++55.1 ps, inside tmx_dma, and +95.4 ps inside a lane. The layout build is 1,118,407
+cells: tmx_dma 451,655, tmx_array 232,204, tmx_post 123,590, tmx_acc
+105,263, tmx_spm 101,837, tmx_unpack 47,762, tmx_cmd 28,649, tmx_seq 24,520,
+tmx_csr 2,673 and tmx_pmu 253 (``make synth``), with its worst setup slack
+of +95.4 ps inside a lane. Its tmx_spm holds each half's 4,096-bit index
+slot in flops, because the wrapper maps only arrays over 4,096 bits to
+macros, and that roughly doubles the layout build's tmx_spm.
 
 Every block of the shipped build was also timed alone by ``make sta-block``
 at the slow corner (SS, RVT) at 2.5 ns with ideal clocks, no wire load and
@@ -1115,7 +1118,7 @@ tmx_lane (one of 64)                   57,410                 +95.4 ps     ``mak
 tmx_array                              24,814 without lanes   +844.6 ps    ``make sta-block SYN_BLOCK=array``
 tmx_acc with its 64 accumulator lanes  792,342                +422.7 ps    ``make sta-block SYN_BLOCK=acc``
 tmx_acc_lane (one of 64)               10,977                 +1,140.5 ps  ``make sta-block SYN_BLOCK=acc_lane``
-tmx_dma                                571,842 and 50 macros  +282 ps      ``make sta-block SYN_BLOCK=dma``
+tmx_dma                                584,483 and 50 macros  +55.1 ps     ``make sta-block SYN_BLOCK=dma``
 tmx_post                               428,499 and 11 macros  +516 ps      ``make sta-block SYN_BLOCK=post``
 tmx_unpack                             155,732                +1,067 ps    ``make sta-block SYN_BLOCK=unpack``
 tmx_spm                                94,284                 +615 ps      ``make sta-block SYN_BLOCK=spm``
