@@ -1215,7 +1215,8 @@ SYN_BLOCK=acc_lane``), and tmx_seq its per-entry prior C flags and the
 next-chunk hold, and neither was laid out again.
 
 The README's layout table also holds later runs of tmx_cmd, tmx_unpack and
-tmx_acc_lane, whose areas are not in the table above. They are of this
+tmx_acc_lane, whose areas are not in the table above. The tmx_acc_lane row
+is of this release's RTL at the 5 ps margin (1,427 µm², 35.7%). They are of this
 release's RTL before tmx_cmd was split into four modules and tmx_unpack
 gained its sparse decode, laid out with a hold repair margin of 20 ps. All
 other layouts ran at a zero margin.
