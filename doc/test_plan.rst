@@ -1260,9 +1260,10 @@ Limits of the checks
 * Verilator 5.052 reported 6 one-to-zero and no zero-to-one toggles of one
   clock-gated lane register bit, which a register cannot do, so toggle
   counts on gated wide registers may be off.
-* The shipped toggle tests run in ``make test-toggle-ship`` only and were not
-  run on this release. The layout toggle tests of ``make test`` check the
-  same rules.
+* The shipped toggle tests run in ``make test-toggle-ship`` only, outside CI,
+  so a change that breaks only the shipped build's toggle rules is seen
+  when that target runs. The layout toggle tests of ``make test`` check the
+  same rules on every run.
 * The Python cross-check checks every floating-point result, by the error
   bound where it is finite and by the exact classes of its groups where it
   is infinite or NaN. Where the exact prefix of a sum lies within its bound
