@@ -118,14 +118,17 @@ mutants:
 # The CI command: the five targets side by side, each timed into its own log,
 # so the log shows where the time goes. make test holds the longest chain (the
 # shipped simulator's build and its tests), so the other four run at a lower
-# priority and take the cores that it leaves idle. The mutant runner gets half
+# priority and take the cores that it leaves idle. On two cores make test
+# keeps both busy for most of the run, and a mutant proof at the lower
+# priority then waited past the runner's 1,500-second limit, so there all
+# five run at one priority. The mutant runner gets half
 # of the cores, or both on a 2-core machine, and each Verilator build compiles
 # on half of them, because a shipped-size compiler process takes up to 4 GB.
 CI_TARGETS := lint elab test formal mutants
 CI_CORES := $(shell nproc)
 CI_HALF := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
 CI_VJOBS := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
-CI_NICE := 10
+CI_NICE := $(shell [ $(CI_CORES) -gt 2 ] && echo 10 || echo 0)
 
 ci:
 	@mkdir -p $(BUILD)
