@@ -1173,7 +1173,7 @@ output may be unknown only while its channel's valid is low. It checks the
 whole ``tmx_top`` by default, stitched from the block netlists, or one block
 (``GATE_BLOCK``), and ``GATE_FROM=netlist`` takes the netlist and RTL blocks
 of ``make test-netlist`` instead. On the whole layout build's netlist
-(1,040,143 cells) it takes 78 s and 10.0 GB to compile and 61 s and 3.7 GB
+(1,118,407 cells) it takes 81 s and 10.8 GB to compile and 71 s and 4.0 GB
 to simulate. Its testbench written with no reset cycles (``syn/gate_x.py
 --reset-cycles 0``) fails on tmx_csr with 111 unknown control outputs, so
 the check can fail.
@@ -1206,11 +1206,11 @@ sample it on the same edge, and ``int8_smoke_layout`` hung until its
 watchdog with the tmx_seq netlist. Verilator simulates two states, so
 unknown values in the netlist are checked by ``make gate-x`` only.
 
-With every unit but tmx_dma as a netlist (595,893 cells, the four lanes and
+With every unit but tmx_dma as a netlist (666,752 cells, the four lanes and
 four accumulator lanes included), ``make test-netlist NETLIST_RTL=dma``
 passes ``int8_smoke_layout`` (two INT8 GEMMs with INT32 and INT8 output,
-2,555 cycles) and ``fp_subnormal_groups`` (two FP8 GEMMs among FP16 and BF16
-jobs, 4,776 cycles). The tests run in 20 s and 41 s. The builds took:
+3,256 cycles) and ``fp_subnormal_groups`` (two FP8 GEMMs among FP16 and BF16
+jobs, 4,944 cycles). The tests run in 15 s and 30 s. The builds took:
 
 =====================================================  =======  =============  ====================
 Blocks taken as netlists                               Cells    Verilator      Whole build, largest
@@ -1218,14 +1218,14 @@ Blocks taken as netlists                               Cells    Verilator      W
 =====================================================  =======  =============  ====================
 ``NETLIST_BLOCKS="csr pmu cmd seq acc_lane"``          99,391   88 s, 1.2 GB   8.0 minutes, 1.8 GB
 ``NETLIST_BLOCKS="csr pmu cmd seq acc_lane unpack"``   138,440  154 s, 1.4 GB  11.7 minutes, 1.8 GB
-``NETLIST_RTL=dma`` (all but tmx_dma)                  595,893  475 s, 4.4 GB  21.8 minutes, 4.4 GB
-tmx_dma alone (``NETLIST_RTL`` of every other block)   445,512  761 s, 3.9 GB  14.4 minutes, 3.9 GB
+``NETLIST_RTL=dma`` (all but tmx_dma)                  666,752  535 s, 5.0 GB  13.8 minutes, 5.0 GB
+tmx_dma alone (``NETLIST_RTL`` of every other block)   451,655  327 s, 4.0 GB  10.0 minutes, 4.0 GB
 =====================================================  =======  =============  ====================
 
 The second run takes the tmx_dma netlist of ``make synth-block
 SYN_BLOCK=dma SYN_LANES=2 SYN_SPM_KB=16`` with ``NETLIST_RTL="top lane
 acc_lane csr cmd seq spm unpack array acc post pmu"``, and passes the same
-two tests in 10 s and 18 s, so every block netlist of the layout build has
+two tests in 11 s and 20 s, so every block netlist of the layout build has
 passed a top-level test. The whole netlist at once was not built. At the
 rate of the last row Verilator would need about 8 GB, the limit set per
 build, and the shared machine had only 5 to 7 GB free beside the layouts. To
