@@ -1214,12 +1214,12 @@ layout (about 10 flops, +1,140.5 ps alone in ``make sta-block
 SYN_BLOCK=acc_lane``), and tmx_seq its per-entry prior C flags and the
 next-chunk hold, and neither was laid out again.
 
-The README's layout table also holds later runs of tmx_cmd and tmx_unpack,
-whose areas are not in the table above. They are of the 1.0 RTL before
-tmx_cmd was split into four modules and tmx_unpack gained its sparse decode,
-laid out with a hold repair margin of 20 ps. The tmx_acc_lane row is of this
-release's RTL at the 5 ps margin (1,427 µm², 35.7%), and so are the rows of
-the tmx_post and tmx_dma submodules. All other layouts ran at a zero margin.
+The README's layout table also holds a later run of tmx_unpack, whose area
+is not in the table above. It is of the 1.0 RTL before tmx_unpack gained its
+sparse decode, laid out with a hold repair margin of 20 ps. The tmx_cmd
+(3,533 µm², 37.3%) and tmx_acc_lane (1,427 µm², 35.7%) rows are of this
+release's RTL at the 5 ps margin, and so are the rows of the tmx_post and
+tmx_dma submodules. All other layouts ran at a zero margin.
 
 The tmx_array layout misses hold at the slow corner by 0.18 ps on exactly
 one path, from the input port ``s_dec_tag[7]`` to ``tag_reg[0][7]``, and the
