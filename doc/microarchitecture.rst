@@ -1217,7 +1217,8 @@ next-chunk hold, and neither was laid out again.
 The README's layout table also holds a later run of tmx_unpack, whose area
 is not in the table above. It is of the 1.0 RTL before tmx_unpack gained its
 sparse decode, laid out with a hold repair margin of 20 ps. The tmx_cmd
-(3,533 µm², 37.3%) and tmx_acc_lane (1,427 µm², 35.7%) rows are of this
+(3,533 µm², 37.3%), tmx_acc_lane (1,427 µm², 35.7%) and tmx_lane with
+``MULTS=8`` and its sparse select (1,904 µm², 36.1%) rows are of this
 release's RTL at the 5 ps margin, and so are the rows of the tmx_post and
 tmx_dma submodules. All other layouts ran at a zero margin.
 
