@@ -35,7 +35,7 @@
 #define TMX_ID_MAJOR(id)   (((id) >> 4) & 0xFu)
 #define TMX_ID_MINOR(id)   ((id) & 0xFu)
 #define TMX_VERSION_MAJOR  1u
-#define TMX_VERSION_MINOR  0u
+#define TMX_VERSION_MINOR  1u
 
 /* CTRL */
 #define TMX_CTRL_ENABLE    (1u << 0)
