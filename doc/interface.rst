@@ -1027,10 +1027,10 @@ non-cacheable, bufferable) and ``axprot`` is ``0b000``.
      - A (or the input tensor of a convolution)
    * - 2
      - read
-     - B
+     - B, and the MX scales of a B stored K×N
    * - 3
      - read
-     - MX scales and 2:4 index tiles
+     - Other MX scales and 2:4 index tiles
    * - 4
      - read
      - Parameters and prior C
