@@ -163,7 +163,9 @@ were accepted.
        and their late responses are taken for new ones.
      - Data corruption or hang
      - The interface specification requires the SoC to reset the fabric side
-       of both AXI ports with ``rst_n`` or to let old bursts complete first.
+       of both AXI ports with ``rst_n``, or to isolate them until ``rst_n``
+       rises, with a bridge that finishes every cut write burst and drops
+       late responses.
        The testbench resets its memory model with ``rst_n``.
      - ``reset_mid_traffic``
    * - 3

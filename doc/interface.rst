@@ -1210,11 +1210,11 @@ after ``rst_n`` rises.
 The block has one clock and one reset, so a reset always covers all of it.
 Bursts that were in flight on the AXI4 master when ``rst_n`` fell are
 forgotten by the block. The SoC must therefore reset the fabric side of both
-AXI ports together with ``rst_n``, or let every old burst complete before it
-releases ``rst_n``, because a late response would otherwise be taken for a new
-one. The testbench resets its memory model and drops every outstanding burst
-with ``rst_n``. The power controller must hold ``qreqn`` high while ``rst_n``
-is low.
+AXI ports together with ``rst_n``, or isolate them until ``rst_n`` rises,
+with a bridge that finishes every cut write burst and drops late responses,
+because a late response would otherwise be taken for a new one. The testbench
+resets its memory model and drops every outstanding burst with ``rst_n``. The
+power controller must hold ``qreqn`` high while ``rst_n`` is low.
 
 Requests that meet
 ------------------
