@@ -1283,8 +1283,11 @@ reported in cycle 104, cycles 101 to 104 are counted and the first step of
 row 6 is issued in cycle 106 at the earliest.
 
 Both load and drain stalls are counted two cycles after the cycle they
-describe. ``CNT_ZERO_SKIP`` adds, per
-cycle, the number of lane groups skipped because an operand group was all
-zero, counting only lanes inside the edge masks and both groups of an FP4
-or sparse FP8 step separately. ``CNT_JOBS`` counts every retired descriptor, FENCE and
-semaphore jobs included. Rejected and stopped descriptors are not counted.
+describe. ``CNT_ZERO_SKIP`` adds, per cycle, the number of lane groups
+skipped, counting only lanes inside the edge masks and both groups of an FP4
+or sparse FP8 step separately. A lane group is skipped when one operand's
+group is all zero, the other's holds no infinity or NaN and neither scale
+byte is 0xFF. On a sparse step the A group is the kept terms. The second
+group of an FP4 step that lies wholly past K counts as well. ``CNT_JOBS``
+counts every retired descriptor, FENCE and semaphore jobs included. Rejected
+and stopped descriptors are not counted.
