@@ -840,7 +840,8 @@ stated.
      - ``B + (n mod BLK)·b_stride + (n div BLK)·b_blk_stride +
        (kb(k) div CHUNK_BYTES)·b_chunk_stride + (kb(k) mod CHUNK_BYTES)``
    * - B, ``b_kn`` set
-     - ``B + k·b_stride + n·esize``
+     - ``B + k·b_stride + n·esize`` (FP4 packs two per byte along N, even
+       ``n`` in bits [3:0])
    * - D
      - ``D + m·d_stride + n·esize`` (MXFP4 packs two per byte like FP4)
    * - C
