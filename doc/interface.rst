@@ -1046,8 +1046,8 @@ At most 16 read bursts are outstanding over all IDs, and one of them is kept
 for ID 0. At most 4 write bursts are outstanding, counted from the write
 address handshake to the write response. Read data of different IDs may be
 interleaved by the interconnect, and each ID returns in order as AXI
-requires. ``EXOKAY`` is treated as OKAY. The write data of a burst is never
-sent before its address has been issued.
+requires. ``EXOKAY`` is treated as OKAY. The first write beat of a burst is
+presented only after its address handshake.
 
 A read is issued only when its destination has room, so the block does not
 hold ``rready`` low waiting for compute. ``rready`` can drop for a single
