@@ -780,8 +780,11 @@ checks, and only when an operand or the output is an MX format, ``fmt_d`` is
 a floating-point format, ``act`` is leaky ReLU or ``sparse`` is set. ``P − 64`` is taken modulo
 2^40 and needs no alignment. The record is read on AXI ID 0 with one
 single-beat read of each 64-byte beat it touches. When it spans two beats,
-the second read is issued right after the first is accepted, without waiting
-for its data, so the placement of the record does not change the fetch time.
+the second read is issued in the cycle after the first read's address
+handshake, or once a read slot is free, without waiting for the first read's
+data, so the placement of the record does not change the fetch time. The
+record is read right after its descriptor (after the products of its
+geometry for a convolution), so neither a fence nor a SEM_WAIT holds it back.
 A GEMM or attention job issues its parameter read and the A and B reads of
 its first chunk while its record is being read. A convolution reads its
 record first. A read error on the record fails the job like one on its
