@@ -1231,7 +1231,10 @@ Requests that meet
      - Outcome
    * - Job retires in the same cycle as an abort request
      - The job retires normally (head, ``CNT_JOBS``, ``DONE``), and the abort
-       drains the rest.
+       drains the rest. A job whose older jobs have all retired retires in
+       the third cycle after the write response to its last store (the first
+       cycle after it for a SEM_SIGNAL), and an abort accepted in that cycle
+       or later leaves it retired.
    * - Doorbell in the same cycle as a retirement
      - No conflict. Software writes ``RING_TAIL`` and hardware moves
        ``RING_HEAD``.
