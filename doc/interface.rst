@@ -653,10 +653,11 @@ word 3 (semaphore address bits 31:0) and word 7 bits [7:0] (address bits
        earlier job has retired.
    * - SEM_WAIT
      - Reads the 32-bit word at the semaphore address until
-       ``(word & mask) == (value & mask)``, with at least 64 cycles between
-       the end of one read and the next. No later job issues a load until the
-       condition holds. The wait does not hold back earlier jobs and has no
-       time limit, so an abort is the way out of a wait that never ends.
+       ``(word & mask) == (value & mask)``, with at least 64 cycles from the
+       read data of one poll to the address of the next. No later job issues
+       a load until the condition holds. The wait does not hold back earlier
+       jobs and has no time limit, so an abort is the way out of a wait that
+       never ends.
    * - SEM_SIGNAL
      - Waits until every earlier job has retired, then writes ``value`` to the
        semaphore address with one single-beat burst that strobes exactly its
