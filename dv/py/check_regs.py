@@ -90,6 +90,14 @@ def main():
         elif header[hname] != model[mname]:
             errors.append(f"{hname}: header {header[hname]:#x}, model {model[mname]:#x}")
 
+    # release fields of the ID value, [7:4] major and [3:0] minor
+    for hname, shift in (("TMX_VERSION_MAJOR", 4), ("TMX_VERSION_MINOR", 0)):
+        checked += 1
+        if hname not in header or "ID_VALUE" not in model:
+            errors.append(f"{hname} or ID_VALUE missing")
+        elif header[hname] != (model["ID_VALUE"] >> shift) & 0xF:
+            errors.append(f"{hname}: header {header[hname]}, ID_VALUE gives {(model['ID_VALUE'] >> shift) & 0xF}")
+
     # descriptor and record sizes, by the C compiler
     source = '#include "tmx_regs.h"\n' + "".join(
         f"_Static_assert(sizeof(struct {name}) == {size}, \"{name} is not {size} bytes\");\n"
