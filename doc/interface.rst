@@ -783,7 +783,7 @@ a floating-point format, ``act`` is leaky ReLU or ``sparse`` is set. ``P − 64`
 single-beat read of each 64-byte beat it touches. When it spans two beats,
 the second read is issued in the cycle after the first read's address
 handshake, or once a read slot is free, without waiting for the first read's
-data, so the placement of the record does not change the fetch time. The
+data, so a record that spans two beats adds no read latency to the fetch. The
 record is read right after its descriptor (after the products of its
 geometry for a convolution), so neither a fence nor a SEM_WAIT holds it back.
 A GEMM or attention job issues its parameter read and the A and B reads of
