@@ -162,16 +162,23 @@ Top-level tests
        most one scale burst per sub-tile row (findings 7, 10, 11 and 16).
        Each run also prints the descriptor phase, the first step and the
        tail
-   * - ``toggle_zero_skip``, ``toggle_idle``, ``toggle_stall_hold``,
-       ``toggle_sram_sleep``, ``toggle_held_slices``
+   * - ``toggle_zero_skip``, ``toggle_stall_hold``, ``toggle_sram_sleep``,
+       ``toggle_held_slices``
      - both, with toggle coverage (the shipped ones in
        ``make test-toggle-ship``)
-     - The zero-skip and idle energy targets. Operands held on stalls: the
+     - The zero-skip energy target. Operands held on stalls: the
        same register toggles with and without stalls, valid flags and step
        tags aside, and no lane operand register ever zero in a stalled dense
        job. Every RAM wrapper asleep after the idle delay, none accessed
        while asleep, and all woken for a job rung while they sleep. BF16
        quad slots 1 to 3 and the unused FP16 high-part bits never toggle
+   * - ``toggle_idle``
+     - both, with toggle coverage (the shipped one in
+       ``make test-toggle-ship``)
+     - No array or accumulator toggle in the 2,000 cycles that start 16
+       cycles after the job retires, and ``BUSY`` clear after them. The
+       retirement is the cycle in which ``RING_HEAD`` advances, one cycle
+       before ``irq`` rises, and a window that opens any later fails the test
    * - ``nn_conv_random_a``, ``nn_conv_random_b``, ``nn_conv_mx_random``
      - layout
      - Random convolutions in the plain formats and, in the third, the MX

@@ -323,15 +323,62 @@ class tmx_energy_tests extends tmx_load_tests;
   task automatic test_toggle_idle();
     bit [31:0] status;
     string window;
+    bit job_done = 1'b0;
+    longint irq_seen = -1;
+    longint retired = -1;
+    longint marked = -1;
     env.axi.set_mode_random(0);
     start(4);
     toggle_open();
-    run_one(zero_skip_job(91), "job before idle");
-    // The interrupt comes with the retire; the check starts 16 cycles later
-    repeat (16 - (ctl.cycle - env.irq_cycle)) env.cycles(1);
-    toggle_mark();
-    env.cycles(2000);
-    window = toggle_save("idle");
+
+    // The job's own checks run on while the window opens
+    fork
+      begin
+        run_one(zero_skip_job(91), "job before idle");
+        job_done = 1'b1;
+      end
+      begin
+        forever begin
+          @(negedge ctl.clk);
+          if (ctl.irq || job_done) break;
+        end
+        if (ctl.irq) begin
+          // RING_HEAD advances a cycle before the interrupt rises, and we take
+          // that cycle as the retirement so the window never opens late
+          irq_seen = ctl.cycle;
+          retired  = irq_seen - 1;
+          @(posedge ctl.clk);
+          #1;
+          while (ctl.cycle < retired + 16) env.cycles(1);
+          toggle_mark();
+          marked = ctl.cycle;
+          env.cycles(2000);
+          window = toggle_save("idle");
+        end
+      end
+    join
+
+    tmx_report::info($sformatf(
+                     "toggle idle: retirement at cycle %0d (interrupt %0d), window opened at %0d",
+                     retired,
+                     irq_seen,
+                     marked
+                     ));
+    if (irq_seen < 0) begin
+      tmx_report::error("toggle idle: no interrupt from the job, so no idle window");
+      toggle_close();
+      return;
+    end
+    if (irq_seen != env.irq_cycle)
+      tmx_report::error(
+          $sformatf(
+          "toggle idle: interrupt seen at %0d, the job's check saw %0d", irq_seen, env.irq_cycle));
+    if (marked != retired + 16)
+      tmx_report::error($sformatf(
+                        "toggle idle: window opened at %0d, %0d cycles after the retirement",
+                        marked,
+                        marked - retired
+                        ));
     env.axil.read(REG_STATUS, status);
     if (status & STATUS_BUSY) tmx_report::error("toggle idle: BUSY set in the idle window");
     toggle_check({"zero idle_toggles u_array,u_acc all ", window, " 2000"});
