@@ -958,10 +958,18 @@ job that needs its extension record then reads the one or two 64-byte beats
 that hold P − 64 as single-beat reads on the same ID. When the record spans
 two beats, the second read is requested in the cycle after the first is
 accepted, not after its data returns, so the record costs one read latency
-wherever it lies. A drain that starts between the two requests holds the
-second one back, and the first response then ends the phase. A read error on
-the first beat is reported with that beat's address, which tmx_cmd recovers
-by taking 64 from the address of the second request.
+wherever it lies. A read error on the first beat is reported with that
+beat's address, which tmx_cmd recovers by taking 64 from the address of the
+second request.
+
+Every drain stops the job being fetched, because it is the newest in flight.
+tmx_cmd therefore withdraws a descriptor, record or poll request that the read
+arbiter has not granted at the edge where the drain starts, and raises no new
+one until the drain ends. The arbiter takes the address only in the cycle of
+its grant, so nothing is lost. A request granted in the cycle the drain starts
+still goes out, and its response is dropped. When the second record request
+is withdrawn, the first beat's response ends the record phase, or the
+withdrawal does if that response is already in.
 
 A GEMM or attention job that needs its record is offered to tmx_seq in the
 cycle after its descriptor is checked, so its parameter load and the A and B

@@ -1,22 +1,26 @@
 # ring: ring order of tmx_cmd across errors, aborts and restarts, bounded at
 # 16 cycles from reset, layout build
+# withdraw: reaches every way a drain withdraws a descriptor-stream request,
+# and a fetch after it, within the same 16 cycles
 # sparse_decode: the decode of every descriptor with the sparse bit set
 # against the same descriptor without it, unbounded (the decode has no state)
 [tasks]
-ring
+ring bounded
+withdraw bounded
 sparse_decode
 
 [options]
 ring: mode bmc
-ring: depth 16
+withdraw: mode cover
+bounded: depth 16
 sparse_decode: mode prove
 
 [engines]
 smtbmc yices
 
 [script]
-ring: read_slang -D FORMAL -G LANES=2 -G SPM_KB=16 --top tmx_cmd tmx_cmd.v tmx_cmd_fetch.v tmx_cmd_conv.v tmx_cmd_sig.v tmx_cmd_decode.v tmx_cmd_mul.v tmx_cmd_sva.sv tmx_cmd_env.sv
-ring: prep -top tmx_cmd
+bounded: read_slang -D FORMAL -G LANES=2 -G SPM_KB=16 --top tmx_cmd tmx_cmd.v tmx_cmd_fetch.v tmx_cmd_conv.v tmx_cmd_sig.v tmx_cmd_decode.v tmx_cmd_mul.v tmx_cmd_sva.sv tmx_cmd_env.sv
+bounded: prep -top tmx_cmd
 sparse_decode: read_slang -D FORMAL -G LANES=2 -G SPM_KB=16 --top tmx_cmd_decode_check tmx_cmd_decode.v tmx_cmd_decode_check.sv
 sparse_decode: prep -top tmx_cmd_decode_check
 flatten

@@ -25,7 +25,16 @@ module tmx_cmd_env #(
     s_err_job,
     m_sem_job,
     flush,
-    ring_head
+    ring_head,
+    m_dsc_valid,
+    m_dsc_ready,
+    drain_start,
+    launch,
+    withdraw,
+    ext_phase,
+    ext_sent,
+    ext_beat,
+    sem_phase
 );
 
   `include "tmx_defs.vh"
@@ -56,6 +65,15 @@ module tmx_cmd_env #(
   input wire [JOB_W-1:0] m_sem_job;
   input wire flush;
   input wire [RING_W-1:0] ring_head;
+  input wire m_dsc_valid;
+  input wire m_dsc_ready;
+  input wire drain_start;
+  input wire launch;
+  input wire withdraw;
+  input wire ext_phase;
+  input wire ext_sent;
+  input wire ext_beat;
+  input wire sem_phase;
 
   localparam integer JOBS = 1 << JOB_W;
 
@@ -119,6 +137,36 @@ module tmx_cmd_env #(
   assume property (@(posedge clk) !s_err_valid || handed[s_err_job] ||
                    (sig_out && (s_err_job == m_sem_job)));
 
+  // Withdrawn requests, for the cover task
+  logic withdrawn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) withdrawn <= 1'b0;
+    else if (withdraw) withdrawn <= 1'b1;
+  end
+
+  c_second_withdrawn_first_due :
+  cover property (@(posedge clk) rst_n && withdraw && ext_phase && ext_sent && !ext_beat &&
+                  !s_dsc_valid);
+
+  c_second_withdrawn_first_now :
+  cover property (@(posedge clk) rst_n && withdraw && ext_phase && ext_sent && s_dsc_valid);
+
+  c_second_withdrawn_first_in :
+  cover property (@(posedge clk) rst_n && withdraw && ext_phase && ext_sent && ext_beat);
+
+  c_first_withdrawn :
+  cover property (@(posedge clk) rst_n && withdraw && ext_phase && !ext_sent);
+
+  c_poll_withdrawn :
+  cover property (@(posedge clk) rst_n && withdraw && sem_phase);
+
+  c_granted_at_drain :
+  cover property (@(posedge clk) rst_n && m_dsc_valid && m_dsc_ready && drain_start && ext_phase);
+
+  c_fetch_after_withdrawal :
+  cover property (@(posedge clk) rst_n && withdrawn && launch);
+
 endmodule
 
 bind tmx_cmd tmx_cmd_env #(
@@ -147,5 +195,14 @@ bind tmx_cmd tmx_cmd_env #(
     .s_err_job       (s_err_job),
     .m_sem_job       (m_sem_job),
     .flush           (flush),
-    .ring_head       (ring_head)
+    .ring_head       (ring_head),
+    .m_dsc_valid     (m_dsc_valid),
+    .m_dsc_ready     (m_dsc_ready),
+    .drain_start     (drain_start),
+    .launch          (launch),
+    .withdraw        (u_fetch.withdraw),
+    .ext_phase       (ext_phase),
+    .ext_sent        (u_fetch.ext_sent_reg),
+    .ext_beat        (u_fetch.ext_beat_reg),
+    .sem_phase       (u_fetch.sem_phase_reg)
 );

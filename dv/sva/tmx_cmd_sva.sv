@@ -230,6 +230,32 @@ module tmx_cmd_sva (
                    (((job_gemm && !m_job_data[J_BKN]) || (job_opcode == OP_CONV)) &&
                     (job_int_pair || job_fp8_pair) && ext_needed));
 
+  // Descriptor stream. A request keeps its address until it is granted, and
+  // only a drain that stops the fetched job may withdraw it. No request is up
+  // while a drain runs, so the stopped jobs issue no descriptor, record or
+  // poll read.
+  logic dsc_wait_sh;
+  logic [AXI_AW-1:0] dsc_addr_sh;
+
+  wire [JOB_W-1:0] fetch_age = fetch_job - oldest_job;
+  wire fetch_stopped = drain_active && (fetch_age >= drain_age);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dsc_wait_sh <= 1'b0;
+    end else begin
+      dsc_wait_sh <= m_dsc_valid && !m_dsc_ready;
+    end
+    dsc_addr_sh <= m_dsc_addr;
+  end
+
+  a_dsc_held :
+  assert property (@(posedge clk) !rst_n || !dsc_wait_sh ||
+                   (m_dsc_valid && (m_dsc_addr == dsc_addr_sh)) || (!m_dsc_valid && fetch_stopped));
+
+  a_dsc_none_draining :
+  assert property (@(posedge clk) !rst_n || !drain_active || !m_dsc_valid);
+
 `ifndef FORMAL
   // Jobs in flight
   assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd4);
@@ -254,10 +280,6 @@ module tmx_cmd_sva (
   // Descriptor requests, one outstanding except the second beat of a record
   wire rsp_wait = rsp_pending != 2'd0;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_dsc_valid && !m_dsc_ready |=> m_dsc_valid && $stable(
-      m_dsc_addr
-  ));
   assert property (@(posedge clk) disable iff (!rst_n) rsp_pending <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_dsc_valid && rsp_wait |-> ext_phase && ext_two && ext_sent && rsp_pending == 2'd1);
@@ -266,9 +288,13 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_dsc_valid |-> rsp_wait);
 
   // The second beat of a record follows its first at the next 64-byte line
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_dsc_valid && !$past(ext_sent) && ext_sent && ext_phase |->
-                   m_dsc_addr == $past(m_dsc_addr) + AXI_AW'(64) && $past(m_dsc_valid && m_dsc_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
+      ext_sent
+  ) && ext_sent && ext_phase |-> m_dsc_addr == $past(
+      m_dsc_addr
+  ) + AXI_AW'(64) && $past(
+      m_dsc_valid && m_dsc_ready
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
   ) && !ext_phase && !sem_phase |-> $past(
@@ -321,8 +347,13 @@ module tmx_cmd_sva (
                    count != 3'd0 && !(drain_active && drain_job == oldest_job) && !sig_out);
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_sem_valid && !m_sem_ready |=>
-                   (m_sem_valid && $stable(m_sem_job) && $stable(m_sem_addr) && $stable(m_sem_data)) ||
-                   drain_active);
+                   (m_sem_valid && $stable(
+      m_sem_job
+  ) && $stable(
+      m_sem_addr
+  ) && $stable(
+      m_sem_data
+  )) || drain_active);
   assert property (@(posedge clk) disable iff (!rst_n) s_sem_done_valid |-> sig_out);
   assert property (@(posedge clk) disable iff (!rst_n)
                    s_sem_done_valid |-> !(s_err_valid && s_err_job == m_sem_job));
@@ -375,56 +406,56 @@ bind tmx_cmd tmx_cmd_sva #(
     .LANES (LANES),
     .SPM_KB(SPM_KB)
 ) u_cmd_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cfg_enable  (cfg_enable),
-    .fetch_stop  (fetch_stop),
-    .ring_head   (ring_head),
-    .cmd_halted  (cmd_halted),
-    .m_dsc_valid (m_dsc_valid),
-    .m_dsc_ready (m_dsc_ready),
-    .m_dsc_addr  (m_dsc_addr),
-    .s_dsc_valid (s_dsc_valid),
-    .m_job_valid (m_job_valid),
-    .m_job_ready (m_job_ready),
-    .m_job_data  (m_job_data),
-    .s_done_valid(s_done_valid),
-    .s_done_job  (s_done_job),
-    .drain_active(drain_active),
-    .drain_job   (drain_job),
-    .oldest_job  (oldest_job),
-    .dma_quiet   (dma_quiet),
-    .flush       (flush),
-    .ev_done     (ev_done),
-    .ev_error    (ev_error),
-    .ev_abort    (ev_abort),
-    .count       (count_reg),
-    .retire      (retire),
-    .head_write  (head_write),
-    .rsp_pending (u_fetch.rsp_pending_reg),
-    .job_fence   (job_fence_reg),
-    .ext_phase   (ext_phase),
-    .ext_two     (u_fetch.ext_two_reg),
-    .ext_sent    (u_fetch.ext_sent_reg),
-    .sem_phase   (u_fetch.sem_phase_reg),
-    .sem_poll    (u_fetch.poll),
-    .calc_phase  (calc_phase),
-    .m_sem_valid (m_sem_valid),
-    .m_sem_ready (m_sem_ready),
-    .m_sem_job   (m_sem_job),
-    .m_sem_addr  (m_sem_addr),
-    .m_sem_data  (m_sem_data),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_enable      (cfg_enable),
+    .fetch_stop      (fetch_stop),
+    .ring_head       (ring_head),
+    .cmd_halted      (cmd_halted),
+    .m_dsc_valid     (m_dsc_valid),
+    .m_dsc_ready     (m_dsc_ready),
+    .m_dsc_addr      (m_dsc_addr),
+    .s_dsc_valid     (s_dsc_valid),
+    .m_job_valid     (m_job_valid),
+    .m_job_ready     (m_job_ready),
+    .m_job_data      (m_job_data),
+    .s_done_valid    (s_done_valid),
+    .s_done_job      (s_done_job),
+    .drain_active    (drain_active),
+    .drain_job       (drain_job),
+    .oldest_job      (oldest_job),
+    .dma_quiet       (dma_quiet),
+    .flush           (flush),
+    .ev_done         (ev_done),
+    .ev_error        (ev_error),
+    .ev_abort        (ev_abort),
+    .count           (count_reg),
+    .retire          (retire),
+    .head_write      (head_write),
+    .rsp_pending     (u_fetch.rsp_pending_reg),
+    .job_fence       (job_fence_reg),
+    .ext_phase       (ext_phase),
+    .ext_two         (u_fetch.ext_two_reg),
+    .ext_sent        (u_fetch.ext_sent_reg),
+    .sem_phase       (u_fetch.sem_phase_reg),
+    .sem_poll        (u_fetch.poll),
+    .calc_phase      (calc_phase),
+    .m_sem_valid     (m_sem_valid),
+    .m_sem_ready     (m_sem_ready),
+    .m_sem_job       (m_sem_job),
+    .m_sem_addr      (m_sem_addr),
+    .m_sem_data      (m_sem_data),
     .s_sem_done_valid(s_sem_done_valid),
-    .s_err_valid (s_err_valid),
-    .s_err_job   (s_err_job),
-    .sig_valid   (u_sig.queued),
-    .sig_out     (u_sig.out_reg),
-    .early_job   (early_job),
-    .ext_needed  (ext_needed_reg),
-    .job_twice   (job_twice_reg),
-    .launch      (launch),
-    .fetch_job   (fetch_job_reg),
-    .drain_done  (drain_done),
-    .cfg_ring_base(cfg_ring_base),
-    .cfg_ring_size(cfg_ring_size)
+    .s_err_valid     (s_err_valid),
+    .s_err_job       (s_err_job),
+    .sig_valid       (u_sig.queued),
+    .sig_out         (u_sig.out_reg),
+    .early_job       (early_job),
+    .ext_needed      (ext_needed_reg),
+    .job_twice       (job_twice_reg),
+    .launch          (launch),
+    .fetch_job       (fetch_job_reg),
+    .drain_done      (drain_done),
+    .cfg_ring_base   (cfg_ring_base),
+    .cfg_ring_size   (cfg_ring_size)
 );

@@ -1,8 +1,9 @@
 // Reads of the descriptor stream (AXI ID 0): descriptors, extension records
 // and semaphore polls, one phase at a time. We sort each response into a
 // checked descriptor, a record beat or a poll result, and name the failing
-// address when a response errors or the descriptor is rejected. A drain drops
-// the responses still due and ends the phase in progress.
+// address when a response errors or the descriptor is rejected. A drain
+// withdraws a request that has not been granted, drops the responses still
+// due and ends the phase in progress.
 module tmx_cmd_fetch #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -106,10 +107,23 @@ module tmx_cmd_fetch #(
   wire sem_start = dsc_good && sem_wait_job;
   wire ext_ok = rsp_keep && ext_phase_reg && !rsp_error;
 
+  // Every drain stops the job fetched here, because that job is the newest in
+  // flight. The arbiter takes the address only in the cycle of its grant, so
+  // we withdraw a request still waiting for it at the edge where the drain
+  // starts, from an abort, a DMA error or a read error on this stream. A
+  // request granted in that cycle goes out and its response is dropped. A
+  // rejected descriptor leaves no request to withdraw, which keeps the
+  // decode out of this path.
+  wire stop = drain_start || (rsp_keep && rsp_error);
+  wire withdraw = req_valid_reg && !m_dsc_ready && stop;
+  wire rsp_clear = !rsp_wait || (rsp_take && (rsp_pending_reg == 2'd1));
+  wire phase_drop = withdraw && rsp_clear;
+
   // The record sits at P - 64 with no alignment, so it may span two beats. We
   // request the second beat as soon as the first is accepted, which keeps the
-  // fetch time independent of where the record lies. No second request goes
-  // out once a drain has begun, so then the first response ends the phase.
+  // fetch time independent of where the record lies. A withdrawn second
+  // request counts as never sent, so the first response ends the phase, or
+  // the withdrawal does if that response is already in.
   wire ext_req_more = req_valid_reg && m_dsc_ready && ext_phase_reg && ext_two_reg &&
       !ext_sent_reg && !draining && !drain_start;
   wire ext_last = rsp_take && ext_phase_reg && (ext_beat_reg || !ext_two_reg || !ext_sent_reg);
@@ -150,7 +164,9 @@ module tmx_cmd_fetch #(
       sem_done_reg <= 1'b0;
     end else begin
       sem_done_reg <= sem_match;
-      if (launch || record_start || ext_req_more || poll) begin
+      if (stop) begin
+        req_valid_reg <= 1'b0;
+      end else if (launch || record_start || ext_req_more || poll) begin
         req_valid_reg <= 1'b1;
       end else if (m_dsc_ready) begin
         req_valid_reg <= 1'b0;
@@ -159,12 +175,13 @@ module tmx_cmd_fetch #(
           {1'b0, s_dsc_valid && rsp_wait};
       if (record_start) begin
         ext_phase_reg <= 1'b1;
-      end else if (ext_last) begin
+      end else if (ext_last || phase_drop) begin
         ext_phase_reg <= 1'b0;
       end
       if (sem_start) begin
         sem_phase_reg <= 1'b1;
-      end else if ((rsp_take && sem_phase_reg && !sem_retry) || (sem_waiting_reg && draining)) begin
+      end else if ((rsp_take && sem_phase_reg && !sem_retry) || (sem_waiting_reg && draining) ||
+                   phase_drop) begin
         sem_phase_reg <= 1'b0;
       end
       if (sem_start || sem_retry) begin
@@ -224,6 +241,8 @@ module tmx_cmd_fetch #(
     end else begin
       if (ext_req_more) begin
         ext_sent_reg <= 1'b1;
+      end else if (withdraw) begin
+        ext_sent_reg <= 1'b0;
       end
       if (rsp_take && ext_phase_reg) begin
         ext_beat_reg <= 1'b1;
