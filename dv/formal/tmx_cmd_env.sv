@@ -78,6 +78,7 @@ module tmx_cmd_env #(
   localparam integer JOBS = 1 << JOB_W;
 
   logic started = 1'b0;
+  logic reset_q;
   logic commit_q;
   logic enable_q;
   logic [AXI_AW-1:0] base_q;
@@ -102,6 +103,7 @@ module tmx_cmd_env #(
 
   always_ff @(posedge clk) begin
     started  <= 1'b1;
+    reset_q  <= !rst_n;
     commit_q <= cfg_commit;
     enable_q <= cfg_enable;
     base_q   <= cfg_ring_base;
@@ -111,9 +113,10 @@ module tmx_cmd_env #(
   m_reset_first :
   assume property (@(posedge clk) started || !rst_n);
 
-  // Ring settings change only where tmx_csr commits them, between jobs
+  // Ring settings change only where tmx_csr commits them, between jobs, or
+  // at a reset edge, where tmx_csr reloads them
   m_settings_committed :
-  assume property (@(posedge clk) !started || commit_q ||
+  assume property (@(posedge clk) !started || reset_q || commit_q ||
                    ((cfg_enable == enable_q) && (cfg_ring_base == base_q) && (cfg_ring_size == size_q)));
 
   // Software keeps the head and the tail inside the ring

@@ -271,6 +271,8 @@ module tmx_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !retire |=> oldest_job == $past(oldest_job));
   assert property (@(posedge clk) disable iff (!rst_n) ring_head != $past(
       ring_head
+  ) && $past(
+      rst_n
   ) |-> $past(
       retire || head_write
   ));
@@ -290,21 +292,27 @@ module tmx_cmd_sva (
   // The second beat of a record follows its first at the next 64-byte line
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       ext_sent
-  ) && ext_sent && ext_phase |-> m_dsc_addr == $past(
+  ) && ext_sent && ext_phase && $past(
+      rst_n
+  ) |-> m_dsc_addr == $past(
       m_dsc_addr
   ) + AXI_AW'(64) && $past(
       m_dsc_valid && m_dsc_ready
   ));
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
-  ) && !ext_phase && !sem_phase |-> $past(
+  ) && !ext_phase && !sem_phase && $past(
+      rst_n
+  ) |-> $past(
       cfg_enable && !cmd_halted && !fetch_stop && !drain_active
   ));
 
   // Semaphore polls go out only from the wait state, never during a drain
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
-  ) && sem_phase |-> $past(
+  ) && sem_phase && $past(
+      rst_n
+  ) |-> $past(
       sem_poll && !drain_active
   ));
   assert property (@(posedge clk) disable iff (!rst_n) sem_phase |-> !m_job_valid && !ext_phase);
@@ -313,7 +321,9 @@ module tmx_cmd_sva (
   // An extension record read follows its own descriptor and ends before the job is offered
   assert property (@(posedge clk) disable iff (!rst_n) m_dsc_valid && !$past(
       m_dsc_valid
-  ) && ext_phase |-> $past(
+  ) && ext_phase && $past(
+      rst_n
+  ) |-> $past(
       (s_dsc_valid || calc_phase) && !drain_active
   ));
   assert property (@(posedge clk) disable iff (!rst_n) ext_phase && m_job_valid |-> job_early);
@@ -390,14 +400,18 @@ module tmx_cmd_sva (
                    AXI_AW'(48'(m_job_data[J_CV_IH+:DIM_W]) * 48'(m_job_data[J_A_STRIDE+:32])));
 
   // Flush and halt
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(dma_quiet));
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(drain_active));
+  assert property (@(posedge clk) disable iff (!rst_n) flush && $past(rst_n) |-> $past(dma_quiet));
+  assert property (@(posedge clk) disable iff (!rst_n) flush && $past(
+      rst_n
+  ) |-> $past(
+      drain_active
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> cmd_halted);
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> count == 3'd0);
   assert property (@(posedge clk) disable iff (!rst_n) (ev_error || ev_abort) |-> flush);
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> ev_error != ev_abort);
-  assert property (@(posedge clk) disable iff (!rst_n) ev_done |-> $past(retire));
+  assert property (@(posedge clk) disable iff (!rst_n) ev_done && $past(rst_n) |-> $past(retire));
 `endif
 
 endmodule
