@@ -872,14 +872,44 @@ MX output scales travel on their own stream. For every output row of a block
 tmx_post sends one record on ``m_sout`` with the row's scale bytes (one per
 32-column block) and their count, in row order. The store command carries
 ``S_SCALE``, the address of the block's first scale byte and the scale row
-stride. tmx_dma accepts scale records into a buffer of its own and never
-makes the data stream wait for a scale record or the reverse, so the two
-streams cannot block each other. Scale rows whose beats touch or follow each other merge into one burst,
-closed at 16 beats, a 4 KB boundary, a gap or the block end, so a sub-tile
-row goes out in one burst when the scale row stride is at most 64 bytes.
-Data and scale bursts alternate on the write address channel, and
-``m_st_done`` waits for the last data and the last scale response of the
-block.
+stride. tmx_dma packs the scale records in a second packer with beat and
+burst queues of its own. Scale rows whose beats touch or follow each other
+merge into one burst, closed at 16 beats, a 4 KB boundary, a gap or the block
+end, so a sub-tile row goes out in one burst when the scale row stride is at
+most 64 bytes. ``m_st_done`` waits for the last data and the last scale
+response of the block.
+
+The write address channel takes the bursts of the two packers in block order,
+because the outputs of two jobs may overlap and the later job's values must
+win. A burst of a block gets its address only once every burst of every
+earlier block has had its address, and within a block the data and scale
+bursts take turns when both are ready. We keep the blocks whose bursts are not
+all issued in a queue with their scale marks. Two flags belong to the block at
+its head and clear when its last data burst and its last scale burst, which
+their packers mark, are loaded into the address register. The next block
+moves up in that same cycle. If, for example, the scale records of block n+1
+arrive while the last rows of block n are still in tmx_post, the scale bursts
+of block n+1 wait in the scale packer until the last data burst of block n
+has its address. A burst of a stopped job at the head holds back every burst
+behind it, all of which belong to stopped jobs too, and the flush clears the
+queue and the flags.
+
+The two streams therefore wait for each other at block boundaries, and they
+cannot deadlock. tmx_post pushes a row's scale record when the row's last
+32-column block is released, several stages before the row's last data beat
+leaves it, and its record buffer empties whether or not the pipeline moves.
+So once a data beat of block n+1 has left tmx_post, every scale record of
+block n is on its way to the scale packer, which takes them because block n's
+bursts are free to go. In the other direction the
+scale packer can fill up with records of block n+1 while the last row of
+block n is still in tmx_post. That row reaches the output within 32 / (2 ×
+LANES) + 4 pipeline advances after its block is released, and each advance
+can push at most one later record. The scale packer takes 16 one-burst
+records before it refuses one (its 16-entry beat buffer and burst queue) and
+tmx_post buffers two more, so no advance is held up while LANES is 2 or more
+(12 records at most in the layout build, 6 in the shipped build). With an
+8-entry burst queue, as in the data packer, the scale packer would refuse the
+tenth record, which is too few for the layout build.
 
 A SEM_SIGNAL job reaches the DMA on ``s_sem`` once every earlier job has
 retired, and the write path holds one such write at a time. It goes out as a

@@ -50,6 +50,8 @@ module tmx_dma_wr_sva #(
     oldest_job,
     data_ends_reg,
     scale_ends_reg,
+    aw_src_reg,
+    aw_last_reg,
     quiet
 );
 
@@ -102,6 +104,8 @@ module tmx_dma_wr_sva #(
   input wire [JOB_W-1:0] oldest_job;
   input wire [3:0] data_ends_reg;
   input wire [3:0] scale_ends_reg;
+  input wire aw_src_reg;
+  input wire aw_last_reg;
   input wire quiet;
 
   localparam integer MAX_WRITES = 4;
@@ -187,6 +191,41 @@ module tmx_dma_wr_sva #(
     end
   end
 
+  // Block order of store bursts. Blocks are numbered as their commands are
+  // taken. A data burst belongs to the block after the last one whose final
+  // data burst has had its address, and a scale burst to the first block
+  // with scales after the last one whose final scale burst has.
+  localparam integer ORDER_SPAN = 64;
+  bit block_marks[0:ORDER_SPAN-1];
+  int unsigned blocks_in;
+  int unsigned data_block;
+  int unsigned scale_from;
+
+  function automatic int unsigned first_scale_block(int unsigned from, int unsigned limit);
+    for (int unsigned b = from; b < limit; b++) begin
+      if (block_marks[b%ORDER_SPAN]) return b;
+    end
+    return limit;
+  endfunction
+
+  wire store_aw = aw_take && (m_axi_awid == AXI_ID_STORE);
+  wire [31:0] scale_block = first_scale_block(scale_from, blocks_in);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      blocks_in  <= 0;
+      data_block <= 0;
+      scale_from <= 0;
+    end else begin
+      if (cmd_take) begin
+        block_marks[blocks_in%ORDER_SPAN] <= s_st_cmd[S_SCALE];
+        blocks_in <= blocks_in + 1;
+      end
+      if (store_aw && aw_last_reg && !aw_src_reg) data_block <= data_block + 1;
+      if (store_aw && aw_last_reg && aw_src_reg) scale_from <= scale_block + 1;
+    end
+  end
+
   wire [7:0] w_len = len_fifo[w_bursts[3:0]];
   wire in_flight_ok = (aw_count - b_count) <= MAX_WRITES;
 
@@ -212,6 +251,13 @@ module tmx_dma_wr_sva #(
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n || flush) in_flight_ok);
+
+  // A burst goes out only once every burst of the blocks ahead of its own
+  // has had its address
+  a_block_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    store_aw |-> aw_src_reg ? (scale_block < blocks_in && data_block >= scale_block) :
+      (data_block < blocks_in && scale_block >= data_block));
 
   // Write data channel
   a_w_stable :
@@ -398,7 +444,11 @@ module tmx_dma_wr_flow_sva #(
     input wire flush,
     input wire [SLOT_W:0] committed,
     input wire data_owed,
-    input wire beat_valid
+    input wire beat_valid,
+    input wire burst_valid,
+    input wire sburst_valid,
+    input wire order_data_reg,
+    input wire order_scale_reg
 );
 
   a_committed :
@@ -407,6 +457,12 @@ module tmx_dma_wr_flow_sva #(
   // Every beat of a burst is buffered before its address goes out
   a_data_ready :
   assert property (@(posedge clk) disable iff (!rst_n || flush) data_owed |-> beat_valid);
+
+  // Bursts held back for the other packer's bursts of the block ahead
+  c_data_waits :
+  cover property (@(posedge clk) burst_valid && !order_data_reg && order_scale_reg);
+  c_scale_waits :
+  cover property (@(posedge clk) sburst_valid && !order_scale_reg && order_data_reg);
 
 endmodule
 
@@ -418,10 +474,14 @@ bind tmx_dma_wr_pack tmx_dma_wr_pack_sva #(
 bind tmx_dma_wr tmx_dma_wr_flow_sva #(
     .SLOT_W(SLOT_W)
 ) u_flow_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .committed (committed),
-    .data_owed (data_owed),
-    .beat_valid(beat_valid_any)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .committed      (committed),
+    .data_owed      (data_owed),
+    .beat_valid     (beat_valid_any),
+    .burst_valid    (burst_valid),
+    .sburst_valid   (sburst_valid),
+    .order_data_reg (order_data_reg),
+    .order_scale_reg(order_scale_reg)
 );

@@ -1,13 +1,13 @@
 // DMA write path. Store commands queue on their own FIFO, one packer turns
 // output rows into aligned beats and burst descriptors, and a second packer does
-// the same for the MX scale records of blocks that have them, so neither stream
-// waits for the other. A burst's address is issued only once all of its beats
-// sit in its beat buffer, so W never waits on tmx_post. At most four bursts are
-// in flight and their write responses come back in order on the store ID. A
-// block is done when the responses to its last data burst and its last scale
-// burst are both back. A SEM_SIGNAL word goes out as a single-beat burst on
-// its own ID, slotted into the address order, and its beat is sent when the
-// data channel reaches it.
+// the same for the MX scale records of blocks that have them. The two packers'
+// bursts get their addresses in block order, and a burst's address is issued
+// only once all of its beats sit in its beat buffer, so W never waits on
+// tmx_post. At most four bursts are in flight and their write responses come
+// back in order on the store ID. A block is done when the responses to its last
+// data burst and its last scale burst are both back. A SEM_SIGNAL word goes out
+// as a single-beat burst on its own ID, slotted into the address order, and its
+// beat is sent when the data channel reaches it.
 module tmx_dma_wr #(
     parameter integer LANES  = 8,
     parameter integer SPM_KB = 128
@@ -78,6 +78,13 @@ module tmx_dma_wr #(
   localparam integer BLOCK_DEPTH = 8;
   localparam integer MAX_WRITES = 4;
   localparam integer SLOT_W = 2;
+
+  // The scale packer's burst queue is twice as deep as the data packer's to
+  // avoid a deadlock. A later block's scale bursts wait for the block ahead,
+  // whose last row can still be inside tmx_post while up to 32 / (2 * LANES)
+  // + 4 later scale records come out. The scale packer takes 16 of them
+  // before it refuses one and tmx_post holds two more, enough for LANES >= 2.
+  localparam integer SCALE_BURSTS = 16;
 
   input wire clk;
   input wire rst_n;
@@ -197,7 +204,8 @@ module tmx_dma_wr #(
   wire st_scale = s_st_cmd[S_SCALE];
   wire scmd_room;
   wire block_room;
-  wire side_room = block_room && (scmd_room || !st_scale);
+  wire order_room;
+  wire side_room = block_room && order_room && (scmd_room || !st_scale);
   wire st_take = s_st_valid && s_st_ready;
 
   assign s_st_ready = rst_n && cmd_in_ready && side_room && !flush;
@@ -269,6 +277,28 @@ module tmx_dma_wr #(
       .count  (unused_block_count)
   );
 
+  // Blocks whose bursts have not all had their address, with their scale mark
+  wire order_valid;
+  wire order_pop;
+  wire order_scale;
+  wire [$clog2(BLOCK_DEPTH):0] unused_order_count;
+
+  tmx_fifo #(
+      .WIDTH(1),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_order_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .s_valid(st_take),
+      .s_ready(order_room),
+      .s_data (st_scale),
+      .m_valid(order_valid),
+      .m_ready(order_pop),
+      .m_data (order_scale),
+      .count  (unused_order_count)
+  );
+
   // Data and scale packers with their beat and burst queues
   wire               out_ready;
   wire               beat_valid;
@@ -321,9 +351,10 @@ module tmx_dma_wr #(
   assign s_sout_ready = rst_n && sout_ready;
 
   tmx_dma_wr_pack #(
-      .LANES (LANES),
-      .SPM_KB(SPM_KB),
-      .IN_W  (SOUT_W)
+      .LANES      (LANES),
+      .SPM_KB     (SPM_KB),
+      .IN_W       (SOUT_W),
+      .BURST_DEPTH(SCALE_BURSTS)
   ) u_scale_pack (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -367,12 +398,20 @@ module tmx_dma_wr #(
   wire sem_take = s_sem_valid && s_sem_ready;
   wire unused_sem_align = ^s_sem_addr[1:0];
 
-  // Address source. The semaphore write goes first, data and scale bursts
-  // take turns when both are ready, and a stopped job's burst is never picked.
+  // Issue order. The head block's data bursts may go while order_data_reg
+  // is set and its scale bursts while order_scale_reg is set. Each flag
+  // clears as the block's last burst from that packer is loaded, and the
+  // next block moves up in the same cycle.
+  reg order_data_reg;
+  reg order_scale_reg;
+
+  // Address source. The semaphore write goes first, data and scale bursts of
+  // the head block take turns when both are ready, and a stopped job's burst
+  // is never picked.
   wire data_drop = is_dropped(stop_any, burst_head[B_JOB+:JOB_W], first_job, oldest_job);
   wire scale_drop = is_dropped(stop_any, sburst_head[B_JOB+:JOB_W], first_job, oldest_job);
-  wire data_ok = burst_valid && !data_drop;
-  wire scale_ok = sburst_valid && !scale_drop;
+  wire data_ok = burst_valid && order_data_reg && !data_drop;
+  wire scale_ok = sburst_valid && order_scale_reg && !scale_drop;
   reg last_scale_reg;
   wire pick_sem = sem_ok;
   wire pick_scale = !pick_sem && scale_ok && (!data_ok || !last_scale_reg);
@@ -415,6 +454,23 @@ module tmx_dma_wr #(
   // its beats wait for the flush, and every burst behind it is stopped too.
   assign burst_pop  = aw_load && !pick_sem && !pick_scale;
   assign sburst_pop = aw_load && pick_scale;
+
+  wire data_open = order_data_reg && !(burst_pop && burst_head[B_LAST]);
+  wire scale_open = order_scale_reg && !(sburst_pop && sburst_head[B_LAST]);
+  assign order_pop = order_valid && !data_open && !scale_open;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      order_data_reg  <= 1'b0;
+      order_scale_reg <= 1'b0;
+    end else if (order_pop) begin
+      order_data_reg  <= 1'b1;
+      order_scale_reg <= order_scale;
+    end else begin
+      order_data_reg  <= data_open;
+      order_scale_reg <= scale_open;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -6,9 +6,10 @@
 // Beats and closed bursts wait in the packer's own queues for the address and
 // data channels.
 module tmx_dma_wr_pack #(
-    parameter integer LANES  = 8,
+    parameter integer LANES = 8,
     parameter integer SPM_KB = 128,
-    parameter integer IN_W   = 512
+    parameter integer IN_W = 512,
+    parameter integer BURST_DEPTH = 8
 ) (
     clk,
     rst_n,
@@ -45,7 +46,6 @@ module tmx_dma_wr_pack #(
   localparam integer BURST_W = B_LAST + 1;
 
   localparam integer BEAT_DEPTH = 16;
-  localparam integer BURST_DEPTH = 8;
 
   input wire clk;
   input wire rst_n;

@@ -504,6 +504,44 @@ class dma_store;
            ));
   endfunction
 
+  // Block whose rows or scale rows hold the beat, or -1
+  function int block_of(addr_t beat);
+    foreach (blocks[i]) begin
+      st_block block = blocks[i];
+      addr_t   last = block.row_address(block.rows - 1) + addr_t'(block.bytes) - 1;
+      if (beat + 63 >= block.address && beat <= last) return i;
+      if (block.has_scale) begin
+        last = block.scale_row_address(block.rows - 1) + addr_t'(block.scale_count) - 1;
+        if (beat + 63 >= block.scale_address && beat <= last) return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Store bursts get their addresses in block order. Each block's rows and
+  // scale rows must lie in regions of their own.
+  function void check_block_order();
+    int latest = -1;
+    foreach (mem.aw_log[i]) begin
+      int owner = block_of(mem.aw_log[i]);
+      if (owner < 0) begin
+        fail($sformatf("burst at %h belongs to no block", mem.aw_log[i]));
+      end else if (owner < latest) begin
+        fail($sformatf(
+             "burst at %h of block %0d (job %0d) at cycle %0d follows a burst of block %0d",
+             mem.aw_log[i],
+             owner,
+             blocks[owner].job,
+             mem.aw_cycle[i],
+             latest
+             ));
+        return;
+      end else begin
+        latest = owner;
+      end
+    end
+  endfunction
+
   function bit all_done();
     foreach (blocks[i]) if (!blocks[i].done && !blocks[i].stopped) return 0;
     return 1;

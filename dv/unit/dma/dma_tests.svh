@@ -262,13 +262,14 @@ class store_tests;
   task test_mx_random(int jobs);
     random_mx_jobs(0, jobs);
     wait_done("mx random");
+    store.check_block_order();
     finish_checks("mx random");
   endtask
 
-  // Neither stream waits for the other within the four store commands that
-  // can queue: scale records are held back until every data byte of four
-  // blocks is written, then rows are held back until every scale byte of
-  // four more is written
+  // Within a block neither stream waits for the other, and across blocks each
+  // waits for the other's bursts of the block ahead. With the scale records
+  // held back, the rows of the first of four blocks are written and no row of
+  // the other three. Then the same with the rows held back.
   function void hold_jobs(int first_seq);
     for (int j = 0; j < 4; j++) begin
       random_block(first_seq + j);
@@ -276,41 +277,93 @@ class store_tests;
     end
   endfunction
 
+  function int rows_written(st_block block, bit scales);
+    int count = 0;
+    int bytes = scales ? block.scale_count : block.bytes;
+    for (int r = 0; r < block.rows; r++) begin
+      addr_t row = scales ? block.scale_row_address(r) : block.row_address(r);
+      for (int b = 0; b < bytes; b++) if (mem.writes.exists(row + addr_t'(b))) count++;
+    end
+    return count;
+  endfunction
+
+  // Hold one stream back, wait for the first block's bytes of the other, and
+  // give the later blocks time to go ahead of it
+  task hold_stream(bit scales, int first);
+    st_block head = store.blocks[first];
+    int want = head.rows * (scales ? head.scale_count : head.bytes);
+    int held = 0;
+    string what = "data rows";
+    string other = "scale rows";
+    if (scales) begin
+      what  = "scale rows";
+      other = "data rows";
+    end
+    while (rows_written(
+        head, scales
+    ) != want && held < 20000) begin
+      wait_cycles(1);
+      held++;
+    end
+    if (held == 20000)
+      store.fail($sformatf("%s of the first block waited for the %s", what, other));
+    wait_cycles(3000);
+    for (int i = first + 1; i < store.blocks.size(); i++)
+      if (rows_written(store.blocks[i], scales) != 0)
+        store.fail($sformatf(
+                   "%s of block %0d written before the %s of block %0d", what, i, other, first));
+  endtask
+
   task test_mx_hold();
-    int held;
+    int first;
     hold_jobs(0);
     store.sout_valid_pct = 0;
-    held = 0;
-    while (held < 20000) begin
-      bit all = 1;
-      foreach (store.blocks[i])
-      for (int r = 0; r < store.blocks[i].rows && all; r++)
-      for (int b = 0; b < store.blocks[i].bytes && all; b++)
-      if (!mem.writes.exists(store.blocks[i].row_address(r) + addr_t'(b))) all = 0;
-      if (all) break;
-      wait_cycles(1);
-      held++;
-    end
-    if (held == 20000) store.fail("data rows waited for scale records");
+    hold_stream(0, 0);
     store.sout_valid_pct = 70;
     wait_done("mx hold records");
+    first = store.blocks.size();
     hold_jobs(store.next_seq);
     store.out_valid_pct = 0;
-    held = 0;
-    while (held < 20000) begin
-      bit all = 1;
-      foreach (store.blocks[i])
-      for (int r = 0; r < store.blocks[i].rows && all; r++)
-      for (int q = 0; q < store.blocks[i].scale_count && all; q++)
-      if (!mem.writes.exists(store.blocks[i].scale_row_address(r) + addr_t'(q))) all = 0;
-      if (all) break;
-      wait_cycles(1);
-      held++;
-    end
-    if (held == 20000) store.fail("scale records waited for data rows");
+    hold_stream(1, first);
     store.out_valid_pct = 70;
     wait_done("mx hold rows");
+    store.check_block_order();
     finish_checks("mx hold");
+  endtask
+
+  // Seven blocks of fixed shapes, all but one with MX scales: one scale burst
+  // per row, one per block, one per 4 KB page, and rows that share beats
+  function void order_jobs(int first_seq);
+    int scale_count = (store.sout_bytes < 4) ? store.sout_bytes : 4;
+    st_block block;
+    block = store.add_block(first_seq, region_base() + 13, 24, 200, 256);
+    store.add_scales(block, region_base() + 5, 300, scale_count);
+    block = store.add_block(first_seq, region_base(), 16, 64, 64);
+    store.add_scales(block, region_base() + 60, 2, 1);
+    void'(store.add_block(first_seq + 1, region_base() + 4096 - 200, 40, 24, 40));
+    block = store.add_block(first_seq + 1, region_base() + 32, 8, 512, 1024);
+    store.add_scales(block, region_base(), 64, scale_count);
+    block = store.add_block(first_seq + 2, region_base() + 4000, 3, 1100, 1100);
+    store.add_scales(block, region_base() + 4095, 4096, 1);
+    block = store.add_block(first_seq + 3, region_base() + 7, 32, 4, 4);
+    store.add_scales(block, region_base() + 1, 200, scale_count);
+    block = store.add_block(first_seq + 4, region_base() + 32, 12, 96, 96);
+    store.add_scales(block, region_base() + 4096 - 20, scale_count, scale_count);
+  endfunction
+
+  // The scale stream runs far ahead of the rows (lead) or far behind them,
+  // while W takes few beats. Bursts must still get their addresses in block
+  // order, which the bench checks from each burst's address.
+  task test_mx_order(bit lead);
+    order_jobs(0);
+    mem.w_ready_pct = 30;
+    mem.aw_ready_pct = 60;
+    store.cmd_valid_pct = 100;
+    store.out_valid_pct = lead ? 20 : 100;
+    store.sout_valid_pct = lead ? 100 : 4;
+    wait_done("mx order");
+    store.check_block_order();
+    finish_checks("mx order");
   endtask
 
   // Error response on a scale burst of one job

@@ -116,6 +116,8 @@ module tb_dma_wr;
       "wr_rate_packed": tests.test_rate(256, 1);
       "wr_mx_random": tests.test_mx_random(12);
       "wr_mx_hold": tests.test_mx_hold();
+      "wr_mx_order_lead": tests.test_mx_order(1);
+      "wr_mx_order_lag": tests.test_mx_order(0);
       "wr_mx_slverr": tests.test_mx_error(2'b10);
       "wr_mx_decerr": tests.test_mx_error(2'b11);
       "wr_mx_abort": tests.test_mx_abort();
