@@ -263,9 +263,17 @@ module tmx_dma_rd_sva #(
   assert property (burst_grant[3] |-> !(stop_valid && (age_s >= stop_age)))
   else $error("scale read issued for a stopped job");
 
+  // The default disable would switch these off for exactly the cycles
+  // they check, so they clear it
   a_ld_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_ld_ready)
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_ld_ready)
   else $error("load queue open during reset");
+  a_axi_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !m_axi_arvalid && !m_axi_rready)
+  else $error("read port valid or ready during reset");
+  a_axi_reset_exit :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !m_axi_arvalid)
+  else $error("read address valid in the first cycle after reset");
 
   c_spw_refused :
   cover property (m_spw_valid[0] && !m_spw_ready[0]);
@@ -439,25 +447,25 @@ bind tmx_dma_rd tmx_dma_rd_sva #(
 );
 
 bind tmx_dma_rd_align tmx_dma_rd_align_sva u_tmx_dma_rd_align_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .run            (run),
-    .emit_a         (emit_a),
-    .emit_b         (emit_b),
-    .a_stop         (a_stop),
-    .b_stop         (b_stop),
-    .win0_valid     (win0_valid),
-    .win1_valid     (win1_valid),
-    .group_end      (group_end),
-    .cmd_done       (cmd_done),
-    .slot_valid_reg (slot_valid_reg),
-    .slot_last_reg  (slot_last_reg),
-    .fill_sel_reg   (fill_sel_reg),
-    .pull           (pull),
-    .s_cmd_valid    (cmd_valid),
-    .s_beat_ready   (s_beat_ready),
-    .out_room       (out_room)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .run           (run),
+    .emit_a        (emit_a),
+    .emit_b        (emit_b),
+    .a_stop        (a_stop),
+    .b_stop        (b_stop),
+    .win0_valid    (win0_valid),
+    .win1_valid    (win1_valid),
+    .group_end     (group_end),
+    .cmd_done      (cmd_done),
+    .slot_valid_reg(slot_valid_reg),
+    .slot_last_reg (slot_last_reg),
+    .fill_sel_reg  (fill_sel_reg),
+    .pull          (pull),
+    .s_cmd_valid   (cmd_valid),
+    .s_beat_ready  (s_beat_ready),
+    .out_room      (out_room)
 );
 
 // Scale and index writer: a buffer takes rows of one group and one kind,
@@ -488,9 +496,7 @@ module tmx_dma_rd_scl_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
-
-  a_fill_group :
+  default disable iff (!rst_n || flush); a_fill_group :
   assert property (fill && head_first && started |-> (fill_grp == head_grp) &&
                    (fill_index == head_index))
   else $error("row joins a buffer of another group or kind");
@@ -556,9 +562,7 @@ module tmx_dma_rd_lbuf_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
-
-  a_lbuf_count :
+  default disable iff (!rst_n || flush); a_lbuf_count :
   assert property (count <= DEPTH)
   else $error("line queue holds %0d of %0d entries", count, DEPTH);
   a_lbuf_push_room :
@@ -607,9 +611,7 @@ module tmx_dma_rd_cv_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
-
-  a_tap_lines :
+  default disable iff (!rst_n || flush); a_tap_lines :
   assert property (m_piece_valid && pend_tap |-> (pend_bytes[4:0] == 5'd0) && (pend_bytes != 12'd0))
   else $error("tap-major piece is not whole lines");
   a_tap_run_len :

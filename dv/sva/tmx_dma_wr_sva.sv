@@ -369,7 +369,11 @@ module tmx_dma_wr_sva #(
   a_bready :
   assert property (@(posedge clk) m_axi_bready == rst_n);
 
+  // Valids low from the first cycle of reset and in the first cycle after it
   a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid);
+
+  a_reset_exit :
   assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
   // Output rows as tmx_post promises them

@@ -274,7 +274,8 @@ module tmx_dma_rd_arb #(
     end
   end
 
-  assign m_axi_arvalid = ar_valid_reg;
+  // Gated with rst_n, since the flop clears only at the first edge of reset
+  assign m_axi_arvalid = ar_valid_reg && rst_n;
   assign m_axi_arid    = ar_id_reg;
   assign m_axi_araddr  = ar_addr_reg;
   assign m_axi_arlen   = {4'd0, ar_len_reg};

@@ -506,7 +506,9 @@ module tmx_dma_wr #(
     end
   end
 
-  assign m_axi_awvalid = aw_valid_reg;
+  // The valids are gated with rst_n because the flops clear only at the
+  // first edge of reset
+  assign m_axi_awvalid = aw_valid_reg && rst_n;
   assign m_axi_awid    = aw_sem_reg ? AXI_ID_SEM : AXI_ID_STORE;
   assign m_axi_awaddr  = {aw_addr_reg, 6'd0};
   assign m_axi_awlen   = {4'd0, aw_len_reg};
@@ -579,7 +581,7 @@ module tmx_dma_wr #(
     end
   end
 
-  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wvalid = w_valid_reg && rst_n;
   assign m_axi_wdata  = w_data_reg;
   assign m_axi_wstrb  = w_strb_reg;
   assign m_axi_wlast  = w_last_reg;
