@@ -316,7 +316,9 @@ module tmx_dma_wr_sva #(
   // Done only on OKAY, and an error of a running write is reported with the
   // word address
   a_sem_done :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) m_sem_done_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || flush) $past(
+      rst_n
+  ) && m_sem_done_valid |-> $past(
       b_sem && !m_axi_bresp[1]
   ));
 
@@ -330,13 +332,16 @@ module tmx_dma_wr_sva #(
 
   // A stopped write gets no new address and no done
   a_sem_stopped_no_aw :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    new_aw && m_axi_awid == AXI_ID_SEM |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || flush) $past(
+      rst_n
+  ) && new_aw && m_axi_awid == AXI_ID_SEM |-> !$past(
       sem_stopped
   ));
 
   a_sem_stopped_no_done :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) m_sem_done_valid |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || flush) $past(
+      rst_n
+  ) && m_sem_done_valid |-> !$past(
       sem_stopped
   ));
 
