@@ -467,6 +467,34 @@ class store_tests;
     finish_checks("idle reset");
   endtask
 
+  // Resets of exactly one edge at random points of MX traffic, each followed
+  // by new jobs from the first cycle after it, with the checkers on
+  task test_reset_edge(int resets);
+    store.cmd_valid_pct = 100;
+    for (int n = 0; n < resets; n++) begin
+      random_mx_jobs(0, 3);
+      wait_cycles($urandom_range(1200, 1));
+      vif.rst_n <= 0;
+      wait_cycles(1);
+      store.abandon();
+      mem.writes.delete();
+      mem.acked.delete();
+      mem.aw_log.delete();
+      mem.aw_cycle.delete();
+      store.blocks.delete();
+      store.cmd_index = 0;
+      store.data_index = 0;
+      store.scale_index = 0;
+      store.oldest_seq = 0;
+      store.next_seq = 0;
+      vif.rst_n <= 1;
+    end
+    random_mx_jobs(0, 3);
+    wait_done("after one-edge resets");
+    store.check_block_order();
+    finish_checks("one-edge resets");
+  endtask
+
   // One 512-byte row every 16 cycles with a 48-cycle write response and W at
   // three beats in four. Rows are 1024 bytes apart, or packed back to back
   // so that they merge into 16-beat bursts.

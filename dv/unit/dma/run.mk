@@ -32,6 +32,7 @@ TESTS := \
 	unit:wr_mx_random:3 unit:wr_mx_slverr:2 unit:wr_rate_mx:1 unit:wr_mx_hold:2 \
 	wr:wr_mx_order_lead:1 wr:wr_mx_order_lag:1 unit:wr_mx_order_lead:2 unit:wr_mx_order_lag:2 \
 	layout:wr_mx_order_lead:3 layout:wr_mx_order_lag:3 \
+	wr:wr_reset_edge:1 unit:wr_reset_edge:2 layout:wr_reset_edge:3 \
 	wr:sem_basic:1 wr:sem_basic:2 wr:sem_slverr:1 wr:sem_decerr:2 wr:sem_abort:1 wr:sem_abort:2 \
 	wr:sem_abort:3 unit:sem_basic:3 unit:sem_slverr:2 unit:sem_abort:4 layout:sem_basic:4 \
 	layout:un_mixed:1 layout:un_span:1 layout:un_rd_slverr:1 layout:un_abort:2 layout:wr_random:6 \

@@ -112,6 +112,7 @@ module tb_dma_wr;
       "wr_abort": tests.test_abort(0);
       "wr_abort_wstall": tests.test_abort(1);
       "wr_reset": tests.test_reset();
+      "wr_reset_edge": tests.test_reset_edge(20);
       "wr_rate": tests.test_rate(256, 0);
       "wr_rate_packed": tests.test_rate(256, 1);
       "wr_mx_random": tests.test_mx_random(12);
