@@ -85,6 +85,17 @@ Top-level tests
    * - ``reset_first_cycle``
      - both
      - A register access and a doorbell in the first cycle after reset
+   * - ``reset_waiting_valids``
+     - layout
+     - A reset while an AR, an AW and a W beat each wait with their ready
+       held low, with ``rst_n`` lowered just after a rising edge and just
+       after a falling edge, for one edge and for several. ``arvalid``,
+       ``awvalid`` and ``wvalid`` must be low before the first edge that
+       samples the reset, and a job after it runs to the model's result.
+       In every test the testbench checks the outputs that the interface
+       specification's Reset section fixes at power-on, in the first cycle
+       of every reset (also when ``rst_n`` falls after a falling edge) and
+       in every later reset cycle
    * - ``qchannel_idle_accept``, ``qchannel_busy_deny``,
        ``qchannel_doorbell_deny``, ``qchannel_random``
      - layout

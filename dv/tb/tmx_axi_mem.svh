@@ -312,12 +312,15 @@ class tmx_axi_mem;
       fail($sformatf("%s id %0d addr %h len %0d crosses 4 KB", channel, id, address, len));
   endfunction
 
+  // The fabric resets at the rising edge that samples rst_n, so that a
+  // reset between a falling and a rising edge drops the bursts as well
   task run();
     forever begin
       @(negedge vif.clk);
       if (!ctl.rst_n) flush();
       else sample ();
       @(posedge vif.clk);
+      if (!ctl.rst_n) flush();
       #1;
       drive();
     end

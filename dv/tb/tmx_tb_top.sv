@@ -94,15 +94,42 @@ module tmx_tb_top #(
 
   // Port rules checked every cycle
 
+  // Outputs while rst_n is low, from the first cycle of reset on
+  function automatic void check_reset_outputs(string when);
+    if (axil.awready || axil.wready || axil.arready)
+      tmx_report::error($sformatf("s_axil ready high %s", when));
+    if (axil.bvalid || axil.rvalid) tmx_report::error($sformatf("s_axil response valid %s", when));
+    if (axi.arvalid) tmx_report::error($sformatf("m_axi_arvalid high %s", when));
+    if (axi.awvalid) tmx_report::error($sformatf("m_axi_awvalid high %s", when));
+    if (axi.wvalid) tmx_report::error($sformatf("m_axi_wvalid high %s", when));
+    if (axi.rready || axi.bready) tmx_report::error($sformatf("m_axi ready high %s", when));
+    if (ctl.irq) tmx_report::error($sformatf("irq high %s", when));
+    if (!ctl.qacceptn) tmx_report::error($sformatf("qacceptn low %s", when));
+    if (ctl.qdeny) tmx_report::error($sformatf("qdeny high %s", when));
+    if ((axil.awvalid || axil.wvalid || axil.arvalid) && !ctl.qactive)
+      tmx_report::error($sformatf("qactive low with an AXI-Lite valid %s", when));
+  endfunction
+
+  // Power-on: rst_n is low from time 0 and the flops start random
+  initial begin
+    #1;
+    check_reset_outputs("at power-on");
+  end
+
+  // A reset that starts after the falling edge is checked before the rising edge that samples it
+  always @(negedge ctl.rst_n) begin
+    if (!clk && $time > 0) begin
+      #1;
+      if (!ctl.rst_n && !clk) check_reset_outputs("in the first cycle of reset");
+    end
+  end
+
   always @(negedge clk) begin
-    if (!ctl.rst_n && reset_cycles > 0) begin
-      if (axil.awready || axil.wready || axil.arready)
-        tmx_report::error("s_axil ready high in reset");
-      if (axil.bvalid || axil.rvalid) tmx_report::error("s_axil response valid in reset");
-      if (axi.arvalid || axi.awvalid || axi.wvalid) tmx_report::error("m_axi valid in reset");
-      if (axi.rready || axi.bready) tmx_report::error("m_axi ready high in reset");
-      if (ctl.irq) tmx_report::error("irq high in reset");
-      if (!ctl.qacceptn || ctl.qdeny) tmx_report::error("Q-channel not in run state in reset");
+    if (!ctl.rst_n) begin
+      check_reset_outputs(reset_cycles == 0 ? "in the first cycle of reset" : "in reset");
+      // BUSY and PENDING are clear once a reset edge has passed
+      if (reset_cycles > 0 && !(axil.awvalid || axil.wvalid || axil.arvalid) && ctl.qactive)
+        tmx_report::error("qactive high in reset without an AXI-Lite valid");
     end
     if (ctl.rst_n && reset_cycles == 0) begin
       if ((axil.awvalid || axil.wvalid || axil.arvalid) && !ctl.qactive)

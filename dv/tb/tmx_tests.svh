@@ -31,6 +31,7 @@ class tmx_tests;
       "err_overlap_predecessor": test_error_overlap();
       "reset_mid_traffic": test_reset_mid();
       "reset_first_cycle": test_reset_first();
+      "reset_waiting_valids": test_reset_waiting();
       "qchannel_idle_accept": test_qch_idle();
       "qchannel_busy_deny": test_qch_busy();
       "qchannel_access_wakes": test_qch_wake();
@@ -1000,6 +1001,80 @@ class tmx_tests;
     env.axil.write(REG_CTRL, CTRL_ENABLE);
     env.axil.write(REG_RING_SIZE, 4);
     env.run_and_check("doorbell in the first cycle");
+  endtask
+
+  // Reset while an AR, an AW and a W beat wait for their readies. Passes 0
+  // and 1 lower rst_n just after a rising edge, passes 2 and 3 just after a
+  // falling edge, and passes 1 and 3 hold it for several edges.
+  task automatic test_reset_waiting();
+    virtual tmx_axi_if vif = env.axi.vif;
+    for (int pass = 0; pass < 4; pass++) begin
+      tmx_gemm_job jobs[$];
+      tmx_gemm_job storing;
+      int length = (pass % 2 == 0) ? 1 : 2 + $urandom_range(5);
+      string label = $sformatf("reset with waiting valids %0d", pass);
+      bit waiting = 1'b0;
+      int writes_before;
+
+      // A one-block job stores a row per burst while the next job loads
+      memory_mode_from_plusargs();
+      start(6);
+      storing = shaped(env.blk, env.blk, env.chunk_bytes, OUT_INT8, INIT_BIAS);
+      storing.d_pad = 100 + $urandom_range(60);
+      jobs.push_back(storing);
+      jobs.push_back(shaped(2 * env.blk, 2 * env.blk, 3 * env.chunk_bytes, OUT_INT32));
+      foreach (jobs[i]) jobs[i].irq = 1'b0;
+
+      // W beats wait from the start, addresses and reads once the first write address is in
+      env.axi.w_ready_pct = 0;
+      writes_before = env.axi.writes_seen;
+      env.submit(jobs);
+      for (int i = 0; i < 100000 && env.axi.writes_seen == writes_before; i++) env.cycles(1);
+      env.axi.aw_ready_pct = 0;
+      env.axi.ar_ready_pct = 0;
+      for (int i = 0; i < 5000 && !waiting; i++) begin
+        env.cycles(1);
+        waiting = vif.arvalid && !vif.arready && vif.awvalid && !vif.awready && vif.wvalid &&
+            !vif.wready;
+      end
+
+      // The first job cannot retire with its beats held, so both jobs may be partial
+      env.settle_interrupted(env.head);
+      if (!waiting) begin
+        tmx_report::error($sformatf(
+                          "%s: no cycle with an AR, an AW and a W beat all waiting (%0d writes)",
+                          label,
+                          env.axi.writes_seen
+                          ));
+        continue;
+      end
+      if (pass >= 2) begin
+        @(negedge ctl.clk);
+        #1;
+      end
+      tmx_report::info($sformatf("%s: rst_n low for %0d edges", label, length));
+      fork
+        env.reset(length);
+        begin
+          #1;
+          if (vif.arvalid || vif.awvalid || vif.wvalid)
+            tmx_report::error($sformatf(
+                              "%s: arvalid %0b awvalid %0b wvalid %0b before the first reset edge",
+                              label,
+                              vif.arvalid,
+                              vif.awvalid,
+                              vif.wvalid
+                              ));
+        end
+      join
+
+      // A job after the reset runs to the model's result
+      memory_mode_from_plusargs();
+      env.setup_ring(5);
+      jobs.delete();
+      jobs.push_back(shaped(env.blk + 3, env.blk - 5, env.chunk_bytes + 20, OUT_INT8, INIT_BIAS));
+      batch({label, " then a job"}, jobs);
+    end
   endtask
 
   // Q-channel helpers
