@@ -267,6 +267,17 @@ Top-level tests
        record that spans two beats, and SLVERR on an aligned record: the job
        fails with the failing beat's address before any A, B or parameter
        read, the earlier job retires, and a restart completes it
+   * - ``ext_record_abort``
+     - layout
+     - An abort around the record read of an E4M3 job whose record spans
+       two beats, behind an INT8 GEMM whose held A and B reads keep 15 read
+       slots, so that the first record read takes the last slot. Six rounds
+       place the abort after the job's descriptor read and return, at and
+       after the first record read's grant, and at and after its return,
+       with offsets drawn from the seed. No address of either job, the
+       second record beat included, may appear later than 8 cycles after
+       the abort is accepted, the syndrome names the GEMM, and the restart
+       and a later batch run to the model's result
    * - ``load_intake_stall``
      - layout
      - MX convolutions and MX GEMMs with 4 to 7 K chunks behind non-MX K×N

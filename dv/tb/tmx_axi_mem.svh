@@ -69,6 +69,8 @@ class tmx_axi_mem;
   int long_latency_pct = 3;
   // Added to every read of an ID, to slow one stream against the others
   int id_extra_latency[16];
+  // Read data of these IDs is held back until the bit is cleared
+  bit [15:0] hold_ids = '0;
 
   // Injected errors by line, with the response to give
   bit [1:0] read_errors[line_index_t];
@@ -585,7 +587,7 @@ class tmx_axi_mem;
         foreach (reads[i]) begin
           if (!seen[reads[i].id]) begin
             seen[reads[i].id] = 1'b1;
-            if (reads[i].ready_cycle <= now + 1) candidates.push_back(i);
+            if (reads[i].ready_cycle <= now + 1 && !hold_ids[reads[i].id]) candidates.push_back(i);
           end
         end
         if (candidates.size() > 0) begin

@@ -12,6 +12,7 @@ class tmx_load_tests extends tmx_nn_tests;
       "trans_load_qchannel": test_trans_qchannel();
       "load_intake_stall": test_intake_stall();
       "ext_record_error": test_ext_record_error();
+      "ext_record_abort": test_ext_record_abort();
       default: super.run(name);
     endcase
   endtask
@@ -394,4 +395,177 @@ class tmx_load_tests extends tmx_nn_tests;
       env.run_and_check({label, " restart"});
     end
   endtask
+
+  // An abort around the extension record read of an E4M3 job whose record
+  // spans two beats, while an INT8 GEMM before it keeps 15 read slots with
+  // its A and B data held back. The first record read takes the slot kept
+  // for ID 0, so the second one cannot issue until the first returns.
+  // Rounds place the abort after the job's descriptor read, at and after
+  // the first record read's grant, and at and after its return. No address
+  // of either stopped job, the second record beat included, may be
+  // presented later than the stop window after the abort. A restart and a
+  // later batch then run to the model's result.
+  task automatic test_ext_record_abort();
+    int unsigned anchors[6] = '{0, 1, 2, 2, 3, 3};
+    string anchor_names[4] = '{
+        "descriptor grant",
+        "descriptor return",
+        "record grant",
+        "record return"
+    };
+    memory_mode_from_plusargs();
+    env.axi.drain_expected = 1'b1;
+    start(8);
+    for (int round = 0; round < 6; round++) begin
+      tmx_gemm_job jobs[$];
+      tmx_gemm_job holder = shaped(2 * env.blk, 2 * env.blk, 4 * env.chunk_bytes, OUT_INT32);
+      tmx_fp_job job = fp_job(PAIR_FP8, 0, 0, ACC_FP32, env.blk - 3, env.blk + 5, 90, OUT_FP32);
+      string label = $sformatf("ext record abort %0d", round);
+      int latency;
+      int unsigned lows[6];
+      int unsigned highs[6];
+      int offset;
+      addr_t descriptor;
+      addr_t record;
+      addr_t first_beat;
+      longint anchor_cycle[4] = '{-1, -1, -1, -1};
+      longint second_cycle = -1;
+      longint abort_cycle;
+      int operand_reads = -1;
+      int held = 0;
+
+      // Abort offsets: before the record read, at its grant, while it is out, at and after its return
+      env.axi.set_mode_random(0);
+      env.axi.read_latency_fixed = 20 + $urandom_range(12);
+      env.axi.long_latency_pct = 0;
+      env.axi.ar_ready_pct = 100;
+      env.axi.r_valid_pct = 100;
+      latency = env.axi.read_latency_fixed;
+      lows = '{0, 0, 0, 3, 0, 2};
+      highs = '{latency / 2, 2, 2, latency / 2, 1, 8};
+      offset = $urandom_range(highs[round], lows[round]);
+
+      // The GEMM first, until its A and B reads hold 15 slots
+      holder.irq = 1'b0;
+      jobs.push_back(holder);
+      env.axi.hold_ids  = 16'b0110;
+      env.axi.log_reads = 1'b1;
+      env.axi.ar_log.delete();
+      env.submit(jobs);
+      for (int i = 0; i < 20000 && held < 15; i++) begin
+        env.cycles(1);
+        held = reads_on(1) + reads_on(2);
+      end
+      if (held < 15)
+        tmx_report::error($sformatf("%s: %0d A and B reads held instead of 15", label, held));
+
+      // Then the E4M3 job, whose record starts off a 64-byte boundary
+      job.p_offset = 1 + $urandom_range(14);
+      job.irq = 1'b1;
+      jobs.delete();
+      jobs.push_back(job);
+      env.submit(jobs, 1'b0);
+      descriptor = env.ring_base + addr_t'(DESC_BYTES * job.ring_index);
+      first_beat = {job.p_address[39:6] - 34'd1, 6'd0};
+      record = job.p_address - EXT_BYTES;
+      if (record[5:0] == 0)
+        tmx_report::error($sformatf("%s: record at %h is aligned", label, record));
+      env.axi.stop_region(holder.a_address, holder.a_bytes, "holding job A");
+      env.axi.stop_region(holder.b_address, holder.b_bytes, "holding job B");
+      env.axi.stop_region(holder.p_address, longint'(holder.n) * PARAM_BYTES,
+                          "holding job parameters");
+      env.axi.stop_region(holder.d_address, longint'(holder.m - 1) * holder.d_stride + 4 * holder.n,
+                          "holding job D");
+      stop_job(job, "E4M3 job");
+      env.doorbell();
+
+      for (int i = 0; i < 20000 && anchor_cycle[anchors[round]] < 0; i++) begin
+        env.cycles(1);
+        scan_record_reads(descriptor, first_beat, anchor_cycle, second_cycle, operand_reads);
+      end
+      if (anchor_cycle[anchors[round]] < 0)
+        tmx_report::error($sformatf(
+                          "%s: no %s within 20000 cycles", label, anchor_names[anchors[round]]));
+      env.cycles(offset);
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT, 4'hF, 1'b1);
+      abort_cycle = env.axil.last_write_cycle;
+      env.axi.stop_cycle = abort_cycle;
+
+      // Release the operand data once the first record read has had time to return
+      for (int i = 0; i < 2 * latency + 10; i++) begin
+        env.cycles(1);
+        scan_record_reads(descriptor, first_beat, anchor_cycle, second_cycle, operand_reads);
+      end
+      env.axi.hold_ids = '0;
+      wait_stop(label, IRQ_ABORT);
+      scan_record_reads(descriptor, first_beat, anchor_cycle, second_cycle, operand_reads);
+      env.axi.log_reads = 1'b0;
+      tmx_report::info($sformatf(
+                       "%s: abort at %0d, %0d after the %s; descriptor read %0d to %0d, record reads at %0d (to %0d, %0d operand reads out) and %0d",
+                       label,
+                       abort_cycle,
+                       offset,
+                       anchor_names[anchors[round]],
+                       anchor_cycle[0],
+                       anchor_cycle[1],
+                       anchor_cycle[2],
+                       anchor_cycle[3],
+                       operand_reads,
+                       second_cycle
+                       ));
+      if (anchor_cycle[2] >= 0 && operand_reads != 15)
+        tmx_report::error(
+            $sformatf(
+            "%s: %0d operand reads out at the first record read instead of 15", label, operand_reads
+            ));
+      if (second_cycle > abort_cycle + env.axi.stop_window)
+        tmx_report::error($sformatf(
+                          "%s: second record beat %h read at %0d, %0d cycles after the abort at %0d",
+                          label,
+                          first_beat + 64,
+                          second_cycle,
+                          second_cycle - abort_cycle,
+                          abort_cycle
+                          ));
+
+      settle_halt(label, ERR_ABORT);
+      env.axil.expect_reg(REG_RING_HEAD, holder.ring_index, 32'hFFFF, {
+                          label, " head at the holding job"});
+      descriptor = env.ring_base + addr_t'(DESC_BYTES * holder.ring_index);
+      env.axil.expect_reg(REG_ERR_ADDR_LO, descriptor[31:0], '1, {label, " ERR_ADDR_LO"});
+      env.axil.expect_reg(REG_ERR_ADDR_HI, {24'h0, descriptor[39:32]}, '1, {label, " ERR_ADDR_HI"});
+      env.axi.stop_clear();
+
+      // Restart the stopped jobs, then a later batch with a two-beat record of its own
+      memory_mode_from_plusargs();
+      env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_RESTART);
+      env.run_and_check({label, " restart"});
+      jobs.delete();
+      jobs.push_back(fp_job(PAIR_FP8, 1, 0, ACC_FP32, 9, env.blk + 2, 70, OUT_FP32, INIT_ZERO));
+      jobs[0].p_offset = 1 + $urandom_range(14);
+      jobs.push_back(shaped(env.blk + 1, 11, env.chunk_bytes + 9, OUT_INT8, INIT_BIAS));
+      fp_batch({label, " later jobs"}, jobs);
+    end
+  endtask
+
+  // Grant and return cycles of the descriptor and the record reads of one
+  // job, and the operand reads out when its first record read is granted
+  function void scan_record_reads(addr_t descriptor, addr_t first_beat, ref longint anchor_cycle[4],
+                                  ref longint second_cycle, ref int operand_reads);
+    foreach (env.axi.ar_log[r]) begin
+      tmx_read_record read = env.axi.ar_log[r];
+      if (read.id != 0) continue;
+      if (read.address == descriptor) begin
+        anchor_cycle[0] = read.cycle;
+        anchor_cycle[1] = read.done_cycle;
+      end
+      if (read.address == first_beat) begin
+        if (anchor_cycle[2] < 0)
+          operand_reads = reads_on(1) + reads_on(2) + reads_on(3) + reads_on(4);
+        anchor_cycle[2] = read.cycle;
+        anchor_cycle[3] = read.done_cycle;
+      end
+      if (read.address == first_beat + 64) second_cycle = read.cycle;
+    end
+  endfunction
 endclass
