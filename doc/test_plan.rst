@@ -409,6 +409,24 @@ Top-level tests
        result. A stop counts as inside the window when a store burst of the
        draining block is still unanswered or not yet issued, and at least
        one abort and one read error must do so
+   * - ``mx_store_order``
+     - layout
+     - An INT8 GEMM with INT32 output and an odd ``d_stride`` (16 rows of
+       16 columns and K of 6 chunks, and variants), then with no fence a
+       1×1×1 FP16 job with MXFP4 output whose scale byte lies in the GEMM's
+       last D row, with write data taken on about one cycle in four and
+       responses within 30 cycles. Every store burst of the GEMM must have
+       its address before any burst of the MX job, and the scale byte must
+       hold the MX job's value
+   * - ``store_order_random`` (three seeds)
+     - layout
+     - Batches of four to six GEMMs with INT, float and MX outputs (tiny MX
+       jobs among them) whose D regions and scale tensors overlap inside one
+       area, under 10% to 50% write-data ready. The image must be that of
+       the jobs applied in ring order, and the store bursts must go out in
+       job order. A burst is given to the jobs whose outputs hold all of its
+       strobed bytes, less any job that another burst owned by that job
+       alone already writes one of those bytes for
    * - ``sparse_equal_indices``, ``sparse_one_nonzero``
      - layout
      - 2:4 sparse INT8 and FP8 GEMMs over ragged block columns and chunks

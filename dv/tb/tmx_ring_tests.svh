@@ -1,4 +1,4 @@
-// Top-level tests of waiting semaphores, sleep on a halted ring and prior C around stops
+// Top-level tests of waiting semaphores, sleep on a halted ring, prior C around stops and store order
 
 // One AXI burst seen at the ports, with the cycles of its handshakes
 class tmx_burst_event;
@@ -9,6 +9,16 @@ class tmx_burst_event;
   longint end_cycle = -1;
 endclass
 
+// One store burst at the ports, the bytes its beats strobe and the jobs that may own it
+class tmx_store_burst;
+  addr_t address;
+  int len;
+  longint cycle;
+  int beats;
+  addr_t bytes[$];
+  int owners[$];
+endclass
+
 class tmx_ring_tests extends tmx_tput_tests;
   // Port log of one batch, sampled on the falling edge as the memory model does
   bit logging = 1'b0;
@@ -16,6 +26,8 @@ class tmx_ring_tests extends tmx_tput_tests;
   tmx_burst_event write_log[$];
   tmx_burst_event read_log[$];
   tmx_burst_event writes_open[16][$];
+  bit store_logging = 1'b0;
+  tmx_store_burst store_log[$];
 
   function new(tmx_env environment);
     super.new(environment);
@@ -27,6 +39,8 @@ class tmx_ring_tests extends tmx_tput_tests;
       "sram_sleep_halted": test_sram_sleep_halted();
       "prior_c_alternate": test_prior_c_alternate();
       "prior_c_freed_stop": test_prior_c_freed_stop();
+      "mx_store_order": test_mx_store_order();
+      "store_order_random": test_store_order_random();
       default: super.run(name);
     endcase
   endtask
@@ -571,5 +585,385 @@ class tmx_ring_tests extends tmx_tput_tests;
                    (last_col - first_col) * esize))
         return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Store order
+
+  // Every W beat goes to the oldest write burst that still wants data, as
+  // AXI4 has no write interleaving
+  task automatic store_monitor();
+    virtual tmx_axi_if vif = env.axi.vif;
+    tmx_store_burst open[$];
+    while (store_logging) begin
+      @(negedge vif.clk);
+      if (!ctl.rst_n) begin
+        open.delete();
+        continue;
+      end
+      if (vif.awvalid && vif.awready) begin
+        tmx_store_burst burst = new();
+        burst.address = vif.awaddr;
+        burst.len = int'(vif.awlen);
+        burst.cycle = ctl.cycle + 1;
+        burst.beats = 0;
+        open.push_back(burst);
+        if (vif.awid == 8) store_log.push_back(burst);
+      end
+      if (vif.wvalid && vif.wready && open.size() > 0) begin
+        tmx_store_burst burst = open[0];
+        addr_t beat = {burst.address[39:6], 6'd0} + addr_t'(64 * burst.beats);
+        for (int b = 0; b < 64; b++) if (vif.wstrb[b]) burst.bytes.push_back(beat + addr_t'(b));
+        burst.beats++;
+        if (burst.beats > burst.len) void'(open.pop_front());
+      end
+    end
+  endtask
+
+  task automatic start_store_log();
+    store_log.delete();
+    store_logging = 1'b1;
+    fork
+      store_monitor();
+    join_none
+  endtask
+
+  task automatic stop_store_log();
+    store_logging = 1'b0;
+    env.cycles(2);
+  endtask
+
+  static function bit in_rows(addr_t at, addr_t base, int unsigned rows, longint unsigned stride,
+                              longint unsigned row_bytes);
+    longint unsigned offset;
+    if (at < base) return 1'b0;
+    offset = at - base;
+    if (rows == 1) return offset < row_bytes;
+    return offset / stride < rows && offset % stride < row_bytes;
+  endfunction
+
+  // Output and scale bytes of a job
+  static function bit job_writes(tmx_gemm_job job, addr_t at);
+    tmx_fp_job fp;
+    longint unsigned row_bytes = longint'(job.n) * d_element_bytes(job.fmt_d);
+    if ($cast(fp, job)) row_bytes = fp.d_row_bytes();
+    if (in_rows(at, job.d_address, job.m, job.d_stride, row_bytes)) return 1'b1;
+    if (fp != null && tmx_fp::output_is_mx(fp.fmt_d))
+      return in_rows(at, fp.sd_address, fp.m, fp.sd_stride, (fp.n + 31) / 32);
+    return 1'b0;
+  endfunction
+
+  // Point a placed job's output, and the scale address in its record, elsewhere
+  function void move_outputs(tmx_gemm_job job, addr_t d_address, addr_t sd_address);
+    tmx_fp_job fp;
+    job.d_address = d_address;
+    if (!$cast(fp, job) || !tmx_fp::output_is_mx(fp.fmt_d)) return;
+    fp.sd_address = sd_address;
+    env.poke_word(fp.p_address - EXT_BYTES + 8, sd_address[31:0]);
+    env.poke_byte(fp.p_address - EXT_BYTES + 14, sd_address[39:32]);
+  endfunction
+
+  // Descriptors of jobs placed by the test, after the tail
+  function void queue_placed(tmx_gemm_job jobs[$]);
+    foreach (jobs[i]) begin
+      tmx_fp_job fp;
+      if (env.free_slots() == 0) begin
+        tmx_report::error("test wrote more jobs than the ring holds");
+        return;
+      end
+      env.write_descriptor(jobs[i], env.tail);
+      if ($cast(fp, jobs[i])) env.fp_jobs[env.tail] = fp;
+      else if (env.fp_jobs.exists(env.tail)) env.fp_jobs.delete(env.tail);
+      env.tail = env.advance(env.tail);
+      tmx_report::info(
+          $sformatf(
+          "job at slot %0d: %s, D %h", jobs[i].ring_index, jobs[i].describe(), jobs[i].d_address));
+    end
+  endfunction
+
+  // Stores of a batch must go out in job order. A burst may belong to any
+  // job whose outputs hold all of its strobed bytes. A job writes each of
+  // its bytes once, so a job is struck from a burst when another burst that
+  // only that job can own strobes one of the same bytes.
+  function void check_store_order(string label, tmx_gemm_job jobs[$]);
+    int strobed_by[addr_t][$];
+    bit changed = 1'b1;
+    int low = 0;
+    int setter = -1;
+    int late = 0;
+    int counts[] = new[jobs.size()];
+
+    foreach (store_log[i]) begin
+      store_log[i].owners.delete();
+      foreach (jobs[j]) begin
+        bit holds = 1'b1;
+        foreach (store_log[i].bytes[b])
+        if (!job_writes(jobs[j], store_log[i].bytes[b])) begin
+          holds = 1'b0;
+          break;
+        end
+        if (holds) store_log[i].owners.push_back(j);
+      end
+      foreach (store_log[i].bytes[b]) strobed_by[store_log[i].bytes[b]].push_back(i);
+    end
+
+    while (changed) begin
+      changed = 1'b0;
+      foreach (store_log[i]) begin
+        if (store_log[i].owners.size() < 2) continue;
+        for (int c = store_log[i].owners.size() - 1; c >= 0; c--) begin
+          int owner = store_log[i].owners[c];
+          bit struck = 1'b0;
+          foreach (store_log[i].bytes[b]) begin
+            int others[$] = strobed_by[store_log[i].bytes[b]];
+            foreach (others[k])
+            if (others[k] != i && store_log[others[k]].owners.size() == 1 &&
+                  store_log[others[k]].owners[0] == owner)
+              struck = 1'b1;
+            if (struck) break;
+          end
+          if (struck && store_log[i].owners.size() > 1) begin
+            store_log[i].owners.delete(c);
+            changed = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Earliest owner at or after the job of the bursts before
+    foreach (store_log[i]) begin
+      int pick = -1;
+      foreach (store_log[i].owners[c])
+      if (store_log[i].owners[c] >= low && (pick < 0 || store_log[i].owners[c] < pick))
+        pick = store_log[i].owners[c];
+      if (store_log[i].owners.size() == 0) begin
+        tmx_report::error($sformatf(
+                          "%s: store burst %h (%0d beats) at cycle %0d strobes bytes of no job",
+                          label,
+                          store_log[i].address,
+                          store_log[i].len + 1,
+                          store_log[i].cycle
+                          ));
+        continue;
+      end
+      if (pick < 0 && late > 0) begin
+        late++;
+        continue;
+      end
+      if (pick < 0) begin
+        late++;
+        tmx_report::error($sformatf(
+                          "%s: store burst %h (%0d beats) of slot %0d at cycle %0d comes after burst %h (%0d beats) of slot %0d at cycle %0d",
+                          label,
+                          store_log[i].address,
+                          store_log[i].len + 1,
+                          jobs[store_log[i].owners[0]].ring_index,
+                          store_log[i].cycle,
+                          store_log[setter].address,
+                          store_log[setter].len + 1,
+                          jobs[low].ring_index,
+                          store_log[setter].cycle
+                          ));
+        continue;
+      end
+      setter = i;
+      low = pick;
+      counts[pick]++;
+    end
+    if (late > 1)
+      tmx_report::error($sformatf("%s: %0d store bursts out of job order", label, late));
+    foreach (jobs[j])
+    tmx_report::info($sformatf(
+                     "%s: slot %0d stored in %0d bursts", label, jobs[j].ring_index, counts[j]));
+  endfunction
+
+  // Write data taken on about one cycle in four, responses within 30 cycles
+  function void slow_write_data();
+    env.axi.w_ready_pct = 25;
+    env.axi.write_latency_fixed = -1;
+    env.axi.write_latency_min = 0;
+    env.axi.write_latency_max = 30;
+    env.axi.read_latency_fixed = -1;
+    env.axi.read_latency_min = 2;
+    env.axi.read_latency_max = 30;
+    env.axi.long_latency_pct = 0;
+    env.axi.throttle = 1'b0;
+  endfunction
+
+  // A GEMM whose last D rows store late, then a 1x1x1 FP16 job with MXFP4
+  // output whose scale byte lies in the GEMM's last D row, with no fence.
+  // Every store burst of the GEMM must have its address before any of the
+  // MX job, and the scale byte must end with the MX job's value.
+  task automatic test_mx_store_order();
+    int unsigned rows[$];
+    int unsigned depths[$];
+    int unsigned strides[$];
+    int unsigned offsets[$];
+    memory_mode_from_plusargs();
+    slow_write_data();
+    env.axi.once_check = 1'b0;
+    start(8);
+
+    // Rows of 16 INT32 columns, the last one starting on a line unless the offset says otherwise
+    rows = '{16, 16, 16, 16, env.blk};
+    depths = '{
+        6 * env.chunk_bytes,
+        3 * env.chunk_bytes,
+        6 * env.chunk_bytes,
+        6 * env.chunk_bytes,
+        3 * env.chunk_bytes
+    };
+    strides = '{91, 91, 75, 127, 91};
+    offsets = '{5, 5, 63, 0, 20};
+    foreach (rows[round]) begin
+      tmx_gemm_job jobs[$];
+      tmx_gemm_job gemm = shaped(rows[round], 16, depths[round], OUT_INT32);
+      tmx_fp_job mx = fp_job(PAIR_FP16, 0, 0, ACC_FP32, 1, 1, 1, OUT_MXFP4);
+      string label = $sformatf("mx store order %0d", round);
+      longint unsigned last_row = longint'(gemm.m - 1) * strides[round];
+      longint unsigned span = last_row + 64;
+      addr_t base;
+      addr_t d_address;
+
+      gemm.d_pad = strides[round] - 64;
+      gemm.irq = 1'b0;
+      mx.irq = 1'b1;
+      env.place(gemm);
+      env.place(mx);
+      base = env.allocate(span + 128, 0);
+      d_address = base + addr_t'((64 - (base + addr_t'(last_row)) % 64) % 64);
+      env.fill_dirty(d_address, span);
+      move_outputs(gemm, d_address, '0);
+      move_outputs(mx, mx.d_address, d_address + addr_t'(last_row + offsets[round]));
+      tmx_report::info($sformatf(
+                       "%s: %0d x 16 x %0d GEMM, d_stride %0d, last row at %h, scale byte at %h",
+                       label,
+                       gemm.m,
+                       gemm.k,
+                       gemm.d_stride,
+                       d_address + addr_t'(last_row),
+                       mx.sd_address
+                       ));
+      jobs.push_back(gemm);
+      jobs.push_back(mx);
+      queue_placed(jobs);
+      start_store_log();
+      env.doorbell();
+      env.run_and_check(label);
+      stop_store_log();
+      check_store_order(label, jobs);
+    end
+  endtask
+
+  // Random GEMMs with INT, float and MX outputs whose D regions and scales
+  // overlap each other's inside one area, under random write backpressure.
+  // The image must be that of the jobs applied in ring order, and their
+  // stores must go out in job order.
+  task automatic test_store_order_random();
+    int batches;
+    if (!$value$plusargs("BATCHES=%d", batches)) batches = 4;
+    memory_mode_from_plusargs();
+    env.axi.once_check = 1'b0;
+    start(8);
+    for (int batch = 0; batch < batches; batch++) begin
+      tmx_gemm_job jobs[$];
+      string label = $sformatf("store order random %0d", batch);
+      int count = 4 + $urandom_range(3);
+      longint unsigned spans[$];
+      longint unsigned scale_spans[$];
+      longint unsigned area = 256;
+      addr_t base;
+
+      env.axi.w_ready_pct = 10 + $urandom_range(40);
+      env.axi.aw_ready_pct = 30 + $urandom_range(70);
+      env.axi.write_latency_fixed = -1;
+      env.axi.write_latency_min = 0;
+      env.axi.write_latency_max = 10 + $urandom_range(60);
+
+      for (int i = 0; i < count; i++) begin
+        tmx_gemm_job job;
+        int kind = $urandom_range(4);
+        int mx_out = OUT_MXFP4 - $urandom_range(2);
+        int float_out = $urandom_range(OUT_E5M2, OUT_FP32);
+        int init = $urandom_range(INIT_BIAS, INIT_ZERO);
+        int act = $urandom_range(ACT_LEAKY, ACT_NONE);
+        bit wide = $urandom_range(2) != 0;
+        int unsigned m = wide ? $urandom_range(env.blk + 9, 4) : $urandom_range(3, 1);
+        int unsigned n = wide ? $urandom_range(2 * env.blk + 5, 9) : $urandom_range(8, 1);
+        int unsigned k = $urandom_range(2 * env.chunk_bytes, 1);
+        bit a_e5m2 = $urandom_range(1);
+        bit b_e5m2 = $urandom_range(1);
+        case (kind)
+          0: job = shaped(m, n, k, a_e5m2 ? OUT_INT32 : OUT_INT8, INIT_BIAS);
+          1: job = fp_job(PAIR_FP8, a_e5m2, b_e5m2, ACC_FP32, m, n, k, mx_out, init);
+          2:
+          job = fp_job(PAIR_FP16, 0, 0, b_e5m2 ? ACC_FP32 : ACC_FP16, m, n, (k + 1) / 2, float_out,
+                       init, act);
+          3: job = fp_job(PAIR_MXFP4, 0, 0, ACC_FP32, m, n, 2 * k, mx_out, INIT_ZERO);
+          // A tiny MX job stores its scales soon after the job before it
+          default:
+          job = fp_job(PAIR_FP16, 0, 0, ACC_FP32, m % 3 + 1, n % 3 + 1, k % 8 + 1, mx_out, init);
+        endcase
+        job.irq = (i == count - 1);
+        env.place(job);
+        jobs.push_back(job);
+        spans.push_back(longint'(job.m - 1) * job.d_stride + d_row(job));
+        scale_spans.push_back(scale_span(job));
+        if (spans[i] > area) area = spans[i];
+        if (scale_spans[i] > area) area = scale_spans[i];
+      end
+
+      // One dirty area holds every output; each job's scales stay off its own D
+      area = area + area / 4 + 64;
+      base = env.allocate(area, 0);
+      env.fill_dirty(base, area);
+      foreach (jobs[i]) begin
+        addr_t d_address = base + addr_t'($urandom_range(area - spans[i]));
+        addr_t sd_address = '0;
+        move_outputs(jobs[i], d_address, '0);
+        if (scale_spans[i] > 0) begin
+          bit clear = 1'b0;
+          for (int attempt = 0; attempt < 200 && !clear; attempt++) begin
+            sd_address = base + addr_t'($urandom_range(area - scale_spans[i]));
+            clear = scales_clear(jobs[i], sd_address);
+          end
+          if (!clear) begin
+            sd_address = env.allocate(scale_spans[i], $urandom_range(63));
+            env.fill_dirty(sd_address, scale_spans[i]);
+          end
+          move_outputs(jobs[i], d_address, sd_address);
+        end
+      end
+      queue_placed(jobs);
+      start_store_log();
+      env.doorbell();
+      env.run_and_check(label);
+      stop_store_log();
+      check_store_order(label, jobs);
+    end
+  endtask
+
+  static function longint unsigned d_row(tmx_gemm_job job);
+    tmx_fp_job fp;
+    if ($cast(fp, job)) return fp.d_row_bytes();
+    return longint'(job.n) * d_element_bytes(job.fmt_d);
+  endfunction
+
+  static function longint unsigned scale_span(tmx_gemm_job job);
+    tmx_fp_job fp;
+    if (!$cast(fp, job) || !tmx_fp::output_is_mx(fp.fmt_d)) return 0;
+    return longint'(fp.m - 1) * fp.sd_stride + (fp.n + 31) / 32;
+  endfunction
+
+  // No scale byte at this address would fall on the job's own D
+  static function bit scales_clear(tmx_gemm_job job, addr_t sd_address);
+    tmx_fp_job fp;
+    longint unsigned row_bytes = d_row(job);
+    void'($cast(fp, job));
+    for (int unsigned row = 0; row < fp.m; row++) begin
+      addr_t first = sd_address + addr_t'(longint'(row) * fp.sd_stride);
+      for (int unsigned q = 0; q < (fp.n + 31) / 32; q++)
+      if (in_rows(first + addr_t'(q), job.d_address, job.m, job.d_stride, row_bytes)) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 endclass
