@@ -126,7 +126,8 @@ module tmx_tb_top #(
 
   always @(negedge clk) begin
     if (!ctl.rst_n) begin
-      check_reset_outputs(reset_cycles == 0 ? "in the first cycle of reset" : "in reset");
+      if (reset_cycles == 0) check_reset_outputs("in the first cycle of reset");
+      else check_reset_outputs("in reset");
       // BUSY and PENDING are clear once a reset edge has passed
       if (reset_cycles > 0 && !(axil.awvalid || axil.wvalid || axil.arvalid) && ctl.qactive)
         tmx_report::error("qactive high in reset without an AXI-Lite valid");
