@@ -85,6 +85,17 @@ Top-level tests
    * - ``reset_first_cycle``
      - both
      - A register access and a doorbell in the first cycle after reset
+   * - ``reset_waiting_valids``
+     - layout
+     - A reset while an AR, an AW and a W beat each wait with their ready
+       held low, with ``rst_n`` lowered just after a rising edge and just
+       after a falling edge, for one edge and for several. ``arvalid``,
+       ``awvalid`` and ``wvalid`` must be low before the first edge that
+       samples the reset, and a job after it runs to the model's result.
+       In every test the testbench checks the outputs that the interface
+       specification's Reset section fixes at power-on, in the first cycle
+       of every reset (also when ``rst_n`` falls after a falling edge) and
+       in every later reset cycle
    * - ``qchannel_idle_accept``, ``qchannel_busy_deny``,
        ``qchannel_doorbell_deny``, ``qchannel_random``
      - layout
@@ -263,6 +274,17 @@ Top-level tests
        record that spans two beats, and SLVERR on an aligned record: the job
        fails with the failing beat's address before any A, B or parameter
        read, the earlier job retires, and a restart completes it
+   * - ``ext_record_abort``
+     - layout
+     - An abort around the record read of an E4M3 job whose record spans
+       two beats, behind an INT8 GEMM whose held A and B reads keep 15 read
+       slots, so that the first record read takes the last slot. Six rounds
+       place the abort after the job's descriptor read and return, at and
+       after the first record read's grant, and at and after its return,
+       with offsets drawn from the seed. No address of either job, the
+       second record beat included, may appear later than 8 cycles after
+       the abort is accepted, the syndrome names the GEMM, and the restart
+       and a later batch run to the model's result
    * - ``load_intake_stall``
      - layout
      - MX convolutions and MX GEMMs with 4 to 7 K chunks behind non-MX K×N
@@ -394,6 +416,24 @@ Top-level tests
        result. A stop counts as inside the window when a store burst of the
        draining block is still unanswered or not yet issued, and at least
        one abort and one read error must do so
+   * - ``mx_store_order``
+     - layout
+     - An INT8 GEMM with INT32 output and an odd ``d_stride`` (16 rows of
+       16 columns and K of 6 chunks, and variants), then with no fence a
+       1×1×1 FP16 job with MXFP4 output whose scale byte lies in the GEMM's
+       last D row, with write data taken on about one cycle in four and
+       responses within 30 cycles. Every store burst of the GEMM must have
+       its address before any burst of the MX job, and the scale byte must
+       hold the MX job's value
+   * - ``store_order_random`` (three seeds)
+     - layout
+     - Batches of four to six GEMMs with INT, float and MX outputs (tiny MX
+       jobs among them) whose D regions and scale tensors overlap inside one
+       area, under 10% to 50% write-data ready. The image must be that of
+       the jobs applied in ring order, and the store bursts must go out in
+       job order. A burst is given to the jobs whose outputs hold all of its
+       strobed bytes, less any job that another burst owned by that job
+       alone already writes one of those bytes for
    * - ``sparse_equal_indices``, ``sparse_one_nonzero``
      - layout
      - 2:4 sparse INT8 and FP8 GEMMs over ragged block columns and chunks
