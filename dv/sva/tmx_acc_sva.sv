@@ -75,6 +75,19 @@ module tmx_acc_sva (
   wire [LANES-1:0] rowm = s_gs_tag[T_ROWM+:LANES];
   wire [LANES-1:0] colm = s_gs_tag[T_COLM+:LANES];
 
+  // Edges since the last reset edge, saturating at MIN_DISTANCE. A
+  // $past(x, d) sees values from before a reset until d edges have passed,
+  // and a reset of one edge leaves no disabled cycle to cover them.
+  logic [$clog2(MIN_DISTANCE+1)-1:0] run_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= '0;
+    end else if (run_reg < MIN_DISTANCE) begin
+      run_reg <= run_reg + 1'b1;
+    end
+  end
+
   // Spacing in cycles between an update that writes the entry back and a
   // later one that reads it
   genvar d;
@@ -82,7 +95,7 @@ module tmx_acc_sva (
     for (d = 1; d < MIN_DISTANCE; d = d + 1) begin : g_distance
       a_distance :
       assert property (@(posedge clk) disable iff (!rst_n || flush)
-          (s_gs_valid && !init) |->
+          (s_gs_valid && !init && run_reg >= d) |->
           !($past(
           s_gs_valid && !final_, d
       ) && $past(
@@ -198,7 +211,7 @@ module tmx_acc_sva (
 
   a_hit_early :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      hit_1 == $past(hit_1_next) && hit_2 == $past(hit_2_next))
+      $past(rst_n) |-> hit_1 == $past(hit_1_next) && hit_2 == $past(hit_2_next))
   else $error("tmx_acc: early forwarding hits %b, stage hits %b",
               {$past(hit_1_next), $past(hit_2_next)}, {hit_1, hit_2});
 

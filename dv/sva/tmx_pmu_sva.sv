@@ -49,31 +49,65 @@ module tmx_pmu_sva (
   // Reset leaves the run state on the pins
   assert property (@(posedge clk) !rst_n |-> qacceptn && !qdeny);
 
-  // Q-channel device transitions
+  // Q-channel device transitions. Each $past, $rose and $fell is held off in
+  // the first cycle after a reset, where it still sees the value sampled
+  // before the reset edge.
   assert property (@(posedge clk) disable iff (!rst_n) !(qdeny && !qacceptn));
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
       qacceptn
   ) |-> $past(
       !qreqn_sync
   ) && cmd_idle && !work_pending && dma_quiet && seq_idle);
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(qreqn_sync));
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      qacceptn
+  ) |-> $past(
+      qreqn_sync
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
       qdeny
   ) |-> $past(
       !qreqn_sync
   ) && qacceptn);
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qdeny) |-> $past(qreqn_sync));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      qdeny
+  ) |-> $past(
+      qreqn_sync
+  ));
 
   // Controller side, so a testbench fault shows here first
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qreqn) |-> !qacceptn || qdeny);
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qreqn) |-> qacceptn && !qdeny);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      qreqn
+  ) |-> !qacceptn || qdeny);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      qreqn
+  ) |-> qacceptn && !qdeny);
 
   // Quiesced means closed, stopped and asleep. The SRAMs wake one cycle
   // before qacceptn rises.
   assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> port_closed && fetch_stop);
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> sram_sleep && quiesced);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      qacceptn
+  ) |-> sram_sleep && quiesced);
   assert property (@(posedge clk) disable iff (!rst_n) quiesced |-> !qacceptn && sram_sleep);
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> !port_closed);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      qacceptn
+  ) |-> !port_closed);
 
   // A register access while closed asks the controller to wake the block
   assert property (@(posedge clk) disable iff (!rst_n) axil_request |-> qactive);
@@ -81,10 +115,14 @@ module tmx_pmu_sva (
 
   // The SRAMs are awake while a job is in flight or the ring can fetch, one
   // edge after that starts, and idle sleep needs an idle ring
-  assert property (@(posedge clk) disable iff (!rst_n) !cmd_idle && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !cmd_idle && $past(
       !cmd_idle
   ) && qacceptn |-> !sram_sleep);
-  assert property (@(posedge clk) disable iff (!rst_n) sram_sleep && qacceptn |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && sram_sleep && qacceptn |-> $past(
       cmd_idle && dma_quiet && seq_idle
   ));
 

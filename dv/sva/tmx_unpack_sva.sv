@@ -229,13 +229,15 @@ module tmx_unpack_sva (
   ));
 
   a_flush_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(flush) |-> !m_dec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n && flush) |-> !m_dec_valid);
 
   a_aload_valid :
   assert property (@(posedge clk) disable iff (!rst_n) m_dec_aload |-> m_dec_valid);
 
   a_tag_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dec_valid |-> m_dec_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && m_dec_valid |-> m_dec_tag == $past(
       s_line_tag
   ));
 
