@@ -85,6 +85,16 @@ Top-level tests
    * - ``reset_first_cycle``
      - both
      - A register access and a doorbell in the first cycle after reset
+   * - ``reset_one_edge``
+     - layout
+     - Resets of one edge, and some of two and three, before the doorbell,
+       during descriptor and extension record reads, loads, compute and
+       stores with write data pending, in the cycle of the interrupt, while
+       halted after an error, during an abort drain, while quiescing and
+       quiesced, and at random cycles. Each reset is followed by every
+       register's reset value and fresh jobs checked against the model, every
+       ready and valid output is checked low from the first reset cycle, and
+       a planned point that is not reached fails the test
    * - ``qchannel_idle_accept``, ``qchannel_busy_deny``,
        ``qchannel_doorbell_deny``, ``qchannel_random``
      - layout

@@ -31,6 +31,7 @@ class tmx_tests;
       "err_overlap_predecessor": test_error_overlap();
       "reset_mid_traffic": test_reset_mid();
       "reset_first_cycle": test_reset_first();
+      "reset_one_edge": test_reset_one_edge();
       "qchannel_idle_accept": test_qch_idle();
       "qchannel_busy_deny": test_qch_busy();
       "qchannel_access_wakes": test_qch_wake();
@@ -1000,6 +1001,364 @@ class tmx_tests;
     env.axil.write(REG_CTRL, CTRL_ENABLE);
     env.axil.write(REG_RING_SIZE, 4);
     env.run_and_check("doorbell in the first cycle");
+  endtask
+
+  // Resets of one edge at planned points of a job's life, with some of two
+  // and three edges. Every reset is followed by the reset values and fresh
+  // jobs checked against the model.
+  task automatic test_reset_one_edge();
+    string points[$] = '{
+        "idle",
+        "before_doorbell",
+        "descriptor_fetch",
+        "record_read",
+        "load_reads",
+        "compute",
+        "store_writes",
+        "interrupt",
+        "halted_error",
+        "abort_drain",
+        "quiescing",
+        "quiesced"
+    };
+    string plan[$];
+    int edges[$];
+    int order[$];
+    int accept_cycles;
+    int reached = 0;
+    memory_mode_from_plusargs();
+    start(6);
+    fresh_jobs("first", 0);
+    quiesce_latency(accept_cycles);
+
+    // Plan
+    foreach (points[i]) begin
+      plan.push_back(points[i]);
+      edges.push_back(1);
+    end
+    for (int i = 0; i < 4; i++) begin
+      plan.push_back("random");
+      edges.push_back((i < 2) ? 1 : i);
+    end
+    for (int i = 0; i < 4; i++) begin
+      plan.push_back(points[$urandom_range(points.size()-1)]);
+      edges.push_back(2 + i % 2);
+    end
+    foreach (plan[i]) order.push_back(i);
+    order.shuffle();
+
+    // Points in a seeded order
+    foreach (order[n]) begin
+      int i = order[n];
+      string plural = (edges[i] > 1) ? "s" : "";
+      string label = $sformatf("point %0d, %s, %0d edge%s", n, plan[i], edges[i], plural);
+      bit hit;
+      reset_at(plan[i], edges[i], accept_cycles, label, hit);
+      if (hit) reached++;
+      else tmx_report::error($sformatf("%s: planned reset point not reached", label));
+      check_reset_state(label);
+      env.setup_ring(6);
+      fresh_jobs(label, n + 1);
+    end
+    tmx_report::info($sformatf("reset points reached: %0d of %0d", reached, plan.size()));
+  endtask
+
+  // Brings the ring to one planned point and resets there. The point counts
+  // as reached only if its condition holds in the cycle the reset starts.
+  task automatic reset_at(string point, int edges, int accept_cycles, string label, output bit hit);
+    tmx_gemm_job jobs[$];
+    int limit = 20000;
+    bit [31:0] status;
+    bit [31:0] irq_status;
+    hit = 1'b0;
+    case (point)
+      "idle": begin
+        env.cycles($urandom_range(20));
+        hit = env.axi.reads_in_flight() == 0 && env.axi.writes_in_flight() == 0 && !ctl.irq;
+      end
+
+      "before_doorbell": begin
+        jobs.push_back(long_job());
+        env.submit(jobs, 1'b0);
+        env.cycles($urandom_range(10));
+        hit = env.axi.reads_in_flight() == 0;
+      end
+
+      // The command reads get a longer latency, so that each is seen outstanding
+      "descriptor_fetch", "record_read": begin
+        bit descriptor = (point == "descriptor_fetch");
+        env.axi.id_extra_latency[0] = 40;
+        jobs.push_back(descriptor ? long_job() : record_job());
+        env.submit(jobs);
+        for (int cycle = 0; cycle < limit && !hit; cycle++) begin
+          env.cycles(1);
+          hit = command_read_out(descriptor);
+        end
+      end
+
+      "load_reads": begin
+        jobs.push_back(long_job());
+        env.submit(jobs);
+        env.cycles($urandom_range(400));
+        for (int cycle = 0; cycle < limit && !hit; cycle++) begin
+          env.cycles(1);
+          hit = operand_reads_out() >= 2 && env.axi.vif.arvalid;
+        end
+      end
+
+      "compute": begin
+        longint seen;
+        tmx_energy_probe::last_step = -1;
+        jobs.push_back(long_job());
+        env.submit(jobs);
+        for (int cycle = 0; cycle < limit && tmx_energy_probe::last_step < 0; cycle++)
+        env.cycles(1);
+        env.cycles($urandom_range(1500));
+        seen = tmx_energy_probe::last_step;
+        for (int cycle = 0; cycle < limit && !hit; cycle++) begin
+          env.cycles(1);
+          hit = tmx_energy_probe::last_step >= 0 && tmx_energy_probe::last_step != seen;
+        end
+      end
+
+      // A write beat presented for an accepted address
+      "store_writes": begin
+        int bursts;
+        jobs.push_back(long_job());
+        env.submit(jobs);
+        bursts = env.axi.writes_seen + $urandom_range(3);
+        for (int cycle = 0; cycle < limit && !hit; cycle++) begin
+          env.cycles(1);
+          hit = env.axi.writes_seen > bursts && env.axi.write_queue.size() > 0 &&
+              env.axi.vif.wvalid;
+        end
+      end
+
+      "interrupt": begin
+        jobs.push_back(shaped(8, 8, 64, OUT_INT32));
+        jobs[0].irq = 1'b1;
+        env.submit(jobs);
+        for (int cycle = 0; cycle < limit && !hit; cycle++) begin
+          env.cycles(1);
+          hit = ctl.irq;
+        end
+      end
+
+      "halted_error": begin
+        tmx_gemm_job job = long_job();
+        addr_t target;
+        bit seen;
+        env.axi.drain_expected = 1'b1;
+        jobs.push_back(job);
+        env.submit(jobs, 1'b0);
+        target = job.a_address + addr_t'(longint'(job.m / 2) * job.a_stride + job.k / 2);
+        env.axi.read_errors[target[39:6]] = 2'b10;
+        env.doorbell();
+        env.wait_irq(limit, seen);
+        if (seen) begin
+          env.axil.read(REG_IRQ_STATUS, irq_status);
+          env.axil.read(REG_STATUS, status);
+          env.cycles($urandom_range(20));
+          hit = (irq_status & IRQ_ERROR) != 0 && (status & STATUS_HALTED) != 0 && ctl.irq;
+        end
+      end
+
+      // Slow operand reads keep the drain open while the reset starts
+      "abort_drain": begin
+        env.axi.drain_expected = 1'b1;
+        for (int id = 1; id < 5; id++) env.axi.id_extra_latency[id] = 400;
+        jobs.push_back(long_job());
+        env.submit(jobs);
+        for (int cycle = 0; cycle < limit && operand_reads_out() == 0; cycle++) env.cycles(1);
+        env.axil.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT);
+        env.axil.read(REG_STATUS, status);
+        env.cycles($urandom_range(20));
+        hit = (status & STATUS_DRAINING) != 0 && !ctl.irq && env.axi.reads_in_flight() > 0;
+      end
+
+      // One or two cycles before the accept that an idle block gives. The
+      // power controller raises qreqn with the reset, as it must.
+      "quiescing": begin
+        int wait_cycles = accept_cycles - 1 - $urandom_range(1);
+        ctl.qreqn = 1'b0;
+        env.cycles((wait_cycles < 1) ? 1 : wait_cycles);
+        hit = ctl.qacceptn && !ctl.qdeny;
+        ctl.qreqn = 1'b1;
+      end
+
+      "quiesced": begin
+        ctl.qreqn = 1'b0;
+        for (int cycle = 0; cycle < 2000 && ctl.qacceptn && !ctl.qdeny; cycle++) env.cycles(1);
+        env.cycles($urandom_range(20));
+        hit = !ctl.qacceptn && !ctl.qdeny;
+        ctl.qreqn = 1'b1;
+      end
+
+      // The long job computes for at least 4,096 steps
+      "random": begin
+        jobs.push_back(long_job());
+        env.submit(jobs);
+        env.cycles($urandom_range(3000));
+        hit = !ctl.irq;
+      end
+
+      default: tmx_report::error($sformatf("%s: unknown reset point", label));
+    endcase
+
+    begin
+      string outcome = hit ? "reached" : "not reached";
+      tmx_report::info($sformatf(
+                       "%s: reset at cycle %0d, %0d reads and %0d writes outstanding, %s",
+                       label,
+                       ctl.cycle,
+                       env.axi.reads_in_flight(),
+                       env.axi.writes_in_flight(),
+                       outcome
+                       ));
+    end
+    env.settle_interrupted(env.head);
+    reset_checked(label, edges);
+    env.axi.read_errors.delete();
+    env.axi.error_bursts.delete();
+    foreach (env.axi.id_extra_latency[id]) env.axi.id_extra_latency[id] = 0;
+    env.axi.drain_expected = 1'b0;
+  endtask
+
+  // Reset with every ready and valid output checked in each reset cycle,
+  // the first one included
+  task automatic reset_checked(string label, int edges);
+    fork
+      env.reset(edges);
+      for (int cycle = 0; cycle < edges; cycle++) begin
+        @(negedge ctl.clk);
+        outputs_in_reset($sformatf("%s, reset cycle %0d", label, cycle + 1));
+      end
+    join
+  endtask
+
+  function void outputs_in_reset(string label);
+    string wrong[$];
+    if (env.axil.vif.awready) wrong.push_back("s_axil_awready high");
+    if (env.axil.vif.wready) wrong.push_back("s_axil_wready high");
+    if (env.axil.vif.arready) wrong.push_back("s_axil_arready high");
+    if (env.axil.vif.bvalid) wrong.push_back("s_axil_bvalid high");
+    if (env.axil.vif.rvalid) wrong.push_back("s_axil_rvalid high");
+    if (env.axi.vif.arvalid) wrong.push_back("m_axi_arvalid high");
+    if (env.axi.vif.awvalid) wrong.push_back("m_axi_awvalid high");
+    if (env.axi.vif.wvalid) wrong.push_back("m_axi_wvalid high");
+    if (env.axi.vif.rready) wrong.push_back("m_axi_rready high");
+    if (env.axi.vif.bready) wrong.push_back("m_axi_bready high");
+    if (ctl.irq) wrong.push_back("irq high");
+    if (!ctl.qacceptn) wrong.push_back("qacceptn low");
+    if (ctl.qdeny) wrong.push_back("qdeny high");
+    foreach (wrong[i])
+    tmx_report::error($sformatf("%s at cycle %0d: %s", label, ctl.cycle, wrong[i]));
+  endfunction
+
+  // Every register at its reset value and the pins in the run state
+  task automatic check_reset_state(string label);
+    bit [11:0] zero_regs[] = '{
+        REG_CTRL,
+        REG_STATUS,
+        REG_RING_BASE_LO,
+        REG_RING_BASE_HI,
+        REG_RING_SIZE,
+        REG_RING_HEAD,
+        REG_RING_TAIL,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_ERR_CODE,
+        REG_ERR_INDEX,
+        REG_ERR_ADDR_LO,
+        REG_ERR_ADDR_HI,
+        REG_CNT_CTRL,
+        REG_CNT_BUSY,
+        REG_CNT_STALL_BANK,
+        REG_CNT_STALL_LOAD,
+        REG_CNT_STALL_DRAIN,
+        REG_CNT_STALL_STORE,
+        REG_CNT_ZERO_SKIP,
+        REG_CNT_JOBS
+    };
+    if (ctl.irq) tmx_report::error($sformatf("%s: irq high after reset", label));
+    if (!ctl.qacceptn || ctl.qdeny)
+      tmx_report::error($sformatf("%s: Q-channel not in the run state after reset", label));
+    env.axil.expect_reg(REG_ID, ID_VALUE, '1, {label, " ID"});
+    env.axil.expect_reg(REG_CONFIG, env.model.config_value(), '1, {label, " CONFIG"});
+    env.axil.expect_reg(REG_IDLE_DELAY, 256, '1, {label, " IDLE_DELAY after reset"});
+    foreach (zero_regs[i]) env.axil.expect_reg(zero_regs[i], 0, '1, {label, " after reset"});
+  endtask
+
+  // Cycles from the request to the accept of an idle block
+  task automatic quiesce_latency(output int cycles);
+    ctl.qreqn = 1'b0;
+    cycles = 0;
+    while (ctl.qacceptn && !ctl.qdeny && cycles < 2000) begin
+      env.cycles(1);
+      cycles++;
+    end
+    if (ctl.qacceptn || ctl.qdeny)
+      tmx_report::error($sformatf("idle block gave no quiesce accept in %0d cycles", cycles));
+    else tmx_report::info($sformatf("idle block accepts quiesce after %0d cycles", cycles));
+    wake("quiesce latency");
+  endtask
+
+  // Two blocks of two chunks, at least 4,096 steps in either build
+  function tmx_gemm_job long_job();
+    tmx_gemm_job job = shaped(2 * env.blk, env.blk, 2 * env.chunk_bytes, OUT_INT32);
+    job.irq = 1'b1;
+    return job;
+  endfunction
+
+  // An FP8 job whose extension record spans two beats
+  function tmx_gemm_job record_job();
+    tmx_fp_job job = env.new_fp_job();
+    bit done = 1'b0;
+    job.pair = PAIR_FP8;
+    job.pair_fixed = 1'b1;
+    for (int attempt = 0; attempt < 16 && !done; attempt++) done = job.randomize();
+    if (!done) tmx_report::error("record job randomization failed 16 times");
+    job.p_offset = 1 + $urandom_range(14);
+    job.irq = 1'b1;
+    if (!job.needs_ext()) tmx_report::error("record job reads no extension record");
+    return job;
+  endfunction
+
+  function bit command_read_out(bit descriptor);
+    addr_t ring_end = env.ring_base + addr_t'(DESC_BYTES * env.ring_size);
+    foreach (env.axi.reads[i]) begin
+      addr_t address = env.axi.reads[i].address;
+      if (env.axi.reads[i].id != 0) continue;
+      if ((address >= env.ring_base && address < ring_end) == descriptor) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function int operand_reads_out();
+    int count = 0;
+    foreach (env.axi.reads[i]) if (env.axi.reads[i].id != 0) count++;
+    return count;
+  endfunction
+
+  // A small INT8 job after every reset, and an FP job after every third
+  task automatic fresh_jobs(string label, int round);
+    tmx_gemm_job jobs[$];
+    jobs.push_back(shaped(
+                   1 + $urandom_range(
+                       env.blk + 8
+                   ),
+                   1 + $urandom_range(
+                       env.blk + 8
+                   ),
+                   1 + $urandom_range(
+                       2 * env.chunk_bytes
+                   ),
+                   (round % 2) ? OUT_INT8 : OUT_INT32,
+                   $urandom_range(
+                       1) ? INIT_BIAS : INIT_ZERO
+                   ));
+    if (round % 3 == 2) jobs.push_back(env.random_fp_job());
+    batch({label, ", fresh jobs"}, jobs);
   endtask
 
   // Q-channel helpers
