@@ -900,8 +900,20 @@ below, and every error against the interface specification's drain rules.
        ``wr_mx_decerr``, ``wr_mx_abort``
      - wr, unit for ``wr_mx_random``, ``wr_mx_hold`` and ``wr_mx_slverr``,
        layout for ``wr_mx_random``
-     - MX output with its scale stream: random blocks, neither stream
-       waiting for the other, errors on a scale burst and an abort
+     - MX output with its scale stream: random blocks, each stream waiting
+       for the other only at a block boundary, errors on a scale burst and
+       an abort. ``wr_mx_random`` also checks that bursts get their
+       addresses in block order
+   * - ``wr_mx_order_lead``, ``wr_mx_order_lag``
+     - wr, unit, layout
+     - Seven MX blocks with the scale stream far ahead of the data stream
+       and far behind it, under W and AW backpressure. Every AW burst is
+       matched to its block by address, and no burst may come before a
+       burst of an earlier block
+   * - ``wr_reset_edge``
+     - wr, unit, layout
+     - Twenty resets of one edge during MX store traffic, with the checkers
+       on, each followed by blocks checked byte by byte
    * - ``wr_rate_mx``, ``wr_rate_mx_span``, ``wr_rate_mx_packed``
      - wr, and unit for ``wr_rate_mx``
      - The store rate with MX scales, one scale burst per sub-tile row
