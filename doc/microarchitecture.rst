@@ -58,7 +58,9 @@ Handshakes
 
 Buses named ``s_*``/``m_*`` with ``valid`` and ``ready`` follow the AXI rules:
 a transfer happens in a cycle where both are high, and valid and payload stay
-stable until then. Buses with ``valid`` and no ``ready`` are single-cycle
+stable until then. The exceptions are the descriptor-stream request and the
+SEM_SIGNAL request of tmx_cmd, which a drain withdraws before they are
+granted. Buses with ``valid`` and no ``ready`` are single-cycle
 events that the receiver must take. The step pipeline from tmx_seq to tmx_acc
 has no backpressure at all: tmx_seq issues a step only when every resource the
 step needs downstream is guaranteed, so each unit has a fixed latency.

@@ -1150,11 +1150,17 @@ operand registers. The cmd proof runs tmx_cmd with a small
 environment to a depth of 16 cycles from reset and shows that each launch
 reads the ring slot just past the jobs in flight, that jobs retire in ring
 order with the head at the oldest, that a failing job never retires and
-that a drain halts the ring at its slot. The cmd proof uses the layout
+that a drain halts the ring at its slot. It also shows that a descriptor,
+record or poll request keeps its address until it is granted unless a drain
+withdraws it, and that no such request is up while a drain runs. Its
+``withdraw`` task covers each way a drain meets a request: the second record
+read withdrawn with the first response due, arriving or already in, the
+first read withdrawn, a poll withdrawn, a grant in the cycle the drain
+starts and a fetch after a withdrawal. The cmd proof uses the layout
 parameters and a ring of at most 4 slots, and assumes one answer per
 semaphore write, done and error reports only for jobs that tmx_seq holds, a
 head and tail inside the ring, and ring settings that change only when
-tmx_csr commits them. ``make formal`` also proves mutant m34 (a reset value of
+tmx_csr commits them or across a reset. ``make formal`` also proves mutant m34 (a reset value of
 the read realigner) equivalent to the original at the realigner's ports by
 k-induction.
 
