@@ -377,3 +377,66 @@ continue the numbering above.
        the same formats in both orders with no gap), ``sparse_random_a`` to
        ``_d``, ``sparse_dense_switch`` (lane unit testbench) and ``sparse``
        (accumulator unit testbench)
+
+Faults found in release 1.1
+---------------------------
+
+Four faults were found at the ports of tmx_top after release 1.1 was out,
+each with a failing case in both builds. The first changed the write path's
+issue rule, so it is kept here with the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 12 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - An INT8 GEMM of 16×16×768 with INT32 output and a D row stride of
+       91 is followed with no fence by an FP16 1×1×1 job with MXFP4 output
+       whose scale byte lies in the GEMM's last D row. The scale burst of
+       the second job takes the write address channel ahead of the GEMM's
+       last data burst, so the byte ends with the older job's value.
+     - Data corruption
+     - The data and scale bursts get their addresses in block order. A
+       small queue of blocks and their scale marks lets a burst go only
+       when every burst of the earlier blocks has its address. The scale
+       packer's burst queue is 16 deep so that scale records of later
+       blocks never hold back the last row of the block ahead.
+     - ``mx_store_order``, ``store_order_random_a`` to ``_c``, and
+       ``wr_mx_order_lead``, ``wr_mx_order_lag`` and ``wr_mx_random`` (DMA
+       testbench)
+   * - 24
+     - The operand reads of a large GEMM hold 15 read slots, and the next
+       job's extension record spans two 64-byte beats. An abort is accepted
+       while the first record read is out, and the second record read is
+       still issued 27 cycles later, when the first one's slot frees.
+     - Protocol
+     - A drain withdraws every descriptor, record or poll request that the
+       read arbiter has not granted yet, and the first response ends the
+       record phase.
+     - ``ext_record_abort``, ``make formal`` (``tmx_cmd.sby`` tasks
+       ``ring`` and ``withdraw``)
+   * - 25
+     - An AR, an AW or a W beat waits for its ready when ``rst_n`` falls.
+       In the cycle before the first edge that samples the reset the three
+       valids are still high, and at power-on they are unknown, so a slave
+       can take a transfer that the block forgets.
+     - Protocol
+     - ``m_axi_arvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are gated
+       with ``rst_n``. The testbench checks every output that the Reset
+       section fixes from power-on and from the first cycle of each reset.
+     - ``reset_waiting_valids``, ``reset_one_edge_layout``, the port check
+       of every top-level test, and ``wr_reset_edge`` (DMA testbench)
+   * - 26
+     - After a job retires, a reset of exactly one edge makes the RING_HEAD
+       property of the tmx_cmd checker fail at the first edge after the
+       release, because its ``$past`` reaches across the reset edge.
+     - Checker
+     - Every checker property whose ``$past``, ``$rose`` or ``$fell`` can
+       reach across a reset edge also requires the previous cycle out of
+       reset.
+     - ``reset_one_edge_layout``
