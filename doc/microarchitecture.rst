@@ -1149,7 +1149,11 @@ scratchpad and scale-store macros count as one cell each. The shipped
 tmx_array is timed with the lane's Liberty model, as in the whole build. The
 tmx_array, tmx_unpack, tmx_spm, tmx_cmd, tmx_csr and tmx_pmu rows were timed
 on earlier RTL, and tmx_unpack, tmx_spm and tmx_cmd have changed since, so
-their current cells are those of the whole-build table in the README.
+their current cells are those of the whole-build table in the README. The
+whole-build figures above predate the write path's block order and the reset
+gating of the AXI valids, which the tmx_dma row includes. Its worst path lies
+in the read path's im2col piece queue, which did not change, so the move from
++55.1 ps to +154.6 ps is synthesis variation rather than a gain.
 
 =====================================  =====================  ===========  =====================================
 Unit                                   Cells                  Setup slack  Make target
@@ -1158,7 +1162,7 @@ tmx_lane (one of 64)                   57,410                 +95.4 ps     ``mak
 tmx_array                              24,814 without lanes   +844.6 ps    ``make sta-block SYN_BLOCK=array``
 tmx_acc with its 64 accumulator lanes  792,342                +422.7 ps    ``make sta-block SYN_BLOCK=acc``
 tmx_acc_lane (one of 64)               10,977                 +1,140.5 ps  ``make sta-block SYN_BLOCK=acc_lane``
-tmx_dma                                584,483 and 50 macros  +55.1 ps     ``make sta-block SYN_BLOCK=dma``
+tmx_dma                                585,221 and 50 macros  +154.6 ps    ``make sta-block SYN_BLOCK=dma``
 tmx_post                               428,499 and 11 macros  +516 ps      ``make sta-block SYN_BLOCK=post``
 tmx_unpack                             155,732                +1,067 ps    ``make sta-block SYN_BLOCK=unpack``
 tmx_spm                                94,284                 +615 ps      ``make sta-block SYN_BLOCK=spm``
