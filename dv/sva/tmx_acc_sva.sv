@@ -78,13 +78,13 @@ module tmx_acc_sva (
   // Edges since the last reset edge, saturating at MIN_DISTANCE. A
   // $past(x, d) sees values from before a reset until d edges have passed,
   // and a reset of one edge leaves no disabled cycle to cover them.
-  logic [$clog2(MIN_DISTANCE+1)-1:0] run_reg;
+  int unsigned run_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_reg <= '0;
+      run_reg <= 0;
     end else if (run_reg < MIN_DISTANCE) begin
-      run_reg <= run_reg + 1'b1;
+      run_reg <= run_reg + 1;
     end
   end
 
