@@ -79,9 +79,9 @@ UNIT_JOBS ?= $(shell n=$$(nproc); [ $$n -ge 4 ] && echo 4 || echo $$n)
 test-unit:
 	$(MAKE) -j$(UNIT_JOBS) -f dv/unit/unit.mk BUILD=$(BUILD)
 
-# The shipped toggle simulator takes about 38 CPU minutes to build, more than
-# a 2-core CI machine can spare within its time limit, so its five tests run
-# in make test-toggle-ship, outside CI
+# The shipped toggle simulator takes longer to build than a 2-core CI
+# machine can spare within its time limit, so the shipped toggle tests run in
+# make test-toggle-ship, outside CI
 test-top:
 	$(MAKE) -f dv/tb/top.mk BUILD=$(BUILD) SKIP_BUILDS=ship_toggle
 
@@ -118,12 +118,12 @@ mutants:
 # The CI command: the five targets side by side, each timed into its own log,
 # so the log shows where the time goes. make test holds the longest chain (the
 # shipped simulator's build and its tests), so the other four run at a lower
-# priority and take the cores that it leaves idle. On two cores make test
-# keeps both busy for most of the run, and a mutant proof at the lower
-# priority then waited past the runner's 1,500-second limit, so there all
-# five run at one priority. The mutant runner gets half
-# of the cores, or both on a 2-core machine, and each Verilator build compiles
-# on half of them, because a shipped-size compiler process takes up to 4 GB.
+# priority and take the cores that it leaves idle. On two cores all five run
+# at one priority, because make test keeps both cores busy for most of the
+# run and a mutant proof at the lower priority would pass the mutant runner's
+# 1,500-second limit. The mutant runner gets half of the cores, or both on a
+# 2-core machine, and each Verilator build compiles on half of them, because
+# a shipped-size compiler process takes up to 4 GB.
 CI_TARGETS := lint elab test formal mutants
 CI_CORES := $(shell nproc)
 CI_HALF := $(shell n=$(CI_CORES); [ $$n -ge 4 ] && echo $$((n / 2)) || echo $$n)
@@ -156,13 +156,13 @@ ci:
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(JOBS)
 
-# Whole-build synthesis, block by block, because the flat shipped build of
-# about 5 million cells is too large for one Yosys run. One lane and one
-# accumulator lane are synthesized once for all of their instances, every
-# other unit and the top level alone with those left as blackboxes, and
-# OpenSTA times the stitched netlists. The shipped build's lanes are timed
-# as a Liberty model of the lane netlist, and the lane's own paths on that
-# netlist. Pick the layout build with SYN_LANES=2 SYN_SPM_KB=16.
+# Whole-build synthesis, block by block, because the flat shipped build is
+# too large for one Yosys run. One lane and one accumulator lane are
+# synthesized once for all of their instances, every other unit and the top
+# level alone with those left as blackboxes, and OpenSTA times the stitched
+# netlists. The shipped build's lanes are timed as a Liberty model of the
+# lane netlist, and the lane's own paths on that netlist. Pick the layout
+# build with SYN_LANES=2 SYN_SPM_KB=16.
 #
 # The blocks are independent targets, so make -j3 synth JOBS=1 runs three
 # of them side by side, largest first. Each Yosys run is held to SYN_VMEM_KB
@@ -318,14 +318,14 @@ gate-x:
 # NETLIST_NICK=layout takes the unit netlists of make pnr instead (with an
 # RTL tmx_top, since make pnr has none of it).
 #
-# Verilator spends nearly all of its time inlining cell instances (6 of the
-# 9 minutes of tmx_post alone), so by default every combinational cell is
-# written as an assign of its stock model's gates and every flip-flop as a
-# register bit (NETLIST_CELLS=stock keeps the instances). The flip-flops
-# follow dv/netlist/asap7_flops.v, because Verilator updates the stock UDP
-# flops before the RTL registers that sample them on the same edge. Before
-# the build, cell_check.v compares every replaced cell with its stock model
-# in Icarus over all of its input patterns.
+# Verilator spends most of its time inlining cell instances, so by default
+# every combinational cell is written as an assign of its stock model's gates
+# and every flip-flop as a register bit (NETLIST_CELLS=stock keeps the
+# instances). The flip-flops follow dv/netlist/asap7_flops.v, because
+# Verilator updates the stock UDP flops before the RTL registers that sample
+# them on the same edge. Before the build, cell_check.v compares every
+# replaced cell with its stock model in Icarus over all of its input
+# patterns.
 #
 # The simulator's build is held to NETLIST_VMEM_KB per process and
 # NETLIST_BUILD_LIMIT seconds, and Verilator's own time and memory are

@@ -7,8 +7,8 @@ the interface specification and the numerical specification of the README.
 They run with assertions on, random initial state, fixed seeds and a cycle
 watchdog. Most random traffic uses the layout build, and the measurements and
 a directed set use the shipped build. ``make test`` runs every test of the
-list except the shipped toggle tests, whose simulator takes about 38 CPU
-minutes to build, so they run in ``make test-toggle-ship``. A test named in
+list except the shipped toggle tests, whose simulator is too slow to build
+in CI, so they run in ``make test-toggle-ship``. A test named in
 the known-failures list still runs and prints its figures, but its failure
 does not fail the target. The README's Known issues give the reason for each
 of them.
@@ -1276,8 +1276,8 @@ Icarus, and a random bit stream through each flip-flop kind
 cell kinds, and all of them match. The integrated clock gates of tmx_array
 stay stock cells. The flip-flops update with nonblocking assignments, as the
 models of ``dv/netlist/asap7_flops.v`` do, because with the stock UDP
-flip-flops Verilator updated a netlist flop before the RTL registers that
-sample it on the same edge, and ``int8_smoke_layout`` hung until its
+flip-flops Verilator updates a netlist flop before the RTL registers that
+sample it on the same edge, so ``int8_smoke_layout`` hangs until its
 watchdog with the tmx_seq netlist. Verilator simulates two states, so
 unknown values in the netlist are checked by ``make gate-x`` only.
 
@@ -1373,11 +1373,14 @@ Running the tests
 ``make ci`` runs ``make lint``, ``elab``, ``test``, ``formal`` and
 ``mutants`` side by side, each timed into ``build/ci_<target>.log``. ``make
 test`` holds the longest chain (the shipped simulator's build and its long
-tests), so it runs at normal priority and the other four run at nice 10 on
-the cores it leaves idle. The mutant runner takes half of the cores, or both
-on a 2-core machine, and every Verilator build compiles on half of them, or
-both on 2 cores. The layout simulator and the unit benches of ``make test``
-are also the unmutated builds of ``make mutants``. Both targets build them in
+tests), so it runs at normal priority. On more than two cores the other four
+run at nice 10 on the cores it leaves idle. On two cores all five run at
+normal priority, because ``make test`` keeps both cores busy and a mutant
+proof at the lower priority would pass the mutant runner's time limit. The
+mutant runner takes half of the cores, or both on a 2-core machine, and
+every Verilator build compiles on half of them, or both on 2 cores. The
+layout simulator and the unit benches of ``make test`` are also the
+unmutated builds of ``make mutants``. Both targets build them in
 the same folder, each build under its own lock (``build/tb/layout.lock``,
 ``build/unit/<bench>.lock``), so a CI run compiles each of them once. They
 are compiled without Verilator's grouping of the C++ files, and every mutant
@@ -1403,14 +1406,12 @@ Transposer and FIFO benches (test-unit)               3 and 1     68 and 19     
 Reference model (test-model)                          15          48            63
 ====================================================  ==========  ============  =====
 
-The shipped simulator was not measured this way. The runs are small beside
-the builds. When the list held 37 shipped tests they took about 561 CPU
-seconds (the longest, ``prior_c_ragged_ship``, 73) and the layout tests
-about 4 seconds each, as each test's ``cpu`` line reports. The list now
-holds 82 shipped tests, which were not timed together. The unit bench runs take 68 (accumulator),
-40 (DMA), 30 (lane), 23 (post-processor) and under 2 seconds (transposer,
-FIFO). A new shipped utilization run costs about 12 to 15 CPU seconds and a
-new layout test about 4.
+The shipped simulator has not been measured this way. The runs are small
+beside the builds. As each test's ``cpu`` line reports, a shipped
+utilization run costs about 12 to 15 CPU seconds and a layout test about 4,
+and the 82 shipped tests have not been timed together. The unit bench runs
+take 68 (accumulator), 40 (DMA), 30 (lane), 23 (post-processor) and under 2
+seconds (transposer, FIFO).
 
 The top-level simulators compile their evaluation code at -O1, and the code
 that runs once and the test class at -O0, because Verilator inlines the

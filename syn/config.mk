@@ -44,7 +44,8 @@ export PLACE_DENSITY = 0.55
 
 # Hold repair aims 5 ps past zero, because the clock tree's delay buffers
 # can leave an input-to-register hold path a fraction of a picosecond short
-# after repair at a zero margin. At 20 ps, the hold repair of tmx_seq and
-# tmx_spm reached the flow's buffer limit (2,199 and 6,258 endpoints short
-# at the start, most of them input-to-register paths)
+# after repair at a zero margin. A larger margin adds hold buffers, and the
+# hold repair of tmx_seq and tmx_spm, whose endpoints short of hold are
+# mostly input-to-register paths, reaches the flow's buffer limit at 20 ps
+# and at 5 ps alike.
 export HOLD_SLACK_MARGIN = 5
