@@ -132,8 +132,8 @@ First review
        256 bits, one macro each.
      - ``make elab`` checks that each of the 8 banks maps to one
        ``fakeram7_64x256`` macro. ``make pnr`` of the whole layout build was
-       not run, because its 1,336,846 cells do not fit this machine (README,
-       Measured results)
+       not run, because the layout build's size (README, Measured results)
+       does not fit this machine
 
 Second review
 -------------
