@@ -72,30 +72,29 @@ def need(data, key, path):
     return data[key]
 
 
-def picoseconds(value):
-    return f"{value:+,.1f} ps"
+def slack_pair(worst, best):
+    """Two corners' slacks in one entry, with a true minus sign as in the README."""
+    return f"{worst:+,.1f}, {best:+,.1f} ps".replace("-", "\u2212")
 
 
 def readme_row(row, commit):
-    """The same row as an entry of the README's list-table."""
+    """The same row for the README's layout table, its entries two spaces apart."""
     block = f"tmx_{row['block']} (``{row['block']}``)"
     if row["params"]:
         words = row["params"].split()
         pairs = [f"{name}={value}" for name, value in zip(words[0::2], words[1::2])]
-        block += " with ``" + " ".join(pairs) + "``"
-    cells = f"{row['synth_cells']:,}, {row['final_cells']:,}"
+        block += ", ``" + " ".join(pairs) + "``"
+    cells = f"{row['final_cells']:,}"
     if row["macros"]:
         cells += f" and {row['macros']} macros"
     entries = [
         block,
         cells,
-        f"{row['area_um2']:,.0f} µm², {100 * row['utilization']:.1f}%",
-        f"{picoseconds(row['setup_WC_ps'])}, {picoseconds(row['setup_BC_ps'])}",
-        f"{picoseconds(row['hold_WC_ps'])}, {picoseconds(row['hold_BC_ps'])}",
-        f"{row['unrouted']}, {row['drc']}",
+        slack_pair(row["setup_WC_ps"], row["setup_BC_ps"]),
+        slack_pair(row["hold_WC_ps"], row["hold_BC_ps"]),
         commit,
     ]
-    return "\n".join(("   * - " if index == 0 else "     - ") + entry for index, entry in enumerate(entries))
+    return "  ".join(entries)
 
 
 def main():
