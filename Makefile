@@ -400,9 +400,11 @@ PNR_PARAMS_dma_rd_scl := ENT_W 287
 PNR_NICK = tmx_$(PNR_BLOCK)_layout
 # tmx_unpack (5,595 ports) and tmx_array (3,045 ports at its reduced size)
 # have more ports than pin slots around their floorplans at the default pitch
-# of two tracks, so their pins go one track apart
+# of two tracks, so their pins go one track apart. tmx_array's clock pin is
+# placed by syn/pins_array.tcl, clear of the others.
 PNR_FLOW_unpack := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
-PNR_FLOW_array := $(PNR_FLOW_unpack)
+PNR_FLOW_array := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks -exclude left:37.5-39.7" \
+	IO_CONSTRAINTS=$(CURDIR)/syn/pins_array.tcl
 PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
 	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))" $(PNR_FLOW_$(PNR_BLOCK))
 PNR_STAT = $(BUILD)/flow/reports/asap7/$(PNR_NICK)/base/synth_stat.txt
