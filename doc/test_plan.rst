@@ -1248,10 +1248,10 @@ output may be unknown only while its channel's valid is low. It checks the
 whole ``tmx_top`` by default, stitched from the block netlists, or one block
 (``GATE_BLOCK``), and ``GATE_FROM=netlist`` takes the netlist and RTL blocks
 of ``make test-netlist`` instead. On the whole layout build's netlist
-(1,118,407 cells) it takes 81 s and 10.8 GB to compile and 71 s and 4.0 GB
-to simulate. Its testbench written with no reset cycles (``syn/gate_x.py
---reset-cycles 0``) fails on tmx_csr with 111 unknown control outputs, so
-the check can fail.
+``make gate-x SYN_LANES=2 SYN_SPM_KB=16`` takes 80 s and 10.8 GB to compile
+and 65 s and 4.0 GB to simulate. Its testbench written with no reset cycles (``syn/gate_x.py
+--reset-cycles 0``, then Icarus as in the target) fails on the same netlist
+with 180 unknown control outputs, so the check can fail.
 
 ``make test-netlist`` runs ``int8_smoke_layout`` and ``fp_subnormal_groups``
 on the layout build's netlist from ``make synth SYN_LANES=2 SYN_SPM_KB=16``
@@ -1263,17 +1263,17 @@ build is stopped after ``NETLIST_BUILD_LIMIT`` seconds (45 minutes) or at
 ``NETLIST_VMEM_KB`` per process (8 GB). The checkers of ``dv/sva`` and the
 testbench's monitors bind to RTL internals and are left out.
 
-Verilator spends most of a netlist build inlining cell instances. On the
-tmx_post netlist alone (129,172 cells) it took 9.1 minutes and 2.4 GB with
-the stock cell models, 6.2 minutes of them in its inlining pass, against 1.1
-minutes and 1.0 GB with the cells written as assigns. The target therefore
+Verilator spends most of a netlist build inlining cell instances. On an
+earlier tmx_post netlist alone (129,172 cells) it took 9.1 minutes and 2.4
+GB with the stock cell models, 6.2 minutes of them in its inlining pass,
+against 1.1 minutes and 1.0 GB with the cells written as assigns. The target therefore
 writes each combinational cell as one assign of its stock model's gate
 primitives and each flip-flop as one bit of a register per clock
 (``dv/netlist/cell_assigns.py``). Before the build, ``cell_check.v`` drives
 every input pattern into each replaced cell kind beside its stock model in
 Icarus, and a random bit stream through each flip-flop kind
-(``NETLIST_CELLS=stock`` keeps the cell instances). The netlists use 74
-cell kinds, and all of them match. The integrated clock gates of tmx_array
+(``NETLIST_CELLS=stock`` keeps the cell instances). The two runs below check 69 and 73
+cell kinds, 75 in all, and all of them match. The integrated clock gates of tmx_array
 stay stock cells. The flip-flops update with nonblocking assignments, as the
 models of ``dv/netlist/asap7_flops.v`` do, because with the stock UDP
 flip-flops Verilator updates a netlist flop before the RTL registers that
@@ -1281,32 +1281,29 @@ sample it on the same edge, so ``int8_smoke_layout`` hangs until its
 watchdog with the tmx_seq netlist. Verilator simulates two states, so
 unknown values in the netlist are checked by ``make gate-x`` only.
 
-With every unit but tmx_dma as a netlist (666,752 cells, the four lanes and
+With every unit but tmx_dma as a netlist (666,651 cells, the four lanes and
 four accumulator lanes included), ``make test-netlist NETLIST_RTL=dma``
 passes ``int8_smoke_layout`` (two INT8 GEMMs with INT32 and INT8 output,
-3,256 cycles) and ``fp_subnormal_groups`` (two FP8 GEMMs among FP16 and BF16
-jobs, 4,944 cycles). The tests run in 15 s and 30 s. The builds took:
+2,593 cycles) and ``fp_subnormal_groups`` (two FP8 GEMMs among FP16 and BF16
+jobs, 4,480 cycles) in 17 s and 27 s. With tmx_dma as the only netlist
+(``NETLIST_RTL="top lane acc_lane csr cmd seq spm unpack array acc post
+pmu"``) the same two tests pass in 10 s and 21 s, so every block netlist of
+the layout build passes a top-level test in one of the two runs. The builds
+take:
 
 =====================================================  =======  =============  ====================
-Blocks taken as netlists                               Cells    Verilator      Whole build, largest
+Blocks taken as netlists (``make test-netlist``)       Cells    Verilator      Whole build, largest
                                                                                process
 =====================================================  =======  =============  ====================
-``NETLIST_BLOCKS="csr pmu cmd seq acc_lane"``          99,391   88 s, 1.2 GB   8.0 minutes, 1.8 GB
-``NETLIST_BLOCKS="csr pmu cmd seq acc_lane unpack"``   138,440  154 s, 1.4 GB  11.7 minutes, 1.8 GB
-``NETLIST_RTL=dma`` (all but tmx_dma)                  666,752  535 s, 5.0 GB  13.8 minutes, 5.0 GB
-tmx_dma alone (``NETLIST_RTL`` of every other block)   451,655  327 s, 4.0 GB  10.0 minutes, 4.0 GB
+``NETLIST_RTL=dma`` (all but tmx_dma)                  666,651  373 s, 5.0 GB  13.1 minutes, 5.0 GB
+tmx_dma alone (``NETLIST_RTL`` of every other block)   452,045  320 s, 4.0 GB  11.0 minutes, 4.0 GB
 =====================================================  =======  =============  ====================
 
-The second run takes the tmx_dma netlist of ``make synth-block
-SYN_BLOCK=dma SYN_LANES=2 SYN_SPM_KB=16`` with ``NETLIST_RTL="top lane
-acc_lane csr cmd seq spm unpack array acc post pmu"``, and passes the same
-two tests in 11 s and 20 s, so every block netlist of the layout build has
-passed a top-level test. The whole netlist at once was not built. At the
-rate of the last row Verilator would need about 8 GB, the limit set per
-build, and the shared machine had only 5 to 7 GB free beside the layouts. To
+The whole netlist at once is not built, because at the rate of these two
+rows Verilator would need about 9 GB, above the 8 GB limit per build. To
 see that the gates are what runs, one deliberate test bug was applied to a
-copy of the tmx_unpack netlist, tying the data input of the flop that holds
-bit 5 of lane row 0's decoded A operands to 0. With that copy,
+copy of an earlier tmx_unpack netlist, tying the data input of the flop that
+holds bit 5 of lane row 0's decoded A operands to 0. With that copy,
 ``int8_smoke_layout`` failed with 689 bytes of its first job's result
 different from the reference model.
 
