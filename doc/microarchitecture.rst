@@ -296,9 +296,9 @@ positions of an INT8 step or over each half of 32 of an FP8 step. A group
 whose kept A terms are all zero is therefore skipped even when a pruned A
 term is not, and an A infinity or NaN at a pruned position never keeps a zero
 B group running. The decision is made in the same cycle as the dense one,
-and its longest path, from a B index bit through the mask and the
-reductions into the lane's B load, leaves 844.6 ps of slack at 2.5 ns
-(``make synth-block-array`` and ``make sta-block SYN_BLOCK=array``).
+and its path, from a B index bit through the mask and the reductions into
+the lane's B load, is timed with the rest of tmx_array (Synthesis and
+layout).
 ``CNT_ZERO_SKIP`` counts the two FP8 groups separately. The A-row group flags
 that tmx_unpack still forms on sparse steps are not used by the lanes.
 
@@ -841,24 +841,22 @@ assertion checks that no slot is written and read in one cycle. tmx_post takes `
 from tmx_pmu and passes it to the queue RAM, which is empty whenever the SRAMs
 sleep.
 
-Before its segment queue moved into flops, the shipped tmx_post synthesized
-to 428,499 cells and eleven ``fakeregfile_64x64`` macros (``make synth-block
-SYN_BLOCK=post``), and it has not been synthesized since, with a
-worst setup slack of 516 ps at the slow corner (``make sta-block
-SYN_BLOCK=post``). The cells split by function as follows, each row summed
-over its 16 instances where it has them.
+The shipped tmx_post splits as follows (``make synth``, the per-module
+counts of its synthesis report), each row summed over its 16 instances where
+it has them.
 
 ========================================================  =========
 Function                                                  Cells
 ========================================================  =========
-Parameter banks, skid register, stage tags, beat packing  116,997
+Parameter banks, skid register, stage tags, beat packing  116,670
 Scale and requantization multipliers (32×32)              114,944
 Leaky slope multipliers (24×24)                           66,048
-Element decode, activation, exponent key, registers       60,551
+Element decode, activation, exponent key, registers       60,474
 Output conversion                                         23,104
 FP32 rounders for scale and requantization                20,338
 FP32 rounders for the leaky slope                         20,335
-MX block maximum, segment queue glue, scale records       6,182
+MX segment queue in flops                                 18,522
+MX block maximum and scale records                        6,237
 ========================================================  =========
 
 Stores
@@ -1109,105 +1107,110 @@ over them on its first step.
 Synthesis and layout
 --------------------
 
-The flat shipped build of about 6 million cells is too large for one Yosys
-run, so ``make synth`` synthesizes it block by block. One lane and one
-accumulator lane are synthesized once for all of their instances, every
-other unit and the top level alone with those blocks as blackboxes, and
-OpenSTA times the stitched netlists with the top-level constraints (30% of
-the cycle at every port of tmx_top). No unit is optimized together with its
-neighbours. In the shipped build the 64 lanes are replaced by a Liberty
-timing model that OpenSTA writes from the lane's own netlist, while the
-layout build uses the real lane netlists. ``make -j3 synth JOBS=1`` runs the
-blocks three at a time, each Yosys run limited to ``SYN_VMEM_KB``. Both
-builds were synthesized whole on the release RTL.
+The flat shipped build is too large for one Yosys run, so ``make synth``
+synthesizes it block by block. One lane and one accumulator lane are
+synthesized once for all of their instances, every other unit and the top
+level alone with those blocks as blackboxes, and OpenSTA times the stitched
+netlists with the top-level constraints (30% of the cycle at every port of
+tmx_top). No unit is optimized together with its neighbours. In the shipped
+build the 64 lanes are replaced by a Liberty timing model that OpenSTA
+writes from the lane's own netlist, while the layout build uses the real
+lane netlists. ``make -j2 synth JOBS=1`` runs the blocks two at a time, each
+Yosys run limited to ``SYN_VMEM_KB``. The README gives the total cells and
+worst slack of both builds.
 
-The worst path between units of the shipped build runs inside tmx_dma, from
-the A stream's im2col piece queue through the gather into the A beat
-reservation. Into the lanes of the array the margin is 1,113 ps and out of
-them 1,638 ps. The im2col packer and walker of the DMA (a 1024-bit rotate
+The worst path of the shipped build runs inside tmx_dma, from the A stream's
+im2col piece queue through the gather into the A beat reservation. Into the
+lanes of the array the margin is 1,147.7 ps and out of them 1,637.7 ps
+(``make synth``). The im2col packer and walker of the DMA (a 1024-bit rotate
 with masks, and 40-bit address adds) lie inside the tmx_dma figure, without
 a report of their own paths. The accumulator's two forwarding selects are
-compared a cycle early in every lane because one gate driving the select of
-all 64 lanes took 1,272 ps alone in a netlist without a buffer tree.
+compared a cycle early in every lane, so that no single gate drives the
+select of all 64 lanes, which a synthesized netlist without a buffer tree
+cannot time.
 
-Whole, the shipped build is 5,874,344 cells: tmx_array 3,699,054 with its
-64 lanes of 57,410, tmx_acc 790,305 with its lanes, tmx_dma 584,483,
-tmx_post 446,672, tmx_unpack 190,141, tmx_spm 106,777, tmx_cmd 28,649,
-tmx_seq 25,068, tmx_csr 2,768 and tmx_pmu 490. Its worst setup slack is
-+55.1 ps, inside tmx_dma, and +95.4 ps inside a lane. The layout build is 1,118,407
-cells: tmx_dma 451,655, tmx_array 232,204, tmx_post 123,590, tmx_acc
-105,263, tmx_spm 101,837, tmx_unpack 47,762, tmx_cmd 28,649, tmx_seq 24,520,
-tmx_csr 2,673 and tmx_pmu 253 (``make synth``), with its worst setup slack
-of +95.4 ps inside a lane. Its tmx_spm holds each half's 4,096-bit index
-slot in flops, because the wrapper maps only arrays over 4,096 bits to
-macros, and that roughly doubles the layout build's tmx_spm.
-
-Every block of the shipped build was also timed alone by ``make sta-block``
-at the slow corner (SS, RVT) at 2.5 ns with ideal clocks, no wire load and
-30% of the cycle at every port. Cell counts include submodules, and the
-scratchpad and scale-store macros count as one cell each. The shipped
-tmx_array is timed with the lane's Liberty model, as in the whole build. The
-tmx_array, tmx_unpack, tmx_spm, tmx_cmd, tmx_csr and tmx_pmu rows were timed
-on earlier RTL, and tmx_unpack, tmx_spm and tmx_cmd have changed since, so
-their current cells are those of the whole-build table in the README. The
-whole-build figures above predate the write path's block order and the reset
-gating of the AXI valids, which the tmx_dma row includes. Its worst path lies
-in the read path's im2col piece queue, which did not change, so the move from
-+55.1 ps to +154.6 ps is synthesis variation rather than a gain.
+``make sta-block`` times each block of the shipped build's ``make synth``
+alone at the slow corner (SS, RVT) at 2.5 ns with ideal clocks, no wire load
+and 30% of the cycle at every port. Cell counts include submodules, and
+every SRAM or register-file macro counts as one cell. The shipped tmx_array
+is timed with the lane's Liberty model, as in the whole build, and counts
+each of its 64 lane models as one cell, where the whole build's total
+counts a lane's 57,410.
 
 =====================================  =====================  ===========  =====================================
 Unit                                   Cells                  Setup slack  Make target
 =====================================  =====================  ===========  =====================================
-tmx_lane (one of 64)                   57,410                 +95.4 ps     ``make synth-lane``
+tmx_lane (one of 64)                   57,410                 +95.4 ps     ``make sta-block SYN_BLOCK=lane``
 tmx_array                              24,814 without lanes   +844.6 ps    ``make sta-block SYN_BLOCK=array``
-tmx_acc with its 64 accumulator lanes  792,342                +422.7 ps    ``make sta-block SYN_BLOCK=acc``
+tmx_acc with its 64 accumulator lanes  790,305 and 96 macros  +422.7 ps    ``make sta-block SYN_BLOCK=acc``
 tmx_acc_lane (one of 64)               10,977                 +1,140.5 ps  ``make sta-block SYN_BLOCK=acc_lane``
-tmx_dma                                585,221 and 50 macros  +154.6 ps    ``make sta-block SYN_BLOCK=dma``
-tmx_post                               428,499 and 11 macros  +516 ps      ``make sta-block SYN_BLOCK=post``
-tmx_unpack                             155,732                +1,067 ps    ``make sta-block SYN_BLOCK=unpack``
-tmx_spm                                94,284                 +615 ps      ``make sta-block SYN_BLOCK=spm``
-tmx_cmd                                27,014                 +150 ps      ``make sta-block SYN_BLOCK=cmd``
-tmx_seq                                24,409                 +857 ps      ``make sta-block SYN_BLOCK=seq``
-tmx_csr                                2,722                  +819 ps      ``make sta-block SYN_BLOCK=csr``
-tmx_pmu                                499                    +839 ps      ``make sta-block SYN_BLOCK=pmu``
+tmx_dma                                585,271 and 50 macros  +154.6 ps    ``make sta-block SYN_BLOCK=dma``
+tmx_post                               446,672                +515.8 ps    ``make sta-block SYN_BLOCK=post``
+tmx_unpack                             190,141                +988.8 ps    ``make sta-block SYN_BLOCK=unpack``
+tmx_spm                                106,777 and 88 macros  +8.6 ps      ``make sta-block SYN_BLOCK=spm``
+tmx_cmd                                28,548                 +360.5 ps    ``make sta-block SYN_BLOCK=cmd``
+tmx_seq                                25,068                 +855.0 ps    ``make sta-block SYN_BLOCK=seq``
+tmx_csr                                2,768                  +824.5 ps    ``make sta-block SYN_BLOCK=csr``
+tmx_pmu                                490                    +839.0 ps    ``make sta-block SYN_BLOCK=pmu``
 =====================================  =====================  ===========  =====================================
 
-Before the 2:4 select and the second FP8 group, which added 4,541 cells and
-moved the worst lane path to the exponent maximum (``key_reg`` to
-``max0_reg``, +95.4 ps), the lane was 52,869 cells (``make synth-lane``): 13,216 multipliers (9×9
-signed), 13,072 alignment shifters, 4,736 slot keys and exponent sums, 3,136
-FP4 products and selects, 2,900 tree halves, 2,561 exponent maximum, 2,478
-registers, 1,040 FP16 quad joins, 674 final join, and about 9,056 of
-buffers, register enables, special-value logic and scale adders. Rows other
-than the tree halves, the exponent maximum and the registers are estimates
-from small synthesis runs of the lane's expressions.
+The tmx_spm figure is a path from the input ``s_step_half`` to the output
+``stall_bank``, which alone has both 30% port budgets and a 619 ps gate
+driving the input's whole fanout, because synthesis builds no buffer tree.
+In the whole build the same path runs between registers of tmx_seq and
+tmx_spm and is not among the worst.
 
-The accumulator lane is 11,012 cells in the layout build (``make
-synth-block SYN_BLOCK=acc_lane SYN_LANES=2 SYN_SPM_KB=16`` with
-``SYNTH_MINIMUM_KEEP_SIZE=0`` to keep its submodules): 3,966 first adder,
-3,826 second adder, 1,050 first normalizer, 1,012 second normalizer (the
-four leading-zero counters 316 of these), and 1,158 for the lane's own 280
-flops and start select. The second adder and normalizer serve the second
-group of an FP4 step, which needs two roundings a cycle, so sharing them
-with the first would halve the MXFP4 rate.
+The splits below are the per-module counts of the synthesis reports of
+``make synth``, summed over the instances of each module. The lane's
+multipliers, alignment shifters, slot keys, FP4 products and FP16 quad joins
+sit in its own module, 51,678 cells, while its two adder-tree halves
+(``tmx_compress``) take 3,156 and its two exponent maxima (``tmx_max``)
+2,576. The lane's worst path runs from ``key_reg`` to ``max0_reg``, the
+exponent maximum of the first group.
 
-tmx_dma is 571,842 cells in the shipped build (``make synth-block
-SYN_BLOCK=dma``): 216,915 transposer (211,031 element banks with their
-rotators and read multiplexers, 4,628 output queue, 1,256 control), 88,067
-read realigners (35,610 of them six byte shifters), 51,438 read control with
-its small queues and the parameter and prior C writers, 44,115 line queues
-of A, B and the scales, 35,329 im2col gathers, 27,569 im2col walkers, 21,264
-read beat queues without their 32 macros, 18,979 write packers, 16,441
-im2col piece queue, 15,374 write control, 13,577 scale writer, 11,790 write
-beat buffers without their 18 macros, 6,044 address generators, 4,335
-scratchpad write ports and 605 top level. The transposer holds 64 nibble
-banks of 128 entries (32,768 flops), each with one write port and one 64:1
-read multiplexer for each of its even and odd halves. No logic that the
-streams duplicate is shared, for example the A and scale streams each keep a
-realigner and an im2col gather that never work at once. In the layout build
-tmx_dma is 444,238 cells with 50 macros and +310 ps of slack (``make
-synth-block`` and ``make sta-block`` with ``SYN_BLOCK=dma SYN_LANES=2
-SYN_SPM_KB=16``), and its transposer, with banks of 64 entries, is 123,083.
+The accumulator lane is 3,902 cells of first adder, 3,665 of second adder,
+1,149 of first normalizer and 2,261 for the second normalizer, which
+synthesis merges into the lane, and the lane's own flops and start select.
+The second adder and normalizer serve the second group of an FP4 step, which
+needs two roundings a cycle, so sharing them with the first would halve the
+MXFP4 rate.
+
+tmx_dma splits as follows. The transposer holds 64 nibble banks of 128
+entries (32,768 flops), each with one write port and one 64:1 read
+multiplexer for each of its even and odd halves. No logic that the streams
+duplicate is shared, for example the A and scale streams each keep a
+realigner and an im2col gather that never work at once.
+
+========================================================================  =======
+Part of tmx_dma                                                           Cells
+========================================================================  =======
+Transposer (211,085 element banks, 4,628 output queue, 1,248 control)     216,961
+Read realigners (35,610 of them six byte shifters)                        88,254
+Line queues of A, B and the scales                                        44,806
+Read stream control                                                       40,781
+im2col gathers                                                            36,542
+im2col walkers                                                            29,353
+Write packers                                                             24,652
+Read beat queues without their 32 macros                                  21,264
+Scale writer                                                              19,962
+im2col piece queue                                                        16,441
+Write beat buffers without their 18 macros                                11,790
+Write control                                                             11,764
+Read path top level, output stage and arbiter                             11,388
+Address generators                                                        6,364
+Scratchpad write port                                                     4,344
+Top level                                                                 605
+========================================================================  =======
+
+In the layout build (``make synth SYN_LANES=2 SYN_SPM_KB=16``) tmx_dma is
+452,045 cells, tmx_array 232,204, tmx_post 123,590, tmx_acc 105,263, tmx_spm
+101,837, tmx_unpack 47,762, tmx_cmd 28,548, tmx_seq 24,520, tmx_csr 2,673
+and tmx_pmu 253. Its tmx_spm holds each half's 4,096-bit index slot in
+flops, because the wrapper maps only arrays over 4,096 bits to macros, so
+the two slots take 44,574 of its cells. The layout build's tmx_dma has
++182.9 ps of slack alone (``make sta-block SYN_BLOCK=dma SYN_LANES=2
+SYN_SPM_KB=16``), and its transposer, with banks of 64 entries, is 123,429
+cells with its output queue and control.
 
 ``make pnr`` lays out one block of the layout build (``PNR_BLOCK``, a module
 name without its ``tmx_`` prefix) through the stock flow from
@@ -1227,91 +1230,88 @@ reduced size set by its own parameters, which the Makefile gives as
 * tmx_spm with 8 KB (``SPM_KB=8``), which keeps the layout build's 8 banks,
   rotators and scale RAMs at half the depth.
 
-The reduced tmx_array was synthesized and laid out and tmx_spm was only
-synthesized, and neither was simulated. The changes that made tmx_acc and
-tmx_spm take one lane were proved equivalent to the earlier code by Yosys at
-the layout build's size, and at the shipped size for tmx_array and the three
-changed modules of tmx_acc, while the shipped-size proof of tmx_spm was
-stopped undecided after 37 minutes. After the flow, ``syn/pnr_corners.tcl``
-reports the worst setup and hold slack of each corner on the final
-parasitics and counts the signal nets without a routed wire, and
-``syn/pnr_report.py`` prints a row of the README's layout table. A row passes
-with no unrouted net, no router DRC violation and no negative slack at
-either corner. The layouts have these areas and utilizations:
+The reduced tmx_array is laid out and the reduced tmx_spm only synthesized,
+and neither is simulated. The one-lane tmx_acc and tmx_spm were proved
+equivalent to their earlier code by Yosys at the layout build's size, and
+tmx_array and three changed modules of tmx_acc also at the shipped size,
+while the shipped-size proof of tmx_spm stopped undecided after 37 minutes.
+After the flow, ``syn/pnr_corners.tcl`` reports the worst setup and hold
+slack of each corner on the final parasitics and counts the signal nets
+without a routed wire, and ``syn/pnr_report.py`` prints a row of the
+README's layout table. A row passes with no unrouted net, no router DRC
+violation and no negative slack at either corner. Hold repair runs at the
+margin of ``syn/config.mk`` (5 ps) except where the table below gives
+another. The layouts have these areas:
 
-======================================  =========  ===========
-Block                                   Area       Utilization
-======================================  =========  ===========
-tmx_pmu                                 42 µm²     41.2%
-tmx_csr                                 441 µm²    38.0%
-tmx_acc_lane                            1,420 µm²  35.8%
-tmx_lane with ``MULTS=8``               1,773 µm²  36.2%
-tmx_seq                                 3,707 µm²  40.7%
-tmx_array with ``LANES=1 MULTS=8``      1,950 µm²  37.7%
-======================================  =========  ===========
+==============================================  =========  ===========  ===========
+Block                                           Area       Utilization  Hold margin
+==============================================  =========  ===========  ===========
+tmx_pmu                                         42 µm²     41.4%        5 ps
+tmx_csr                                         439 µm²    38.2%        5 ps
+tmx_cmd                                         3,507 µm²  37.2%        5 ps
+tmx_acc_lane                                    1,427 µm²  35.7%        5 ps
+tmx_lane with ``MULTS=8``                       1,904 µm²  36.1%        5 ps
+tmx_seq                                         3,707 µm²  40.7%        0 ps
+tmx_array with ``LANES=1 MULTS=8``              2,114 µm²  37.5%        5 ps
+==============================================  =========  ===========  ===========
 
-The synthesized cell counts of these layouts are 251 (tmx_pmu), 2,679
-(tmx_csr), 10,959 (tmx_acc_lane), 14,154 (tmx_lane), 23,014 (tmx_seq) and
-14,902 (tmx_array). The lane's RTL has not changed since its layout. The
-accumulator lane gained its per-lane forwarding and mode registers after its
-layout (about 10 flops, +1,140.5 ps alone in ``make sta-block
-SYN_BLOCK=acc_lane``), and tmx_seq its per-entry prior C flags and the
-next-chunk hold, and neither was laid out again.
+The areas of the tmx_unpack layout (20 ps margin) and of the tmx_post and
+tmx_dma submodule layouts (5 ps) were not recorded.
 
-The README's layout table also holds a later run of tmx_unpack, whose area
-is not in the table above. It is of the 1.0 RTL before tmx_unpack gained its
-sparse decode, laid out with a hold repair margin of 20 ps. The tmx_cmd
-(3,533 µm², 37.3%), tmx_acc_lane (1,427 µm², 35.7%) and tmx_lane with
-``MULTS=8`` and its sparse select (1,904 µm², 36.1%) rows are of this
-release's RTL at the 5 ps margin, and so are the rows of the tmx_post and
-tmx_dma submodules. All other layouts ran at a zero margin.
+The reduced tmx_array has 3,045 ports, so its pins sit one track apart. Its
+clock pin is placed alone in the middle of the left edge
+(``syn/pins_array.tcl``), because a data pin one track from it leaves an M5
+spacing violation at the die edge that the router cannot clear.
 
-The tmx_array layout misses hold at the slow corner by 0.18 ps on exactly
-one path, from the input port ``s_dec_tag[7]`` to ``tag_reg[0][7]``, and the
-next worst hold path has +1.51 ps. The clock reaches that register 246 ps
-after the clock input, behind the delay buffers that clock tree synthesis
-put before the register clock root, so the 125 ps minimum input delay and
-144 ps of input path miss the 22.8 ps hold time. The flow's hold repair,
-which ran at a zero margin, left it, and neither the constraints nor the
-flow settings were changed for it. Hold repair has had a margin since, 20 ps
-for the later tmx_cmd, tmx_unpack and tmx_acc_lane layouts and 5 ps in
-``syn/config.mk`` now, and tmx_array has not been laid out again.
+The units that are not laid out are these:
 
-The units that were not laid out are these:
-
-* tmx_seq (24,725 cells) and tmx_spm at 8 KB (35,899 cells and 8 macros).
-  Both stop in clock tree synthesis, at a hold repair margin of 20 ps and
-  of 5 ps, when hold repair reaches the flow's limit of added buffers. Their
-  ports' 5% minimum input delay lies 140 ps (tmx_seq) and 421 ps (tmx_spm,
-  at the macro write data) short of the clock tree's delay to the registers
-  and macros that the inputs reach, so nearly 2,000 (tmx_seq) and 6,300
-  (tmx_spm) endpoints start short of hold. At the 5 ps margin the worst hold
-  slack left when repair stops is −43.4 ps for tmx_seq after 5,289 hold
-  buffers and −273.7 ps for tmx_spm after 8,033.
-* tmx_acc is 54,127 cells at ``LANES=1``. The drain buffer's flop banks
-  (21,620), the prior C entry flags (7,923) and the bias banks, drain control
-  and step pipeline (12,764) scale with the 32-element block edge, not with
+* tmx_seq. Its layout stops in clock tree synthesis when hold repair reaches
+  the flow's limit of added buffers, at a margin of 20 ps and at 5 ps alike.
+  The 5% minimum input delay of its ports lies 140 ps short of the clock
+  tree's delay to the registers that the inputs reach, so at 20 ps 2,199
+  endpoints start short of hold, and at 5 ps the worst hold slack left when
+  repair stops is −43.4 ps after 5,289 hold buffers. These figures are of
+  the layout attempts on the RTL of the README's tmx_seq row (commit
+  59b040d), which has since gained its per-entry prior C flags, the
+  next-chunk hold and the sparse walk. tmx_seq is 24,520 cells in the layout
+  build.
+* tmx_spm at 8 KB is 59,253 cells and 8 macros, above the 40,000 of a
+  layout. At that size the two index slots (22,146) and the four scale
+  stores (21,732) fall below the macro threshold of 4,096 bits and sit in
+  flops. Its layout attempts on earlier RTL, at 35,899 cells, stopped in clock tree synthesis like tmx_seq's, with 6,258
+  endpoints short of hold at 20 ps and −273.7 ps left after 8,033 hold
+  buffers at 5 ps, because the minimum input delay lies 421 ps short of the
+  clock tree's delay to the macro write data.
+* tmx_unpack is 47,762 cells in the layout build, above the 40,000 of a
+  whole layout, so it needs a reduced size or its submodules. The README's
+  tmx_unpack row is of its release 1.0 RTL, without the sparse decode.
+* tmx_acc is 54,044 cells at ``LANES=1``. The drain buffer's flop banks
+  (21,620), the prior C entry flags (7,932) and the bias banks, drain control
+  and step pipeline (12,655) scale with the 32-element block edge, not with
   ``LANES``.
-* tmx_post is 91,635 cells at ``LANES=1``. Its own top level (32,939, with
+* tmx_post is 84,149 cells at ``LANES=1``. Its own top level (33,061, with
   the column parameters and the 512-bit packing), the MX segment queue
-  (17,357) and the two element pipes (17,678 and 17,588) do not shrink
-  further.
-* tmx_dma is 444,238 cells in the layout build, and no parameter shrinks its
-  realigners, beat queues and transposer.
+  (13,089 with its block maximum) and the two element pipes (37,999
+  together) do not shrink further.
+* tmx_dma is more than ten times the 40,000 cells of a layout in the layout
+  build, and no parameter shrinks its realigners, beat queues and
+  transposer.
 
-The cell counts are those of ``make pnr PNR_BLOCK=<unit> PNR_MAX_CELLS=0``
-with the size given, which stops after synthesis, except for tmx_dma, whose
-count is that of the layout build's ``make synth``.
+The cell counts of tmx_spm, tmx_acc and tmx_post above are those of ``make
+pnr PNR_BLOCK=<unit> PNR_MAX_CELLS=0`` with the size given (``LANES=1`` on
+the command line as ``PNR_PARAMS_acc`` and ``PNR_PARAMS_post``), which stops
+after synthesis, and the others are those of the layout build's ``make
+synth``.
 
 tmx_post and tmx_dma are laid out by their submodules instead, each alone
-with ``make pnr PNR_BLOCK=<submodule>`` at the layout build's size and a
-hold repair margin of 5 ps. A submodule whose width comes from its parent
-takes it from ``PNR_PARAMS_<submodule>`` (``ENT_W 287`` for the read
-stream's beat queues). tmx_post_elem, tmx_post_mx and tmx_post_cvt are laid
-out (the README's table), tmx_post_mul and tmx_post_round sit inside
-tmx_post_elem, and tmx_post's own top level (about 33,000 cells with its
-column parameters and 512-bit packing) has not been laid out. Of tmx_dma,
-tmx_dma_rd_cv and tmx_dma_rd_align are laid out, and tmx_dma_rd_agen, tmx_dma_rd_gather, tmx_dma_rd_spw,
-tmx_dma_rd_prm, tmx_dma_rd_pc, tmx_dma_rd_scl, tmx_dma_rd_arb, tmx_dma_wr and
-tmx_dma_wr_pack have not been started. tmx_dma_rd_xpose is 122,373 cells at
-the layout build's size and needs a reduced size of its own parameters.
+with ``make pnr PNR_BLOCK=<submodule>`` at the layout build's size. A
+submodule whose width comes from its parent takes it from
+``PNR_PARAMS_<submodule>`` (``ENT_W 287`` for the read stream's beat
+queues). tmx_post_elem, tmx_post_mx and tmx_post_cvt are laid out (the
+README's table), tmx_post_mul and tmx_post_round sit inside tmx_post_elem,
+and tmx_post's own top level has not been laid out. Of tmx_dma,
+tmx_dma_rd_cv and tmx_dma_rd_align are laid out, and tmx_dma_rd_agen,
+tmx_dma_rd_gather, tmx_dma_rd_spw, tmx_dma_rd_prm, tmx_dma_rd_pc,
+tmx_dma_rd_scl, tmx_dma_rd_arb, tmx_dma_wr and tmx_dma_wr_pack have not been
+started. The transposer, tmx_dma_rd_xpose, is over 40,000 cells at the
+layout build's size and needs a reduced size of its own parameters.
