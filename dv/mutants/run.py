@@ -209,21 +209,27 @@ def check_top(src, log, names):
 
 
 def prove(src, log, what):
-    """Every task of dv/formal/tmx_<what>.sby on the mutated copy. A
-    counterexample in any task is a kill. An error, a time-out or an undecided
+    """The tasks of dv/formal/tmx_<what>.sby on the mutated copy, one at a
+    time in the file's order within one time-out. A counterexample in any task
+    is a kill and ends the row, since a cover task left running after it can
+    take longer than the whole proof. An error, a time-out or an undecided
     proof is no kill, and a proof that passes in every task is a survivor."""
     prefix = pathlib.Path("b") / "formal" / what
-    rc = run(["sby", "-f", "--prefix", str(prefix), f"dv/formal/tmx_{what}.sby"], src, log)
-    if rc is None:
-        return "timeout"
     tasks = subprocess.run(["sby", "--dumptasks", f"dv/formal/tmx_{what}.sby"], cwd=src,
                            capture_output=True, text=True).stdout.split()
     if not tasks:
         return "no-build"
+    deadline = time.monotonic() + TIMEOUT
     status = []
     for task in tasks:
+        left = deadline - time.monotonic()
+        if left <= 0 or run(["sby", "-f", "--prefix", str(prefix), f"dv/formal/tmx_{what}.sby", task],
+                            src, log, left) is None:
+            return "timeout"
         path = src / f"{prefix}_{task}" / "status"
         status.append(path.read_text().split()[0] if path.exists() else "ERROR")
+        if status[-1] == "FAIL":
+            break
     with open(log, "a") as out:
         out.write("proof: " + " ".join(f"{t}={s}" for t, s in zip(tasks, status)) + "\n")
     if "FAIL" in status:
