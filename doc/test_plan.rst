@@ -1247,11 +1247,11 @@ output must be known in the 8 cycles after 16 cycles of reset, and a data
 output may be unknown only while its channel's valid is low. It checks the
 whole ``tmx_top`` by default, stitched from the block netlists, or one block
 (``GATE_BLOCK``), and ``GATE_FROM=netlist`` takes the netlist and RTL blocks
-of ``make test-netlist`` instead. On the whole layout build's netlist
-``make gate-x SYN_LANES=2 SYN_SPM_KB=16`` takes 80 s and 10.8 GB to compile
-and 65 s and 4.0 GB to simulate. Its testbench written with no reset cycles (``syn/gate_x.py
---reset-cycles 0``, then Icarus as in the target) fails on the same netlist
-with 180 unknown control outputs, so the check can fail.
+of ``make test-netlist`` instead. On the whole layout build's netlist ``make
+gate-x SYN_LANES=2 SYN_SPM_KB=16`` takes 80 s and 10.8 GB to compile and 65 s
+and 4.0 GB to simulate. Its testbench written with no reset cycles
+(``syn/gate_x.py --reset-cycles 0``, then Icarus as in the target) fails on
+the same netlist with 180 unknown control outputs, so the check can fail.
 
 ``make test-netlist`` runs ``int8_smoke_layout`` and ``fp_subnormal_groups``
 on the layout build's netlist from ``make synth SYN_LANES=2 SYN_SPM_KB=16``
@@ -1264,22 +1264,22 @@ build is stopped after ``NETLIST_BUILD_LIMIT`` seconds (45 minutes) or at
 testbench's monitors bind to RTL internals and are left out.
 
 Verilator spends most of a netlist build inlining cell instances. On an
-earlier tmx_post netlist alone (129,172 cells) it took 9.1 minutes and 2.4
-GB with the stock cell models, 6.2 minutes of them in its inlining pass,
-against 1.1 minutes and 1.0 GB with the cells written as assigns. The target therefore
+earlier tmx_post netlist alone (129,172 cells) it took 9.1 minutes and 2.4 GB
+with the stock cell models, 6.2 minutes of them in its inlining pass, against
+1.1 minutes and 1.0 GB with the cells written as assigns. The target therefore
 writes each combinational cell as one assign of its stock model's gate
 primitives and each flip-flop as one bit of a register per clock
 (``dv/netlist/cell_assigns.py``). Before the build, ``cell_check.v`` drives
 every input pattern into each replaced cell kind beside its stock model in
 Icarus, and a random bit stream through each flip-flop kind
-(``NETLIST_CELLS=stock`` keeps the cell instances). The two runs below check 69 and 73
-cell kinds, 75 in all, and all of them match. The integrated clock gates of tmx_array
-stay stock cells. The flip-flops update with nonblocking assignments, as the
-models of ``dv/netlist/asap7_flops.v`` do, because with the stock UDP
-flip-flops Verilator updates a netlist flop before the RTL registers that
-sample it on the same edge, so ``int8_smoke_layout`` hangs until its
-watchdog with the tmx_seq netlist. Verilator simulates two states, so
-unknown values in the netlist are checked by ``make gate-x`` only.
+(``NETLIST_CELLS=stock`` keeps the cell instances). The two runs below check
+69 and 73 cell kinds, 75 in all, and all of them match. The integrated clock
+gates of tmx_array stay stock cells. The flip-flops update with nonblocking
+assignments, as the models of ``dv/netlist/asap7_flops.v`` do, because with
+the stock UDP flip-flops Verilator updates a netlist flop before the RTL
+registers that sample it on the same edge, so ``int8_smoke_layout`` hangs
+until its watchdog with the tmx_seq netlist. Verilator simulates two states,
+so unknown values in the netlist are checked by ``make gate-x`` only.
 
 With every unit but tmx_dma as a netlist (666,651 cells, the four lanes and
 four accumulator lanes included), ``make test-netlist NETLIST_RTL=dma``
