@@ -402,8 +402,9 @@ PNR_NICK = tmx_$(PNR_BLOCK)_layout
 # have more ports than pin slots around their floorplans at the default pitch
 # of two tracks, so their pins go one track apart. tmx_array's clock pin is
 # placed by syn/pins_array.tcl, clear of the others.
-PNR_FLOW_unpack := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
-PNR_FLOW_array := PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks -exclude left:37.5-39.7" \
+PNR_PINS_ONE_TRACK := -min_distance 1 -min_distance_in_tracks
+PNR_FLOW_unpack := PLACE_PINS_ARGS="$(PNR_PINS_ONE_TRACK)"
+PNR_FLOW_array := PLACE_PINS_ARGS="$(PNR_PINS_ONE_TRACK) -exclude left:37.5-39.7" \
 	IO_CONSTRAINTS=$(CURDIR)/syn/pins_array.tcl
 PNR_ARGS = $(FLOW_ARGS) DESIGN_NAME=tmx_$(PNR_BLOCK) DESIGN_NICKNAME=$(PNR_NICK) \
 	VERILOG_TOP_PARAMS="LANES 2 SPM_KB 16 $(PNR_PARAMS_$(PNR_BLOCK))" $(PNR_FLOW_$(PNR_BLOCK))
